@@ -1,0 +1,593 @@
+`include "alk_defs.vh"
+
+module alk_switch #(
+    parameter NUM_PORTS = 16
+) (
+    input  wire                                clk_core,
+    input  wire                                rst_core,
+    input  wire [NUM_PORTS-1:0]                mac_clk,
+    input  wire [NUM_PORTS-1:0]                mac_rst,
+
+    // receive, one stream per port in its MAC domain
+    input  wire [NUM_PORTS-1:0]                s_rx_tvalid,
+    output wire [NUM_PORTS-1:0]                s_rx_tready,
+    input  wire [NUM_PORTS*`ALK_DATA_W-1:0]    s_rx_tdata,
+    input  wire [NUM_PORTS*`ALK_KEEP_W-1:0]    s_rx_tkeep,
+    input  wire [NUM_PORTS-1:0]                s_rx_tlast,
+    input  wire [NUM_PORTS*`ALK_RX_TUSER_W-1:0] s_rx_tuser,
+
+    // transmit, express channel
+    output wire [NUM_PORTS-1:0]                m_txe_tvalid,
+    input  wire [NUM_PORTS-1:0]                m_txe_tready,
+    output wire [NUM_PORTS*`ALK_DATA_W-1:0]    m_txe_tdata,
+    output wire [NUM_PORTS*`ALK_KEEP_W-1:0]    m_txe_tkeep,
+    output wire [NUM_PORTS-1:0]                m_txe_tlast,
+
+    // transmit, preemptable channel
+    output wire [NUM_PORTS-1:0]                m_txp_tvalid,
+    input  wire [NUM_PORTS-1:0]                m_txp_tready,
+    output wire [NUM_PORTS*`ALK_DATA_W-1:0]    m_txp_tdata,
+    output wire [NUM_PORTS*`ALK_KEEP_W-1:0]    m_txp_tkeep,
+    output wire [NUM_PORTS-1:0]                m_txp_tlast,
+
+    output wire [NUM_PORTS-1:0]                tx_hold,
+    output wire [NUM_PORTS*`ALK_NUM_CLASSES-1:0] pfc_req,
+
+    // management
+    input  wire                                s_axil_awvalid,
+    output wire                                s_axil_awready,
+    input  wire [15:0]                         s_axil_awaddr,
+    input  wire [2:0]                          s_axil_awprot,
+    input  wire                                s_axil_wvalid,
+    output wire                                s_axil_wready,
+    input  wire [31:0]                         s_axil_wdata,
+    input  wire [3:0]                          s_axil_wstrb,
+    output wire                                s_axil_bvalid,
+    input  wire                                s_axil_bready,
+    output wire [1:0]                          s_axil_bresp,
+    input  wire                                s_axil_arvalid,
+    output wire                                s_axil_arready,
+    input  wire [15:0]                         s_axil_araddr,
+    input  wire [2:0]                          s_axil_arprot,
+    output wire                                s_axil_rvalid,
+    input  wire                                s_axil_rready,
+    output wire [31:0]                         s_axil_rdata,
+    output wire [1:0]                          s_axil_rresp,
+
+    output wire                                irq,
+    output wire                                pps
+);
+
+  localparam N = NUM_PORTS;
+  localparam NC = `ALK_NUM_CLASSES;
+  localparam PW = `ALK_PORT_W;
+  localparam CW = `ALK_CLASS_W;
+  localparam DW = `ALK_DATA_W;
+  localparam KW = `ALK_KEEP_W;
+  localparam TW = `ALK_TIME_W;
+
+  // resets per port
+  wire [N-1:0] port_rst_core;
+  wire [N-1:0] port_rst_mac;
+
+  // init sweeps
+  wire         fdb_init_done;
+  wire         psfp_init_done;
+  wire [N-1:0] ibuf_init_done;
+  wire [N-1:0] obuf_init_done;
+  wire         init_done;
+
+  // time
+  wire [`ALK_TIME_FULL_W-1:0] time_now;
+  wire [N*TW-1:0]             mac_time;
+  wire [N-1:0]                mac_time_valid;
+  wire [`ALK_INCR_W-1:0]      cfg_time_incr;
+  wire                        time_set_valid;
+  wire [`ALK_TIME_FULL_W-1:0] time_set_value;
+  wire                        ts_rd_req;
+  wire [PW-1:0]               ts_rd_port;
+  wire                        ts_rd_dir;
+  wire                        ts_rd_valid;
+  wire [`ALK_TBL_DATA_W-1:0]  ts_rd_data;
+  wire [2*N-1:0]              ts_pending;
+  wire [2*N-1:0]              ts_overflow;
+
+  // ingress
+  wire [N-1:0]                  beat_valid;
+  wire [N*DW-1:0]               beat_data;
+  wire [N*KW-1:0]               beat_keep;
+  wire [N-1:0]                  beat_last;
+  wire [N-1:0]                  beat_error;
+  wire [N-1:0]                  hdr_valid;
+  wire [N-1:0]                  hdr_ready;
+  wire [N*`ALK_HDR_W-1:0]       hdr_data;
+  wire [N-1:0]                  tail_valid;
+  wire [N-1:0]                  tail_ready;
+  wire [N*`ALK_TAIL_W-1:0]      tail_data;
+  wire [N-1:0]                  rxts_valid;
+  wire [N*`ALK_TSREC_W-1:0]     rxts_data;
+  wire                          res_valid;
+  wire [`ALK_RES_W-1:0]         res_data;
+  wire                          learn_valid;
+  wire                          learn_ready;
+  wire [`ALK_LEARN_W-1:0]       learn_data;
+  wire [N-1:0]                  verdict_valid;
+  wire [N*`ALK_VER_W-1:0]       verdict_data;
+  wire                          fdb_evt_learn;
+  wire                          fdb_evt_learn_drop;
+  wire                          fdb_evt_age;
+
+  // fabric
+  wire [`ALK_SLOT_W-1:0]        slot_phase;
+  wire [N*N*NC-1:0]             elig;
+  wire [N*N*NC-1:0]             head_last;
+  wire [N*N*NC-1:0]             elig_after;
+  wire [N*N*NC-1:0]             head_first;
+  wire [N*NC-1:0]               obuf_ready;
+  wire [N-1:0]                  grant_valid;
+  wire [N*PW-1:0]               grant_out;
+  wire [N*CW-1:0]               grant_class;
+  wire [N-1:0]                  xbar_sel_valid;
+  wire [N*PW-1:0]               xbar_sel_in;
+  wire [N-1:0]                  icell_valid;
+  wire [N-1:0]                  icell_first;
+  wire [N*DW-1:0]               icell_data;
+  wire [N*`ALK_CH_W-1:0]        icell_hdr;
+  wire [N-1:0]                  ocell_valid;
+  wire [N-1:0]                  ocell_first;
+  wire [N*DW-1:0]               ocell_data;
+  wire [N*`ALK_CH_W-1:0]        ocell_hdr;
+  wire [N-1:0]                  ibuf_evt_drop;
+
+  // egress
+  wire [N-1:0]                  fetch_valid;
+  wire [N-1:0]                  fetch_ready;
+  wire [N*CW-1:0]               fetch_class;
+  wire [N-1:0]                  fetch_channel;
+  wire [N-1:0]                  commit_valid;
+  wire [N*CW-1:0]               commit_class;
+  wire [N-1:0]                  etx_valid;
+  wire [2*N-1:0]                etx_ready;
+  wire [N-1:0]                  etx_channel;
+  wire [N*DW-1:0]               etx_data;
+  wire [N*KW-1:0]               etx_keep;
+  wire [N-1:0]                  etx_last;
+  wire [N*`ALK_TXU_W-1:0]       etx_user;
+  wire [N*NC-1:0]               head_valid;
+  wire [N*NC*`ALK_LEN_W-1:0]    head_len;
+  wire [N*4-1:0]                head_count;
+  wire [2*N-1:0]                launch;
+  wire [2*N-1:0]                chan_head_ready;
+  wire [2*N-1:0]                chan_frame_done;
+  wire [2*N-1:0]                chan_busy;
+  wire [N-1:0]                  txts_valid;
+  wire [N*`ALK_TSREC_W-1:0]     txts_data;
+  wire [N-1:0]                  obuf_evt_discard;
+  wire [N*`ALK_MACCFG_W-1:0]    mac_cfg;
+
+  // configuration
+  wire [N*12-1:0]               cfg_default_vid;
+  wire [N*3-1:0]                cfg_default_pcp;
+  wire [N*`ALK_LEN_W-1:0]       cfg_max_len;
+  wire [N*NC*CW-1:0]            cfg_pcp_map;
+  wire                          cfg_age_enable;
+  wire [31:0]                   cfg_age_period;
+  wire [`ALK_MAX_PORTS-1:0]     cfg_mgmt_mask;
+  wire [NC-1:0]                 cfg_lossless_mask;
+  wire                          cfg_pause_mode;
+  wire [NC*11-1:0]              cfg_cell_min;
+  wire [NC*11-1:0]              cfg_cell_max;
+  wire [NC*11-1:0]              cfg_cell_xoff;
+  wire [NC*11-1:0]              cfg_cell_xon;
+  wire [NC*12-1:0]              cfg_desc_min;
+  wire [NC*12-1:0]              cfg_desc_max;
+  wire [NC*12-1:0]              cfg_desc_xoff;
+  wire [NC*12-1:0]              cfg_desc_xon;
+  wire [10:0]                   cfg_de_limit;
+  wire [3:0]                    cfg_voq_alpha;
+  wire [NC*10-1:0]              cfg_obuf_min;
+
+  // table access
+  wire                          tbl_cmd_valid;
+  wire [`ALK_TBL_ID_W-1:0]      tbl_cmd_table;
+  wire [`ALK_TBL_OP_W-1:0]      tbl_cmd_op;
+  wire [`ALK_TBL_INDEX_W-1:0]   tbl_cmd_index;
+  wire [`ALK_TBL_DATA_W-1:0]    tbl_cmd_data;
+  wire                          fdb_tbl_done;
+  wire [`ALK_TBL_ST_W-1:0]      fdb_tbl_status;
+  wire [`ALK_TBL_INDEX_W-1:0]   fdb_tbl_index;
+  wire [`ALK_TBL_DATA_W-1:0]    fdb_tbl_rdata;
+  wire                          psfp_tbl_done;
+  wire [`ALK_TBL_ST_W-1:0]      psfp_tbl_status;
+  wire [`ALK_TBL_INDEX_W-1:0]   psfp_tbl_index;
+  wire [`ALK_TBL_DATA_W-1:0]    psfp_tbl_rdata;
+
+  assign init_done = fdb_init_done & psfp_init_done & (&ibuf_init_done) & (&obuf_init_done);
+
+  genvar p;
+  generate
+    for (p = 0; p < N; p = p + 1) begin : g_port
+
+      alk_port_reset u_port_reset (
+          .clk_core     (clk_core),
+          .rst_core     (rst_core),
+          .mac_clk      (mac_clk[p]),
+          .mac_rst      (mac_rst[p]),
+          .port_rst_core(port_rst_core[p]),
+          .port_rst_mac (port_rst_mac[p])
+      );
+
+      alk_port_rx u_port_rx (
+          .clk_core       (clk_core),
+          .rst_core       (rst_core),
+          .port_rst_core  (port_rst_core[p]),
+          .mac_clk        (mac_clk[p]),
+          .port_rst_mac   (port_rst_mac[p]),
+          .mac_time       (mac_time[p*TW+:TW]),
+          .mac_time_valid (mac_time_valid[p]),
+          .core_ready     (init_done),
+          .s_rx_tvalid    (s_rx_tvalid[p]),
+          .s_rx_tready    (s_rx_tready[p]),
+          .s_rx_tdata     (s_rx_tdata[p*DW+:DW]),
+          .s_rx_tkeep     (s_rx_tkeep[p*KW+:KW]),
+          .s_rx_tlast     (s_rx_tlast[p]),
+          .s_rx_tuser     (s_rx_tuser[p*`ALK_RX_TUSER_W+:`ALK_RX_TUSER_W]),
+          .cfg_default_vid(cfg_default_vid[p*12+:12]),
+          .cfg_default_pcp(cfg_default_pcp[p*3+:3]),
+          .cfg_max_len    (cfg_max_len[p*`ALK_LEN_W+:`ALK_LEN_W]),
+          .m_beat_valid   (beat_valid[p]),
+          .m_beat_data    (beat_data[p*DW+:DW]),
+          .m_beat_keep    (beat_keep[p*KW+:KW]),
+          .m_beat_last    (beat_last[p]),
+          .m_beat_error   (beat_error[p]),
+          .m_hdr_valid    (hdr_valid[p]),
+          .m_hdr_ready    (hdr_ready[p]),
+          .m_hdr_data     (hdr_data[p*`ALK_HDR_W+:`ALK_HDR_W]),
+          .m_tail_valid   (tail_valid[p]),
+          .m_tail_ready   (tail_ready[p]),
+          .m_tail_data    (tail_data[p*`ALK_TAIL_W+:`ALK_TAIL_W]),
+          .m_rxts_valid   (rxts_valid[p]),
+          .m_rxts_data    (rxts_data[p*`ALK_TSREC_W+:`ALK_TSREC_W])
+      );
+
+      alk_ibuf #(
+          .NUM_PORTS(N)
+      ) u_ibuf (
+          .clk              (clk_core),
+          .rst              (rst_core),
+          .mac_clk          (mac_clk[p]),
+          .port_rst_mac     (port_rst_mac[p]),
+          .slot_phase       (slot_phase),
+          .s_beat_valid     (beat_valid[p]),
+          .s_beat_data      (beat_data[p*DW+:DW]),
+          .s_beat_keep      (beat_keep[p*KW+:KW]),
+          .s_beat_last      (beat_last[p]),
+          .s_beat_error     (beat_error[p]),
+          .s_verdict_valid  (verdict_valid[p]),
+          .s_verdict_data   (verdict_data[p*`ALK_VER_W+:`ALK_VER_W]),
+          .obuf_ready       (obuf_ready),
+          .elig             (elig[p*N*NC+:N*NC]),
+          .head_last        (head_last[p*N*NC+:N*NC]),
+          .elig_after       (elig_after[p*N*NC+:N*NC]),
+          .head_first       (head_first[p*N*NC+:N*NC]),
+          .grant_valid      (grant_valid[p]),
+          .grant_out        (grant_out[p*PW+:PW]),
+          .grant_class      (grant_class[p*CW+:CW]),
+          .m_cell_valid     (icell_valid[p]),
+          .m_cell_first     (icell_first[p]),
+          .m_cell_data      (icell_data[p*DW+:DW]),
+          .m_cell_hdr       (icell_hdr[p*`ALK_CH_W+:`ALK_CH_W]),
+          .pfc_req          (pfc_req[p*NC+:NC]),
+          .cfg_lossless_mask(cfg_lossless_mask),
+          .cfg_pause_mode   (cfg_pause_mode),
+          .cfg_cell_min     (cfg_cell_min),
+          .cfg_cell_max     (cfg_cell_max),
+          .cfg_cell_xoff    (cfg_cell_xoff),
+          .cfg_cell_xon     (cfg_cell_xon),
+          .cfg_desc_min     (cfg_desc_min),
+          .cfg_desc_max     (cfg_desc_max),
+          .cfg_desc_xoff    (cfg_desc_xoff),
+          .cfg_desc_xon     (cfg_desc_xon),
+          .cfg_de_limit     (cfg_de_limit),
+          .cfg_voq_alpha    (cfg_voq_alpha),
+          .evt_drop         (ibuf_evt_drop[p]),
+          .init_done        (ibuf_init_done[p])
+      );
+
+      alk_obuf #(
+          .NUM_PORTS(N)
+      ) u_obuf (
+          .clk           (clk_core),
+          .rst           (rst_core),
+          .port_rst      (port_rst_core[p]),
+          .slot_phase    (slot_phase),
+          .s_cell_valid  (ocell_valid[p]),
+          .s_cell_first  (ocell_first[p]),
+          .s_cell_data   (ocell_data[p*DW+:DW]),
+          .s_cell_hdr    (ocell_hdr[p*`ALK_CH_W+:`ALK_CH_W]),
+          .ready         (obuf_ready[p*NC+:NC]),
+          .s_fetch_valid (fetch_valid[p]),
+          .s_fetch_ready (fetch_ready[p]),
+          .s_fetch_class (fetch_class[p*CW+:CW]),
+          .s_fetch_channel(fetch_channel[p]),
+          .s_commit_valid(commit_valid[p]),
+          .s_commit_class(commit_class[p*CW+:CW]),
+          .m_tx_valid    (etx_valid[p]),
+          .m_tx_ready    (etx_ready[p*2+:2]),
+          .m_tx_channel  (etx_channel[p]),
+          .m_tx_data     (etx_data[p*DW+:DW]),
+          .m_tx_keep     (etx_keep[p*KW+:KW]),
+          .m_tx_last     (etx_last[p]),
+          .m_tx_user     (etx_user[p*`ALK_TXU_W+:`ALK_TXU_W]),
+          .head_valid    (head_valid[p*NC+:NC]),
+          .head_len      (head_len[p*NC*`ALK_LEN_W+:NC*`ALK_LEN_W]),
+          .head_count    (head_count[p*4+:4]),
+          .cfg_class_min (cfg_obuf_min),
+          .evt_discard   (obuf_evt_discard[p]),
+          .init_done     (obuf_init_done[p])
+      );
+
+      alk_tsel u_tsel (
+          .clk_core       (clk_core),
+          .rst_core       (rst_core),
+          .port_rst_core  (port_rst_core[p]),
+          .mac_clk        (mac_clk[p]),
+          .port_rst_mac   (port_rst_mac[p]),
+          .mac_time       (mac_time[p*TW+:TW]),
+          .mac_time_valid (mac_time_valid[p]),
+          .mac_cfg        (mac_cfg[p*`ALK_MACCFG_W+:`ALK_MACCFG_W]),
+          .head_valid     (head_valid[p*NC+:NC]),
+          .head_len       (head_len[p*NC*`ALK_LEN_W+:NC*`ALK_LEN_W]),
+          .head_count     (head_count[p*4+:4]),
+          .m_fetch_valid  (fetch_valid[p]),
+          .m_fetch_ready  (fetch_ready[p]),
+          .m_fetch_class  (fetch_class[p*CW+:CW]),
+          .m_fetch_channel(fetch_channel[p]),
+          .launch         (launch[p*2+:2]),
+          .chan_head_ready(chan_head_ready[p*2+:2]),
+          .chan_frame_done(chan_frame_done[p*2+:2]),
+          .chan_busy      (chan_busy[p*2+:2]),
+          .tx_hold        (tx_hold[p])
+      );
+
+      alk_port_tx u_port_tx (
+          .clk_core       (clk_core),
+          .port_rst_core  (port_rst_core[p]),
+          .mac_clk        (mac_clk[p]),
+          .port_rst_mac   (port_rst_mac[p]),
+          .mac_time       (mac_time[p*TW+:TW]),
+          .s_tx_valid     (etx_valid[p]),
+          .s_tx_ready     (etx_ready[p*2+:2]),
+          .s_tx_channel   (etx_channel[p]),
+          .s_tx_data      (etx_data[p*DW+:DW]),
+          .s_tx_keep      (etx_keep[p*KW+:KW]),
+          .s_tx_last      (etx_last[p]),
+          .s_tx_user      (etx_user[p*`ALK_TXU_W+:`ALK_TXU_W]),
+          .m_commit_valid (commit_valid[p]),
+          .m_commit_class (commit_class[p*CW+:CW]),
+          .launch         (launch[p*2+:2]),
+          .chan_head_ready(chan_head_ready[p*2+:2]),
+          .chan_frame_done(chan_frame_done[p*2+:2]),
+          .chan_busy      (chan_busy[p*2+:2]),
+          .m_txe_tvalid   (m_txe_tvalid[p]),
+          .m_txe_tready   (m_txe_tready[p]),
+          .m_txe_tdata    (m_txe_tdata[p*DW+:DW]),
+          .m_txe_tkeep    (m_txe_tkeep[p*KW+:KW]),
+          .m_txe_tlast    (m_txe_tlast[p]),
+          .m_txp_tvalid   (m_txp_tvalid[p]),
+          .m_txp_tready   (m_txp_tready[p]),
+          .m_txp_tdata    (m_txp_tdata[p*DW+:DW]),
+          .m_txp_tkeep    (m_txp_tkeep[p*KW+:KW]),
+          .m_txp_tlast    (m_txp_tlast[p]),
+          .m_txts_valid   (txts_valid[p]),
+          .m_txts_data    (txts_data[p*`ALK_TSREC_W+:`ALK_TSREC_W])
+      );
+    end
+  endgenerate
+
+  alk_fdb #(
+      .NUM_PORTS(N)
+  ) u_fdb (
+      .clk           (clk_core),
+      .rst           (rst_core),
+      .s_hdr_valid   (hdr_valid),
+      .s_hdr_ready   (hdr_ready),
+      .s_hdr_data    (hdr_data),
+      .m_res_valid   (res_valid),
+      .m_res_data    (res_data),
+      .s_learn_valid (learn_valid),
+      .s_learn_ready (learn_ready),
+      .s_learn_data  (learn_data),
+      .cfg_age_enable(cfg_age_enable),
+      .cfg_age_period(cfg_age_period),
+      .cfg_mgmt_mask (cfg_mgmt_mask),
+      .tbl_cmd_valid (tbl_cmd_valid),
+      .tbl_cmd_table (tbl_cmd_table),
+      .tbl_cmd_op    (tbl_cmd_op),
+      .tbl_cmd_index (tbl_cmd_index),
+      .tbl_cmd_data  (tbl_cmd_data),
+      .tbl_done      (fdb_tbl_done),
+      .tbl_status    (fdb_tbl_status),
+      .tbl_index     (fdb_tbl_index),
+      .tbl_rdata     (fdb_tbl_rdata),
+      .evt_learn     (fdb_evt_learn),
+      .evt_learn_drop(fdb_evt_learn_drop),
+      .evt_age       (fdb_evt_age),
+      .init_done     (fdb_init_done)
+  );
+
+  alk_psfp #(
+      .NUM_PORTS(N)
+  ) u_psfp (
+      .clk            (clk_core),
+      .rst            (rst_core),
+      .s_res_valid    (res_valid),
+      .s_res_data     (res_data),
+      .s_tail_valid   (tail_valid),
+      .s_tail_ready   (tail_ready),
+      .s_tail_data    (tail_data),
+      .m_verdict_valid(verdict_valid),
+      .m_verdict_data (verdict_data),
+      .m_learn_valid  (learn_valid),
+      .m_learn_ready  (learn_ready),
+      .m_learn_data   (learn_data),
+      .cfg_pcp_map    (cfg_pcp_map),
+      .tbl_cmd_valid  (tbl_cmd_valid),
+      .tbl_cmd_table  (tbl_cmd_table),
+      .tbl_cmd_op     (tbl_cmd_op),
+      .tbl_cmd_index  (tbl_cmd_index),
+      .tbl_cmd_data   (tbl_cmd_data),
+      .tbl_done       (psfp_tbl_done),
+      .tbl_status     (psfp_tbl_status),
+      .tbl_index      (psfp_tbl_index),
+      .tbl_rdata      (psfp_tbl_rdata),
+      .init_done      (psfp_init_done)
+  );
+
+  alk_sched #(
+      .NUM_PORTS(N)
+  ) u_sched (
+      .clk           (clk_core),
+      .rst           (rst_core),
+      .slot_phase    (slot_phase),
+      .elig          (elig),
+      .head_last     (head_last),
+      .elig_after    (elig_after),
+      .head_first    (head_first),
+      .grant_valid   (grant_valid),
+      .grant_out     (grant_out),
+      .grant_class   (grant_class),
+      .xbar_sel_valid(xbar_sel_valid),
+      .xbar_sel_in   (xbar_sel_in)
+  );
+
+  alk_xbar #(
+      .NUM_PORTS(N)
+  ) u_xbar (
+      .clk         (clk_core),
+      .rst         (rst_core),
+      .s_cell_valid(icell_valid),
+      .s_cell_first(icell_first),
+      .s_cell_data (icell_data),
+      .s_cell_hdr  (icell_hdr),
+      .sel_valid   (xbar_sel_valid),
+      .sel_in      (xbar_sel_in),
+      .m_cell_valid(ocell_valid),
+      .m_cell_first(ocell_first),
+      .m_cell_data (ocell_data),
+      .m_cell_hdr  (ocell_hdr)
+  );
+
+  alk_time #(
+      .NUM_PORTS(N)
+  ) u_time (
+      .clk_core      (clk_core),
+      .rst_core      (rst_core),
+      .mac_clk       (mac_clk),
+      .port_rst_mac  (port_rst_mac),
+      .port_rst_core (port_rst_core),
+      .cfg_incr      (cfg_time_incr),
+      .set_valid     (time_set_valid),
+      .set_value     (time_set_value),
+      .time_now      (time_now),
+      .mac_time      (mac_time),
+      .mac_time_valid(mac_time_valid),
+      .s_rxts_valid  (rxts_valid),
+      .s_rxts_data   (rxts_data),
+      .s_txts_valid  (txts_valid),
+      .s_txts_data   (txts_data),
+      .ts_rd_req     (ts_rd_req),
+      .ts_rd_port    (ts_rd_port),
+      .ts_rd_dir     (ts_rd_dir),
+      .ts_rd_valid   (ts_rd_valid),
+      .ts_rd_data    (ts_rd_data),
+      .ts_pending    (ts_pending),
+      .ts_overflow   (ts_overflow),
+      .pps           (pps)
+  );
+
+  alk_csr #(
+      .NUM_PORTS(N)
+  ) u_csr (
+      .clk_core         (clk_core),
+      .rst_core         (rst_core),
+      .init_done        (init_done),
+      .mac_clk          (mac_clk),
+      .port_rst_mac     (port_rst_mac),
+      .port_rst_core    (port_rst_core),
+      .s_axil_awvalid   (s_axil_awvalid),
+      .s_axil_awready   (s_axil_awready),
+      .s_axil_awaddr    (s_axil_awaddr),
+      .s_axil_awprot    (s_axil_awprot),
+      .s_axil_wvalid    (s_axil_wvalid),
+      .s_axil_wready    (s_axil_wready),
+      .s_axil_wdata     (s_axil_wdata),
+      .s_axil_wstrb     (s_axil_wstrb),
+      .s_axil_bvalid    (s_axil_bvalid),
+      .s_axil_bready    (s_axil_bready),
+      .s_axil_bresp     (s_axil_bresp),
+      .s_axil_arvalid   (s_axil_arvalid),
+      .s_axil_arready   (s_axil_arready),
+      .s_axil_araddr    (s_axil_araddr),
+      .s_axil_arprot    (s_axil_arprot),
+      .s_axil_rvalid    (s_axil_rvalid),
+      .s_axil_rready    (s_axil_rready),
+      .s_axil_rdata     (s_axil_rdata),
+      .s_axil_rresp     (s_axil_rresp),
+      .irq              (irq),
+      .mac_cfg          (mac_cfg),
+      .cfg_default_vid  (cfg_default_vid),
+      .cfg_default_pcp  (cfg_default_pcp),
+      .cfg_max_len      (cfg_max_len),
+      .cfg_pcp_map      (cfg_pcp_map),
+      .cfg_age_enable   (cfg_age_enable),
+      .cfg_age_period   (cfg_age_period),
+      .cfg_mgmt_mask    (cfg_mgmt_mask),
+      .cfg_lossless_mask(cfg_lossless_mask),
+      .cfg_pause_mode   (cfg_pause_mode),
+      .cfg_cell_min     (cfg_cell_min),
+      .cfg_cell_max     (cfg_cell_max),
+      .cfg_cell_xoff    (cfg_cell_xoff),
+      .cfg_cell_xon     (cfg_cell_xon),
+      .cfg_desc_min     (cfg_desc_min),
+      .cfg_desc_max     (cfg_desc_max),
+      .cfg_desc_xoff    (cfg_desc_xoff),
+      .cfg_desc_xon     (cfg_desc_xon),
+      .cfg_de_limit     (cfg_de_limit),
+      .cfg_voq_alpha    (cfg_voq_alpha),
+      .cfg_obuf_min     (cfg_obuf_min),
+      .cfg_time_incr    (cfg_time_incr),
+      .time_set_valid   (time_set_valid),
+      .time_set_value   (time_set_value),
+      .time_now         (time_now),
+      .ts_rd_req        (ts_rd_req),
+      .ts_rd_port       (ts_rd_port),
+      .ts_rd_dir        (ts_rd_dir),
+      .ts_rd_valid      (ts_rd_valid),
+      .ts_rd_data       (ts_rd_data),
+      .ts_pending       (ts_pending),
+      .ts_overflow      (ts_overflow),
+      .tbl_cmd_valid    (tbl_cmd_valid),
+      .tbl_cmd_table    (tbl_cmd_table),
+      .tbl_cmd_op       (tbl_cmd_op),
+      .tbl_cmd_index    (tbl_cmd_index),
+      .tbl_cmd_data     (tbl_cmd_data),
+      .fdb_tbl_done     (fdb_tbl_done),
+      .fdb_tbl_status   (fdb_tbl_status),
+      .fdb_tbl_index    (fdb_tbl_index),
+      .fdb_tbl_rdata    (fdb_tbl_rdata),
+      .psfp_tbl_done    (psfp_tbl_done),
+      .psfp_tbl_status  (psfp_tbl_status),
+      .psfp_tbl_index   (psfp_tbl_index),
+      .psfp_tbl_rdata   (psfp_tbl_rdata),
+      .verdict_valid    (verdict_valid),
+      .verdict_data     (verdict_data),
+      .ibuf_evt_drop    (ibuf_evt_drop),
+      .obuf_evt_discard (obuf_evt_discard),
+      .commit_valid     (commit_valid),
+      .fdb_evt_learn    (fdb_evt_learn),
+      .fdb_evt_learn_drop(fdb_evt_learn_drop),
+      .fdb_evt_age      (fdb_evt_age)
+  );
+
+endmodule
