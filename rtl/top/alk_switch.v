@@ -251,7 +251,8 @@ module alk_switch #(
       );
 
       alk_ibuf #(
-          .NUM_PORTS(N)
+          .NUM_PORTS(N),
+          .PORT_ID  (p)
       ) u_ibuf (
           .clk              (clk_core),
           .rst              (rst_core),

@@ -1,0 +1,143 @@
+=============
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and worked from the
+requirements and the plan alone. They traced concrete cases by hand (operations meeting on one state, full
+queues, errors and resets in mid-operation) and recomputed the budgets. A second reading of the plan added
+cases R1 to R5. Every fix below is part of the architecture. The last column names the test or run that
+covers the case, or says that it does not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - MAC domain p is reset alone in mid-frame. Its half of each crossing restarts while the core half keeps
+       its pointers and counts, so the launcher waits for a status that never changes, stale beats leave
+       without a start, and the partial receive frame never gets its tail report.
+     - critical
+     - A port reset holds both halves of every crossing of the port in reset together. The core ends the
+       partial receive frame as errored, the output buffer gives up its fetch, and the port accepts nothing
+       until both halves are out of reset.
+     - TBD
+   * - 2
+     - Gate lists and the reservation table are committed with a base time in the past just before a cycle
+       boundary. The walkers run at different lookaheads, so one takes the boundary and another the next one,
+       and for a whole cycle windows and gates follow different lists.
+     - major
+     - One commit register commits any set of schedules. The commit time plus a fixed commit lead is the
+       current time of the 802.1Qbv rules for all of them. A commit while one is pending is refused.
+     - Not built yet (gate lists and reservation table).
+   * - 3
+     - A lossless class floods 64-byte frames to all ports while two outputs are paused. Each frame takes one
+       cell and up to 15 descriptors, so descriptors run out with few cells used, no PFC is sent, and the next
+       frame is lost.
+     - major
+     - Descriptors are a second admission and PFC resource. XOFF fires on whichever of cells and descriptors
+       crosses its level first. Running out of descriptors drops only lossy frames.
+     - TBD
+   * - 4
+     - A stream gate closes at E. A frame stamped just before E reaches the policer after the gate engine has
+       moved on, so it is dropped although it arrived while the gate was open. An opening gives the reverse
+       error.
+     - major
+     - A header-side gate table holds the previous state, last event time, current state, next event time and
+       next state of each gate, and the policer picks the state in force at the frame's time stamp.
+     - Not built yet (stream gates).
+   * - 5
+     - The master clock is stepped by 1 ms. Replicas see the step later, a loop mark in between trims them by
+       the step before it is applied again, frames in the gap are stamped wrong, and hundreds of schedule
+       engines queue on one divider.
+     - major
+     - A step takes effect at an absolute time one step lead after the write, where master, replicas and
+       engines switch together. Each step starts an epoch, marks across it are discarded, and the lead covers
+       the divider queue.
+     - Not built yet (timed steps).
+   * - 6
+     - The replica runs 1.5 ns slow and MAC edges fall 1.0 ns and 7.4 ns after the gate opens. The first edge
+       reads a time before the gate, so the frame starts 7.4 ns late.
+     - critical
+     - A gate event applies at the MAC cycle nearest its time, the first whose replica time is at least the
+       event time less 3.2 ns. With the replica within 1 ns a frame starts within 4.2 ns.
+     - Not built yet (gate events).
+   * - 7
+     - One synchronized mark carries a whole core period (1.875 ns) of uncertainty, the entire time stamp
+       tolerance.
+     - major
+     - The loop averages many marks whose sampling phase sweeps the core period, and the replica error budget
+       is 1 ns.
+     - TBD
+   * - 8
+     - At plus 200 ppm a 15 ns window can hold no slot start and its pair is never connected. At minus
+       200 ppm it can hold two.
+     - major
+     - Windows are defined in slot terms, each slot taking the window in force at its first beat, and windows
+       are at least 32 ns.
+     - Not built yet (reservation table).
+   * - 9
+     - A learning storm where every frame carries a new source address and every address hashes to one bank
+       needs three bank accesses per frame against 2.24 available.
+     - major
+     - Lookups have priority and keep full rate. Learns use free bank cycles and are otherwise dropped and
+       counted. A learn re-reads its set when it writes, so a key is never stored twice.
+     - TBD
+   * - 10
+     - The policer as first planned needs about 714 million filter accesses and 750 million gate accesses per
+       second on single-port RAMs at 533 MHz.
+     - major
+     - Filter fields travel from header to tail, blocked flags are flops, gate reads use the header-side
+       table, and meters take one frame every two cycles.
+     - TBD (filters). Gates and meters not built yet.
+   * - 11
+     - Preemption is switched while a class has frames in one channel, and its next frames overtake them on
+       the other channel.
+     - major
+     - A class changes channel only once none of its frames is in flight in either channel.
+     - TBD
+   * - 12
+     - Two frames from one new station arrive on two ports close together, both miss and both learn, storing
+       the key twice.
+     - minor
+     - Covered by the fix of case 9.
+     - Covered by the test of case 9.
+   * - R1
+     - A fetched frame whose gate closes before it can start stays at the head of its channel FIFO and blocks
+       every other class of that channel, forever if the class stays closed.
+     - major
+     - The output buffer keeps a fetched frame until the MAC accepts its first beat. A channel flush returns
+       the uncommitted frames to the heads of their class queues.
+     - TBD (commit and return on port reset). The flush waits for the gate lists.
+   * - R2
+     - A closed best-effort class fills the shared output space, so another class with an open gate loses its
+       ready flag and stops.
+     - major
+     - Every class has a guaranteed minimum of 32 cells, and the scheduler starts at most one unreflected
+       frame per output, so a ready flag needs room for one maximum frame only.
+     - TBD
+   * - R3
+     - Two scheduled classes share one lane. A long frame of one holds the lane through a window reserved for
+       the other, which then misses its gate.
+     - major
+     - Every class is its own lane, with one reassembly context per input and class in the output buffer.
+     - TBD (lanes). The window test waits for the reservation table.
+   * - R4
+     - A reset of one MAC domain clears its gate states and configuration, and nothing restores them until
+       the next event or register write.
+     - major
+     - The configuration is sent again into the MAC domain whenever the port leaves reset, and the launcher
+       starts nothing until it has arrived and the replica is locked. The gate walker will also resend the
+       gate state in force and the events still ahead.
+     - TBD (configuration). Gate state not built yet.
+   * - R5
+     - A schedule change, a short cycle or a time step just after an event leaves two events of one stream
+       gate between visits of the gate engine, which the header table cannot represent.
+     - major
+     - The header table holds the next three events of each gate, including config changes, cycle restarts
+       and steps, and stream-gate cycle times below 2 us are refused.
+     - Not built yet (stream gates).

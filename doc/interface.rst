@@ -1,0 +1,224 @@
+=====================
+Alkanet-TSN interface
+=====================
+
+The block is ``alk_switch``. It connects ``NUM_PORTS`` MAC clients (16 in the product, 4 in the reduced build
+used for layout and proofs) to an input-queued cell fabric, and is managed through one AXI4-Lite slave. Every
+port vector is flattened: the field of port ``p`` occupies bits ``[p*W +: W]`` of a vector whose per-port
+width is ``W``. Per-class vectors hold class ``c`` of port ``p`` at bit ``p*8 + c``.
+
+Clocks and resets
+=================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Domain
+     - Meaning
+   * - ``clk_core``
+     - in
+     - 1
+     - core
+     - Core clock, 533.33 MHz (1.875 ns).
+   * - ``rst_core``
+     - in
+     - 1
+     - core
+     - Synchronous reset of the core domain, active high.
+   * - ``mac_clk``
+     - in
+     - N
+     - MAC p
+     - MAC client clock of each port, 156.25 MHz (6.4 ns), asynchronous to the core and to each other.
+   * - ``mac_rst``
+     - in
+     - N
+     - MAC p
+     - Synchronous reset of each MAC domain, active high.
+
+A reset must be held for at least one cycle of its own clock. The clocks must run during reset.
+
+Receive channels
+================
+
+Each port has one AXI4-Stream slave in its MAC domain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width per port
+     - Meaning
+   * - ``s_rx_tvalid``
+     - in
+     - 1
+     - Beat valid.
+   * - ``s_rx_tready``
+     - out
+     - 1
+     - Beat accepted. Low only while the port or the core is in reset or the core is still initializing.
+   * - ``s_rx_tdata``
+     - in
+     - 64
+     - Frame bytes, byte 0 of the frame in bits 7:0 of the first beat.
+   * - ``s_rx_tkeep``
+     - in
+     - 8
+     - Valid bytes. All ones except on the last beat, where it is contiguous from bit 0.
+   * - ``s_rx_tlast``
+     - in
+     - 1
+     - Last beat of the frame.
+   * - ``s_rx_tuser``
+     - in
+     - 2
+     - Bit 0: frame error, valid with ``tlast`` (the MAC saw a bad FCS, a code error or an underrun). Bit 1:
+       express marker, valid on the first beat.
+
+The MAC delivers the frame from the destination address to the FCS inclusive, without preamble. Gaps inside a
+frame (``tvalid`` low) are allowed. The switch never back-pressures a running port, so the MAC may hold
+``tvalid`` high on every cycle. Frames shorter than 64 bytes are runts and frames longer than the port's
+maximum length are too long. Both are dropped and counted. Frame lengths count every byte up to and including
+the FCS.
+
+Transmit channels
+=================
+
+Each port has two AXI4-Stream masters in its MAC domain, express (``m_txe_*``) and preemptable
+(``m_txp_*``), into an IEEE 802.3br MAC merge sublayer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width per port
+     - Meaning
+   * - ``m_txe_tvalid``, ``m_txp_tvalid``
+     - out
+     - 1
+     - Beat valid.
+   * - ``m_txe_tready``, ``m_txp_tready``
+     - in
+     - 1
+     - Beat accepted by the MAC.
+   * - ``m_txe_tdata``, ``m_txp_tdata``
+     - out
+     - 64
+     - Frame bytes in receive order.
+   * - ``m_txe_tkeep``, ``m_txp_tkeep``
+     - out
+     - 8
+     - Valid bytes, as on receive.
+   * - ``m_txe_tlast``, ``m_txp_tlast``
+     - out
+     - 1
+     - Last beat.
+   * - ``tx_hold``
+     - out
+     - 1
+     - Hold request to the merge sublayer (IEEE 802.1Q, 8.6.8.2 hold and release).
+   * - ``pfc_req``
+     - out
+     - 8
+     - Per-class pause request. The MAC sends PFC frames (IEEE 802.1Q, clause 36) for the classes whose bit is
+       asserted, or a PAUSE frame in PAUSE mode, where all eight bits are equal.
+
+Frames leave unmodified, FCS included. Once a frame's first beat is valid, ``tvalid`` stays high until its last
+beat is accepted, so the MAC never sees an underrun. The MAC may lower ``tready`` at any time (for example
+while a preemptable frame is held by an express frame). The egress time stamp is taken at the cycle in which
+the first beat is accepted.
+
+Management
+==========
+
+The AXI4-Lite slave has a 16-bit byte address, 32-bit data and byte strobes. ``awprot`` and ``arprot`` are
+ignored. Read and write channels are independent and each takes one transaction at a time. No request is
+accepted while the core initializes after ``rst_core``. An address that maps no register answers SLVERR (read
+data zero). The registers are listed under Registers below. ``irq`` is a level, high while any enabled
+interrupt status bit is set. ``pps`` is high while the nanoseconds field of the PTP clock is below
+500,000,000, so its rising edge marks each second.
+
+Concurrent requests
+===================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - AXI4-Lite read and write to one address in the same cycle
+     - The read returns the value before the write.
+   * - A table command while the previous one is busy
+     - Refused and flagged in the table status register. The running command is not disturbed.
+   * - A table insert from software and a learn of the same MAC and VID
+     - The later write wins. A learn never replaces a static entry, and a key is never stored twice.
+   * - A table write racing a lookup of the same entry
+     - The lookup sees either the old or the new entry, never a mix of the two.
+   * - A clear of a stream's blocked flag and an oversize frame of that stream
+     - Order is free. The flag ends either cleared or set again by the frame.
+
+Resets
+======
+
+A core reset (``rst_core``) clears every table, queue and counter and re-initializes the RAM-held state by a
+hardware sweep that takes about 4,200 core cycles. Until it ends, every ``s_rx_tready`` is low and the AXI4-Lite
+slave accepts nothing. Every port is also held in reset while ``rst_core`` is asserted, as below.
+
+A reset of MAC domain p alone (``mac_rst[p]``) holds port p in reset on both sides of every clock crossing of
+that port, until both the core and MAC domain p are out of reset. While port p is held:
+
+* ``s_rx_tready[p]`` is low. A frame that was being received is ended and dropped as errored.
+* Frames of port p that were waiting in the output buffer are discarded and counted, and frames that arrive
+  for port p are discarded and counted too. A frame that was being transmitted is cut off at the MAC client.
+* The local time replica of port p is re-acquired. The port starts transmitting again only after the replica
+  is locked and its configuration has been sent again into its MAC domain.
+* Tables, registers, counters and every other port continue undisturbed.
+
+The first beat offered on ``s_rx_tvalid[p]`` in the cycle after the reset ends is accepted as soon as
+``s_rx_tready[p]`` rises, and an AXI4-Lite access in the first cycle after ``rst_core`` ends waits for the sweep
+and then completes normally.
+
+Internal cell format
+====================
+
+The fabric moves 64-byte cells as eight 64-bit beats with a 32-bit header lane on the first beat. The header
+is visible only inside the block but is fixed here because several units share it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - first
+     - First cell of its frame.
+   * - 1
+     - last
+     - Last cell of its frame.
+   * - 5:2
+     - source
+     - Input port.
+   * - 8:6
+     - class
+     - Traffic class, which is also the lane.
+   * - 19:9
+     - length
+     - Frame length in bytes.
+   * - 20
+     - ptp
+     - PTP event message.
+   * - 21
+     - de
+     - Drop eligible.
+   * - 31:22
+     - reserved
+     - Zero.
+
+.. include:: registers.rst
+
