@@ -16,3 +16,5 @@ tools-check:
 	@for tool in $(SIM) $(SYNTH); do \
 	  command -v $$tool >/dev/null 2>&1 || { echo "FAIL setup: $$tool not found"; exit 1; }; \
 	done
+
+MUTANT_RUNNER := python3 tools/run_mutants.py
