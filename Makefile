@@ -61,3 +61,7 @@ versions:
 
 clean:
 	rm -rf $(BUILD)
+
+.PHONY: mutants
+mutants:
+	@$(MUTANT_RUNNER) --table dv/mutants/table.csv
