@@ -53,13 +53,18 @@ def run_mutant(row, root, work, timeout):
     entry = manifest_entry(tree, row["test"])
     if entry is None:
         return row["id"], "no such test"
-    name, files, top, seed, args = entry
+    name, files, top, seed, args, random_init = entry
     log_path = os.path.join(tree, "mutant.log")
     with open(log_path, "w") as log:
         built = subprocess.run(["poppy", "sim", "--lint-only", "-f", files, "--top", top], cwd=tree, stdout=log, stderr=subprocess.STDOUT)
     if built.returncode != 0:
         return row["id"], "does not build"
     cmd = ["poppy", "sim", "-f", files, "--top", top, "--seed", seed] + args.split()
+    modules = random_init.split()
+    if modules:
+        cmd += ["--two-state=random:" + seed]
+        for module in modules:
+            cmd += ["--two-state-module", module]
     try:
         with open(log_path, "a") as log:
             result = subprocess.run(cmd, cwd=tree, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)

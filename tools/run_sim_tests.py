@@ -25,10 +25,16 @@ def load_known(path):
 
 
 def run_one(test, out_dir, timeout):
-    name, files, top, seed, args = test
+    name, files, top, seed, args, random_init = test
     log_path = os.path.join(out_dir, name + ".log")
     cmd = ["poppy", "sim", "-f", files, "--top", top, "--seed", seed]
     cmd += [word for word in args.split() if word]
+    # random two-state start of the named design modules
+    modules = random_init.split()
+    if modules:
+        cmd += ["--two-state=random:" + seed]
+        for module in modules:
+            cmd += ["--two-state-module", module]
     start = time.time()
     try:
         with open(log_path, "w") as log:
@@ -62,7 +68,7 @@ def main():
             if not line.strip():
                 continue
             fields = line.split("|")
-            if len(fields) != 5 or not all(fields[:4]):
+            if len(fields) != 6 or not all(fields[:4]):
                 print("FAIL manifest: unparsed line: %r" % line)
                 sys.exit(1)
             tests.append(tuple(field.strip() for field in fields))

@@ -9,7 +9,7 @@ SYNTH        := gatesyn
 SYNTH_VERSION = $(SYNTH) --version
 
 # structural check: latches, loops, undriven and multiply driven nets are refused
-ELAB_CMD      = $(SYNTH) lint --rules chip --no-latches --top $(1) -G NUM_PORTS=$(2) -I rtl/include $(3) -f $(4)
+ELAB_CMD      = $(SYNTH) lint --rules chip --no-latches --empty-blackboxes --top $(1) -G NUM_PORTS=$(2) -I rtl/include $(3) -f $(4)
 
 .PHONY: tools-check
 tools-check:
