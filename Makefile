@@ -13,7 +13,7 @@ TESTS :=
 
 # a check prints one PASS or FAIL line and leaves its log in build/checks
 define run_check
-	@mkdir -p $(BUILD)/checks
+	@mkdir -p $(dir $(BUILD)/checks/$(1))
 	@if $(2) > $(BUILD)/checks/$(1).log 2>&1; then \
 	  echo "PASS $(1)"; \
 	else \
@@ -30,24 +30,33 @@ endef
 
 all: lint test elab
 
+LINT_CHECKS := $(foreach n,$(LINT_PORTS),lint/verilator-$(n) lint/slang-$(n))
+ELAB_CHECKS := $(foreach n,$(LINT_PORTS),elab/structure-$(n))
+
+lint/verilator-%:
+	$(call run_check,$@,$(VERILATOR) --lint-only -Wall -Irtl/include rtl/lint/waivers.vlt -f $(DESIGN_F) --top-module $(TOP) -GNUM_PORTS=$*)
+
+lint/slang-%:
+	$(call run_check,$@,$(SLANG) -q -Irtl/include -f $(DESIGN_F) --top $(TOP) -G NUM_PORTS=$* -Werror)
+
+elab/structure-%:
+	$(call run_check,$@,$(call ELAB_CMD,$(TOP),$*,-D ALK_ASAP7 -f rtl/lib/asap7_boxes.f,$(DESIGN_F)))
+
 lint:
 	@rm -f $(BUILD)/checks/failed
-	$(foreach n,$(LINT_PORTS),$(call run_check,lint/verilator-$(n),$(VERILATOR) --lint-only -Wall -Irtl/include rtl/lint/waivers.vlt -f $(DESIGN_F) --top-module $(TOP) -GNUM_PORTS=$(n))
-	)
-	$(foreach n,$(LINT_PORTS),$(call run_check,lint/slang-$(n),$(SLANG) -q -Irtl/include -f $(DESIGN_F) --top $(TOP) -G NUM_PORTS=$(n) -Werror)
-	)
+	@$(MAKE) --no-print-directory -k $(LINT_CHECKS)
 	$(end_checks)
 
 elab:
 	@rm -f $(BUILD)/checks/failed
-	$(foreach n,$(LINT_PORTS),$(call run_check,elab/structure-$(n),$(call ELAB_CMD,$(TOP),$(n),-D ALK_ASAP7 -f rtl/lib/asap7_boxes.f,$(DESIGN_F)))
-	)
+	@$(MAKE) --no-print-directory -k $(ELAB_CHECKS)
 	$(end_checks)
+
 
 manifest:
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/tests.txt
-	@$(foreach t,$(TESTS),echo "$(t)|$($(t)_FILES)|$($(t)_TOP)|$($(t)_SEED)|$($(t)_ARGS)" >> $(BUILD)/tests.txt;)
+	@$(foreach t,$(TESTS),echo "$(t)|$($(t)_FILES)|$($(t)_TOP)|$($(t)_SEED)|$($(t)_ARGS)|$($(t)_RANDOM_INIT)" >> $(BUILD)/tests.txt;)
 	@touch $(BUILD)/tests.txt
 
 test: manifest
