@@ -134,6 +134,7 @@
 `define ALK_MACCFG_PREEMPT_EN   0
 `define ALK_MACCFG_PREEMPT_MASK 8:1
 `define ALK_MACCFG_TX_EN        9
+`define ALK_MACCFG_DELIVERED    31
 `define ALK_MACCFG_W            32
 
 // table access
