@@ -1,0 +1,55 @@
+module alk_ram_sp #(
+    parameter DEPTH  = 256,
+    parameter WIDTH  = 32,
+    parameter ADDR_W = 8
+) (
+    input  wire              clk,
+    input  wire              en,
+    input  wire              we,
+    input  wire [ADDR_W-1:0] addr,
+    input  wire [ WIDTH-1:0] wdata,
+    output wire [ WIDTH-1:0] rdata
+);
+
+`ifdef ALK_ASAP7
+  localparam MACRO_MIN_BITS = 4096;
+  localparam USE_MACRO = (DEPTH * WIDTH > MACRO_MIN_BITS);
+`else
+  localparam USE_MACRO = 0;
+`endif
+
+  generate
+    if (USE_MACRO) begin : g_macro
+`ifdef ALK_ASAP7
+      alk_ram_sp_tiles #(
+          .DEPTH (DEPTH),
+          .WIDTH (WIDTH),
+          .ADDR_W(ADDR_W)
+      ) u_tiles (
+          .clk  (clk),
+          .en   (en),
+          .we   (we),
+          .addr (addr),
+          .wdata(wdata),
+          .rdata(rdata)
+      );
+`endif
+    end else begin : g_flops
+      reg [WIDTH-1:0] mem       [0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_reg;
+
+      always @(posedge clk) begin
+        if (en) begin
+          if (we) begin
+            mem[addr] <= wdata;
+          end else begin
+            rdata_reg <= mem[addr];
+          end
+        end
+      end
+
+      assign rdata = rdata_reg;
+    end
+  endgenerate
+
+endmodule

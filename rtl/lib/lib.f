@@ -1,0 +1,10 @@
+rtl/lib/alk_sync_bit.v
+rtl/lib/alk_sync_reset.v
+rtl/lib/alk_port_reset.v
+rtl/lib/alk_cdc_pulse.v
+rtl/lib/alk_cdc_bundle.v
+rtl/lib/alk_async_fifo.v
+rtl/lib/alk_fifo.v
+rtl/lib/alk_rr_arb.v
+rtl/lib/alk_ram_sp.v
+rtl/lib/alk_ram_1r1w.v
