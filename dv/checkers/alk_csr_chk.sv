@@ -1,0 +1,157 @@
+`include "alk_defs.vh"
+
+module alk_csr_chk (
+    input logic        clk_core,
+    input logic        rst_core,
+    input logic        init_done,
+    input logic        s_axil_awvalid,
+    input logic        s_axil_awready,
+    input logic [15:0] s_axil_awaddr,
+    input logic        s_axil_wvalid,
+    input logic        s_axil_wready,
+    input logic [31:0] s_axil_wdata,
+    input logic [ 3:0] s_axil_wstrb,
+    input logic        s_axil_bvalid,
+    input logic        s_axil_bready,
+    input logic [ 1:0] s_axil_bresp,
+    input logic        s_axil_arvalid,
+    input logic        s_axil_arready,
+    input logic [15:0] s_axil_araddr,
+    input logic        s_axil_rvalid,
+    input logic        s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic [ 1:0] s_axil_rresp,
+    input logic        tbl_cmd_valid,
+    input logic        tbl_busy,
+    input logic        time_set_valid
+);
+
+  logic read_open;
+  logic write_open;
+
+  // one transaction per direction between the address handshake and the response handshake
+  always_ff @(posedge clk_core) begin
+    if (rst_core) begin
+      read_open  <= 1'b0;
+      write_open <= 1'b0;
+    end else begin
+      if (s_axil_arvalid && s_axil_arready) read_open <= 1'b1;
+      else if (s_axil_rvalid && s_axil_rready) read_open <= 1'b0;
+      if (s_axil_awvalid && s_axil_awready) write_open <= 1'b1;
+      else if (s_axil_bvalid && s_axil_bready) write_open <= 1'b0;
+    end
+  end
+
+  // master side: valid held until ready, payload stable
+  a_aw_hold :
+  assert property (@(posedge clk_core) disable iff (rst_core)
+      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ))
+  else $error("awvalid dropped or awaddr changed before awready");
+
+  a_w_hold :
+  assert property (@(posedge clk_core) disable iff (rst_core)
+      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+      s_axil_wdata
+  ) && $stable(
+      s_axil_wstrb
+  ))
+  else $error("wvalid dropped or write data changed before wready");
+
+  a_ar_hold :
+  assert property (@(posedge clk_core) disable iff (rst_core)
+      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+      s_axil_araddr
+  ))
+  else $error("arvalid dropped or araddr changed before arready");
+
+  // slave side
+  a_b_hold :
+  assert property (@(posedge clk_core) disable iff (rst_core)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ))
+  else $error("bvalid dropped or bresp changed before bready");
+
+  a_r_hold :
+  assert property (@(posedge clk_core) disable iff (rst_core)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ))
+  else $error("rvalid dropped or read data changed before rready");
+
+  a_no_accept_before_init :
+  assert property (@(posedge clk_core) disable iff (rst_core)
+      !init_done |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
+  else $error("a request was accepted before init_done");
+
+  a_one_read :
+  assert property (@(posedge clk_core) disable iff (rst_core) read_open |-> !s_axil_arready)
+  else $error("a second read was accepted while one is open");
+
+  a_one_write :
+  assert property (@(posedge clk_core) disable iff (rst_core) write_open |-> !s_axil_awready)
+  else $error("a second write address was accepted while one is open");
+
+  a_b_after_write :
+  assert property (@(posedge clk_core) disable iff (rst_core) s_axil_bvalid |-> write_open)
+  else $error("write response without a write");
+
+  a_r_after_read :
+  assert property (@(posedge clk_core) disable iff (rst_core) s_axil_rvalid |-> read_open)
+  else $error("read response without a read");
+
+  a_resp_codes :
+  assert property (@(posedge clk_core) disable iff (rst_core)
+      (s_axil_bvalid |-> s_axil_bresp inside {2'b00, 2'b10}) and
+      (s_axil_rvalid |-> s_axil_rresp inside {2'b00, 2'b10}))
+  else $error("response code other than OKAY or SLVERR");
+
+  a_slverr_zero :
+  assert property (@(posedge clk_core) disable iff (rst_core)
+      s_axil_rvalid && s_axil_rresp == 2'b10 |-> s_axil_rdata == 32'd0)
+  else $error("SLVERR read with nonzero data");
+
+  // one table command at a time, and strobes one cycle long
+  a_tbl_one :
+  assert property (@(posedge clk_core) disable iff (rst_core) tbl_cmd_valid |=> !tbl_cmd_valid)
+  else $error("table command held for more than one cycle");
+
+  a_tbl_busy :
+  assert property (@(posedge clk_core) disable iff (rst_core) tbl_cmd_valid |-> tbl_busy)
+  else $error("table command issued while the engine is idle");
+
+  a_set_pulse :
+  assert property (@(posedge clk_core) disable iff (rst_core) time_set_valid |=> !time_set_valid)
+  else $error("time_set_valid longer than one cycle");
+
+endmodule
+
+bind alk_csr alk_csr_chk u_alk_csr_chk (
+    .clk_core      (clk_core),
+    .rst_core      (rst_core),
+    .init_done     (init_done),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_awaddr (s_axil_awaddr),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_wdata  (s_axil_wdata),
+    .s_axil_wstrb  (s_axil_wstrb),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_araddr (s_axil_araddr),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp),
+    .tbl_cmd_valid (tbl_cmd_valid),
+    .tbl_busy      (tbl_busy),
+    .time_set_valid(time_set_valid)
+);

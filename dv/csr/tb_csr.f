@@ -1,0 +1,8 @@
+--timescale 1ns/1ps
++incdir+rtl/include
++incdir+dv/csr
+-f rtl/lib/lib.f
+-f rtl/csr/csr.f
+dv/checkers/alk_lib_chk.sv
+dv/checkers/alk_csr_chk.sv
+dv/csr/tb_csr.sv

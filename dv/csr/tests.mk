@@ -1,0 +1,47 @@
+TESTS += csr_regs
+csr_regs_FILES := dv/csr/tb_csr.f
+csr_regs_TOP   := tb_csr
+csr_regs_SEED  := 1
+csr_regs_ARGS  := +test=regs
+
+TESTS += csr_regs_16
+csr_regs_16_FILES := dv/csr/tb_csr.f
+csr_regs_16_TOP   := tb_csr
+csr_regs_16_SEED  := 2
+csr_regs_16_ARGS  := -G NUM_PORTS=16 +test=regs
+
+TESTS += csr_table
+csr_table_FILES := dv/csr/tb_csr.f
+csr_table_TOP   := tb_csr
+csr_table_SEED  := 3
+csr_table_ARGS  := +test=table
+
+TESTS += csr_counters
+csr_counters_FILES := dv/csr/tb_csr.f
+csr_counters_TOP   := tb_csr
+csr_counters_SEED  := 4
+csr_counters_ARGS  := +test=counters
+
+TESTS += csr_mac
+csr_mac_FILES := dv/csr/tb_csr.f
+csr_mac_TOP   := tb_csr
+csr_mac_SEED  := 5
+csr_mac_ARGS  := +test=mac
+
+TESTS += csr_time
+csr_time_FILES := dv/csr/tb_csr.f
+csr_time_TOP   := tb_csr
+csr_time_SEED  := 6
+csr_time_ARGS  := +test=time
+
+TESTS += csr_reset
+csr_reset_FILES := dv/csr/tb_csr.f
+csr_reset_TOP   := tb_csr
+csr_reset_SEED  := 7
+csr_reset_ARGS  := +test=reset
+
+TESTS += csr_all
+csr_all_FILES := dv/csr/tb_csr.f
+csr_all_TOP   := tb_csr
+csr_all_SEED  := 8
+csr_all_ARGS  := +test=all
