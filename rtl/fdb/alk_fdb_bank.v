@@ -1,0 +1,517 @@
+`include "alk_defs.vh"
+
+module alk_fdb_bank #(
+    parameter SETS  = 1024,
+    parameter SET_W = 10
+) (
+    input  wire                          clk,
+    input  wire                          rst,
+    input  wire                          enable,
+    input  wire                          init_valid,
+    input  wire [             SET_W-1:0] init_set,
+    input  wire                          lk_en,
+    input  wire [             SET_W-1:0] lk_set,
+    output wire [ 4*`ALK_MACE_VALID+3:0] rd_word,
+    input  wire                          hit_a_valid,
+    input  wire [             SET_W-1:0] hit_a_set,
+    input  wire [                   1:0] hit_a_way,
+    input  wire                          hit_b_valid,
+    input  wire [             SET_W-1:0] hit_b_set,
+    input  wire [                   1:0] hit_b_way,
+    input  wire                          learn_valid,
+    output wire                          learn_ready,
+    input  wire [`ALK_LEARN_W+SET_W-1:0] learn_data,
+    input  wire                          sweep_valid,
+    output wire                          sweep_ready,
+    input  wire [             SET_W-1:0] sweep_set,
+    input  wire                          csr_valid,
+    output wire                          csr_ready,
+    input  wire [     `ALK_TBL_OP_W-1:0] csr_op,
+    input  wire [             SET_W-1:0] csr_set,
+    input  wire [                   1:0] csr_way,
+    input  wire [   `ALK_MACE_VALID+1:0] csr_entry,
+    output reg                           csr_done,
+    output reg  [     `ALK_TBL_ST_W-1:0] csr_status,
+    output reg  [                   1:0] csr_way_out,
+    output reg  [   `ALK_MACE_VALID+1:0] csr_entry_out,
+    output wire                          evt_learn_pending,
+    input  wire                          evt_learn_ack,
+    output wire                          evt_drop_pending,
+    input  wire                          evt_drop_ack,
+    output wire                          evt_age_pending,
+    input  wire                          evt_age_ack
+);
+
+  // entries keep the table access layout, activity bits live apart
+  localparam ENTRY_W = `ALK_MACE_VALID + 1;
+  localparam WORD_W = 4 * ENTRY_W;
+  localparam LEARN_Q_W = `ALK_LEARN_W + SET_W;
+  localparam LEARN_Q_ADDR_W = 4;
+
+  localparam KIND_LEARN = 2'd0;
+  localparam KIND_SWEEP = 2'd1;
+  localparam KIND_CSR = 2'd2;
+
+  // op fields
+  localparam OF_KIND = 0;
+  localparam OF_SET = OF_KIND + 2;
+  localparam OF_OP = OF_SET + SET_W;
+  localparam OF_WAY = OF_OP + `ALK_TBL_OP_W;
+  localparam OF_MAC = OF_WAY + 2;
+  localparam OF_VID = OF_MAC + 48;
+  localparam OF_MASK = OF_VID + 12;
+  localparam OF_STATIC = OF_MASK + 16;
+  localparam OF_VALID = OF_STATIC + 1;
+  localparam OF_ACTIVE = OF_VALID + 1;
+  localparam OP_W = OF_ACTIVE + 1;
+
+  // read, compare and finish steps
+  reg                      d_valid_reg;
+  reg  [         OP_W-1:0] d_op_reg;
+  reg                      c_valid_reg;
+  reg  [         OP_W-1:0] c_op_reg;
+  reg  [       WORD_W-1:0] word_reg;
+  reg  [              3:0] act_reg;
+  reg                      f_valid_reg;
+  reg  [              1:0] f_kind_reg;
+  reg  [        SET_W-1:0] f_set_reg;
+
+  // compare decision
+  reg                      fin_mac_write_reg;
+  reg  [       WORD_W-1:0] fin_word_reg;
+  reg                      fin_act_write_reg;
+  reg  [              3:0] fin_act_bits_reg;
+  reg  [              3:0] fin_act_mask_reg;
+  reg                      fin_learn_reg;
+  reg                      fin_drop_reg;
+  reg  [              2:0] fin_age_reg;
+  reg  [`ALK_TBL_ST_W-1:0] fin_status_reg;
+  reg  [              1:0] fin_way_reg;
+  reg  [        ENTRY_W:0] fin_entry_reg;
+
+  // pending events
+  reg                      learn_pend_reg;
+  reg                      drop_pend_reg;
+  reg  [              2:0] age_count_reg;
+
+  wire                     lq_valid;
+  wire                     lq_ready;
+  wire [    LEARN_Q_W-1:0] lq_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the queue fill level is not needed, a full queue shows as wr_ready low
+  wire [ LEARN_Q_ADDR_W:0] lq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire                     f_done;
+  wire                     f_write;
+  wire                     c_move;
+  wire                     room;
+  wire                     hazard;
+  wire                     start_ok;
+  wire                     pick_csr;
+  wire                     pick_sweep;
+  wire                     pick_learn;
+  wire                     pick_any;
+  wire [        SET_W-1:0] pick_set;
+  reg  [         OP_W-1:0] pick_op;
+
+  wire                     ram_en;
+  wire                     ram_we;
+  wire [        SET_W-1:0] ram_addr;
+  wire [       WORD_W-1:0] ram_wdata;
+  wire [              3:0] act_rd_bits;
+  wire                     act_wr_valid;
+  wire [        SET_W-1:0] act_wr_set;
+  wire [              3:0] act_wr_bits;
+  wire [              3:0] act_wr_mask;
+
+  // learn queue
+  alk_fifo #(
+      .WIDTH (LEARN_Q_W),
+      .ADDR_W(LEARN_Q_ADDR_W)
+  ) u_learn_queue (
+      .clk     (clk),
+      .rst     (rst),
+      .wr_valid(learn_valid),
+      .wr_ready(learn_ready),
+      .wr_data (learn_data),
+      .rd_valid(lq_valid),
+      .rd_ready(lq_ready),
+      .rd_data (lq_data),
+      .count   (lq_count)
+  );
+
+  // an op finishes once the events of the previous one are out, and waits for a free cycle
+  // when it writes its set
+  assign f_done = f_valid_reg && !learn_pend_reg && !drop_pend_reg && (age_count_reg == 3'd0) &&
+      !(fin_mac_write_reg && lk_en);
+  assign f_write = f_done && fin_mac_write_reg;
+  assign c_move = c_valid_reg && (!f_valid_reg || f_done);
+
+  // a read is issued only when its data can move on to the compare step the next cycle, and
+  // never while an older op of the same set may still write it
+  assign room = !d_valid_reg && (!c_valid_reg || c_move);
+  assign hazard = (d_valid_reg && d_op_reg[OF_SET+:SET_W] == pick_set) ||
+      (c_valid_reg && c_op_reg[OF_SET+:SET_W] == pick_set) ||
+      (f_valid_reg && f_set_reg == pick_set && !(f_done && !fin_mac_write_reg));
+
+  // request pick, table access first, then the sweep, then learns
+  assign pick_set = csr_valid ? csr_set : (sweep_valid ? sweep_set : lq_data[`ALK_LEARN_W+:SET_W]);
+  assign start_ok = enable && !init_valid && !lk_en && !f_write && room && !hazard;
+  assign pick_csr = start_ok && csr_valid;
+  assign pick_sweep = start_ok && !csr_valid && sweep_valid;
+  assign pick_learn = start_ok && !csr_valid && !sweep_valid && lq_valid;
+  assign pick_any = pick_csr || pick_sweep || pick_learn;
+
+  assign csr_ready = pick_csr;
+  assign sweep_ready = pick_sweep;
+  assign lq_ready = pick_learn;
+
+  always @(*) begin
+    pick_op = {OP_W{1'b0}};
+    pick_op[OF_SET+:SET_W] = pick_set;
+    pick_op[OF_OP+:`ALK_TBL_OP_W] = csr_op;
+    pick_op[OF_WAY+:2] = csr_way;
+    if (csr_valid) begin
+      pick_op[OF_KIND+:2] = KIND_CSR;
+      pick_op[OF_MAC+:48] = csr_entry[`ALK_MACE_MAC];
+      pick_op[OF_VID+:12] = csr_entry[`ALK_MACE_VID];
+      pick_op[OF_MASK+:16] = csr_entry[`ALK_MACE_MASK];
+      pick_op[OF_STATIC] = csr_entry[`ALK_MACE_STATIC];
+      pick_op[OF_VALID] = csr_entry[`ALK_MACE_VALID];
+      pick_op[OF_ACTIVE] = csr_entry[`ALK_MACE_ACTIVE];
+    end else begin
+      pick_op[OF_KIND+:2] = sweep_valid ? KIND_SWEEP : KIND_LEARN;
+      pick_op[OF_MAC+:48] = lq_data[`ALK_LEARN_MAC];
+      pick_op[OF_VID+:12] = lq_data[`ALK_LEARN_VID];
+      pick_op[OF_MASK+:16] = 16'd1 << lq_data[`ALK_LEARN_PORT];
+      pick_op[OF_VALID] = 1'b1;
+      pick_op[OF_ACTIVE] = 1'b1;
+    end
+  end
+
+  // bank port, lookups first
+  assign ram_en = init_valid || lk_en || pick_any || f_write;
+  assign ram_we = init_valid || f_write;
+  assign ram_addr = init_valid ? init_set : (lk_en ? lk_set : (f_write ? f_set_reg : pick_set));
+  assign ram_wdata = init_valid ? {WORD_W{1'b0}} : fin_word_reg;
+
+  alk_ram_sp #(
+      .DEPTH (SETS),
+      .WIDTH (WORD_W),
+      .ADDR_W(SET_W)
+  ) u_table (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(rd_word)
+  );
+
+  // activity bits
+  assign act_wr_valid = init_valid || (f_done && fin_act_write_reg);
+  assign act_wr_set   = init_valid ? init_set : f_set_reg;
+  assign act_wr_bits  = init_valid ? 4'd0 : fin_act_bits_reg;
+  assign act_wr_mask  = init_valid ? 4'hF : fin_act_mask_reg;
+
+  alk_fdb_activity #(
+      .SETS (SETS),
+      .SET_W(SET_W)
+  ) u_activity (
+      .clk        (clk),
+      .rd_set     (d_op_reg[OF_SET+:SET_W]),
+      .rd_bits    (act_rd_bits),
+      .wr_valid   (act_wr_valid),
+      .wr_set     (act_wr_set),
+      .wr_bits    (act_wr_bits),
+      .wr_mask    (act_wr_mask),
+      .hit_a_valid(hit_a_valid),
+      .hit_a_set  (hit_a_set),
+      .hit_a_way  (hit_a_way),
+      .hit_b_valid(hit_b_valid),
+      .hit_b_set  (hit_b_set),
+      .hit_b_way  (hit_b_way)
+  );
+
+  // compare step fields
+  wire [              1:0] c_kind;
+  wire [`ALK_TBL_OP_W-1:0] c_op;
+  wire [              1:0] c_way;
+  wire [             47:0] c_mac;
+  wire [             11:0] c_vid;
+  wire [             15:0] c_mask;
+  wire                     c_static;
+  wire                     c_valid_in;
+  wire                     c_active_in;
+
+  assign c_kind = c_op_reg[OF_KIND+:2];
+  assign c_op = c_op_reg[OF_OP+:`ALK_TBL_OP_W];
+  assign c_way = c_op_reg[OF_WAY+:2];
+  assign c_mac = c_op_reg[OF_MAC+:48];
+  assign c_vid = c_op_reg[OF_VID+:12];
+  assign c_mask = c_op_reg[OF_MASK+:16];
+  assign c_static = c_op_reg[OF_STATIC];
+  assign c_valid_in = c_op_reg[OF_VALID];
+  assign c_active_in = c_op_reg[OF_ACTIVE];
+
+  // compare step
+  reg     [      ENTRY_W-1:0] way_entry     [0:3];
+  reg     [              3:0] way_valid;
+  reg     [              3:0] way_static;
+  reg     [              3:0] key_match;
+  reg     [              3:0] way_dynamic;
+  reg                         match_any;
+  reg     [              1:0] match_way;
+  reg                         free_any;
+  reg     [              1:0] free_way;
+  reg     [      ENTRY_W-1:0] match_entry;
+  reg     [      ENTRY_W-1:0] new_entry;
+  reg                         cmp_write_way;
+  reg     [              1:0] cmp_target;
+  reg     [              3:0] cmp_remove;
+  reg                         cmp_mac_write;
+  reg                         cmp_act_write;
+  reg     [              3:0] cmp_act_bits;
+  reg     [              3:0] cmp_act_mask;
+  reg                         cmp_learn;
+  reg                         cmp_drop;
+  reg     [              2:0] cmp_age;
+  reg     [`ALK_TBL_ST_W-1:0] cmp_status;
+  reg     [              1:0] cmp_way;
+  reg     [        ENTRY_W:0] cmp_entry;
+  reg     [       WORD_W-1:0] cmp_word;
+  integer                     w;
+
+  always @(*) begin
+    for (w = 0; w < 4; w = w + 1) begin
+      way_entry[w] = word_reg[w*ENTRY_W+:ENTRY_W];
+      way_valid[w] = way_entry[w][`ALK_MACE_VALID];
+      way_static[w] = way_entry[w][`ALK_MACE_STATIC];
+      way_dynamic[w] = way_valid[w] && !way_static[w];
+      key_match[w]   = way_valid[w] && (way_entry[w][`ALK_MACE_MAC] == c_mac) &&
+          (way_entry[w][`ALK_MACE_VID] == c_vid);
+    end
+
+    match_any = |key_match;
+    match_way = key_match[0] ? 2'd0 : (key_match[1] ? 2'd1 : (key_match[2] ? 2'd2 : 2'd3));
+    free_any = !(&way_valid);
+    free_way = !way_valid[0] ? 2'd0 : (!way_valid[1] ? 2'd1 : (!way_valid[2] ? 2'd2 : 2'd3));
+    match_entry = way_entry[match_way];
+
+    new_entry = {ENTRY_W{1'b0}};
+    new_entry[`ALK_MACE_MAC] = c_mac;
+    new_entry[`ALK_MACE_VID] = c_vid;
+    new_entry[`ALK_MACE_MASK] = c_mask;
+    new_entry[`ALK_MACE_STATIC] = c_static;
+    new_entry[`ALK_MACE_VALID] = 1'b1;
+
+    cmp_write_way = 1'b0;
+    cmp_target = match_way;
+    cmp_remove = 4'd0;
+    cmp_act_write = 1'b0;
+    cmp_act_bits = 4'd0;
+    cmp_act_mask = 4'd0;
+    cmp_learn = 1'b0;
+    cmp_drop = 1'b0;
+    cmp_age = 3'd0;
+    cmp_status = `ALK_TBL_ST_OK;
+    cmp_way = c_way;
+    cmp_entry = {(ENTRY_W + 1) {1'b0}};
+
+    case (c_kind)
+      KIND_LEARN: begin
+        if (match_any) begin
+          if (!match_entry[`ALK_MACE_STATIC]) begin
+            cmp_act_write = 1'b1;
+            cmp_act_bits  = 4'hF;
+            cmp_act_mask  = 4'd1 << match_way;
+            if (match_entry[`ALK_MACE_MASK] != c_mask) begin
+              cmp_write_way = 1'b1;
+              cmp_learn = 1'b1;
+            end
+          end
+        end else if (free_any) begin
+          cmp_target = free_way;
+          cmp_write_way = 1'b1;
+          cmp_learn = 1'b1;
+          cmp_act_write = 1'b1;
+          cmp_act_bits = 4'hF;
+          cmp_act_mask = 4'd1 << free_way;
+        end else begin
+          cmp_drop = 1'b1;
+        end
+      end
+
+      KIND_SWEEP: begin
+        cmp_remove = way_dynamic & ~act_reg;
+        cmp_age = {2'd0, cmp_remove[0]} + {2'd0, cmp_remove[1]} + {2'd0, cmp_remove[2]} +
+            {2'd0, cmp_remove[3]};
+        cmp_act_write = 1'b1;
+        cmp_act_bits = 4'd0;
+        cmp_act_mask = act_reg & way_dynamic;
+      end
+
+      default: begin
+        case (c_op)
+          `ALK_TBL_OP_READ: begin
+            cmp_entry = {act_reg[c_way], way_entry[c_way]};
+          end
+
+          `ALK_TBL_OP_WRITE: begin
+            // a write by index must not create a second copy of a key in its set
+            if (c_valid_in && |(key_match & ~(4'd1 << c_way))) begin
+              cmp_status = `ALK_TBL_ST_REFUSED;
+            end else begin
+              cmp_target = c_way;
+              cmp_write_way = 1'b1;
+              cmp_act_write = 1'b1;
+              cmp_act_bits = {4{c_active_in}};
+              cmp_act_mask = 4'd1 << c_way;
+              cmp_entry = {c_active_in, new_entry};
+              cmp_entry[`ALK_MACE_VALID] = c_valid_in;
+            end
+          end
+
+          `ALK_TBL_OP_LOOKUP: begin
+            if (match_any) begin
+              cmp_way   = match_way;
+              cmp_entry = {act_reg[match_way], match_entry};
+            end else begin
+              cmp_status = `ALK_TBL_ST_NOTFOUND;
+            end
+          end
+
+          `ALK_TBL_OP_INSERT: begin
+            if (match_any || free_any) begin
+              cmp_target = match_any ? match_way : free_way;
+              cmp_way = cmp_target;
+              cmp_write_way = 1'b1;
+              cmp_act_write = 1'b1;
+              cmp_act_bits = 4'hF;
+              cmp_act_mask = 4'd1 << cmp_target;
+              cmp_entry = {1'b1, new_entry};
+            end else begin
+              cmp_status = `ALK_TBL_ST_FULL;
+            end
+          end
+
+          // delete, the other ops are refused before they reach a bank
+          default: begin
+            if (match_any) begin
+              cmp_way = match_way;
+              cmp_remove = 4'd1 << match_way;
+              cmp_act_write = 1'b1;
+              cmp_act_bits = 4'd0;
+              cmp_act_mask = 4'd1 << match_way;
+              cmp_entry = {act_reg[match_way], match_entry};
+            end else begin
+              cmp_status = `ALK_TBL_ST_NOTFOUND;
+            end
+          end
+        endcase
+      end
+    endcase
+
+    cmp_mac_write = cmp_write_way || (|cmp_remove);
+    for (w = 0; w < 4; w = w + 1) begin
+      if (cmp_write_way && cmp_target == w[1:0]) begin
+        cmp_word[w*ENTRY_W+:ENTRY_W] = new_entry;
+        if (c_kind == KIND_CSR && c_op == `ALK_TBL_OP_WRITE) begin
+          cmp_word[w*ENTRY_W+`ALK_MACE_VALID] = c_valid_in;
+        end
+      end else if (cmp_remove[w]) begin
+        cmp_word[w*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
+      end else begin
+        cmp_word[w*ENTRY_W+:ENTRY_W] = way_entry[w];
+      end
+    end
+  end
+
+  // op steps
+  always @(posedge clk) begin
+    if (rst) begin
+      d_valid_reg <= 1'b0;
+      c_valid_reg <= 1'b0;
+      f_valid_reg <= 1'b0;
+    end else begin
+      d_valid_reg <= pick_any;
+      if (d_valid_reg) begin
+        c_valid_reg <= 1'b1;
+      end else if (c_move) begin
+        c_valid_reg <= 1'b0;
+      end
+      if (c_move) begin
+        f_valid_reg <= 1'b1;
+      end else if (f_done) begin
+        f_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick_any) begin
+      d_op_reg <= pick_op;
+    end
+    if (d_valid_reg) begin
+      c_op_reg <= d_op_reg;
+      word_reg <= rd_word;
+      act_reg  <= act_rd_bits;
+    end
+    if (c_move) begin
+      f_kind_reg <= c_kind;
+      f_set_reg <= c_op_reg[OF_SET+:SET_W];
+      fin_mac_write_reg <= cmp_mac_write;
+      fin_word_reg <= cmp_word;
+      fin_act_write_reg <= cmp_act_write;
+      fin_act_bits_reg <= cmp_act_bits;
+      fin_act_mask_reg <= cmp_act_mask;
+      fin_learn_reg <= cmp_learn;
+      fin_drop_reg <= cmp_drop;
+      fin_age_reg <= cmp_age;
+      fin_status_reg <= cmp_status;
+      fin_way_reg <= cmp_way;
+      fin_entry_reg <= cmp_entry;
+    end
+  end
+
+  // completion and events
+  always @(posedge clk) begin
+    if (rst) begin
+      csr_done <= 1'b0;
+      learn_pend_reg <= 1'b0;
+      drop_pend_reg <= 1'b0;
+      age_count_reg <= 3'd0;
+    end else begin
+      csr_done <= f_done && (f_kind_reg == KIND_CSR);
+      if (f_done) begin
+        learn_pend_reg <= fin_learn_reg;
+        drop_pend_reg  <= fin_drop_reg;
+        age_count_reg  <= fin_age_reg;
+      end else begin
+        if (evt_learn_ack) begin
+          learn_pend_reg <= 1'b0;
+        end
+        if (evt_drop_ack) begin
+          drop_pend_reg <= 1'b0;
+        end
+        if (evt_age_ack && age_count_reg != 3'd0) begin
+          age_count_reg <= age_count_reg - 3'd1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f_done && f_kind_reg == KIND_CSR) begin
+      csr_status <= fin_status_reg;
+      csr_way_out <= fin_way_reg;
+      csr_entry_out <= fin_entry_reg;
+    end
+  end
+
+  assign evt_learn_pending = learn_pend_reg;
+  assign evt_drop_pending  = drop_pend_reg;
+  assign evt_age_pending   = age_count_reg != 3'd0;
+
+endmodule
