@@ -1,0 +1,234 @@
+==========================
+Receive port (alk_port_rx)
+==========================
+
+Each port has one receive unit. In the MAC domain it accepts the frame beats of the MAC's AXI4-Stream
+channel, stamps each frame with the replica time of its first beat and writes every beat into an
+asynchronous FIFO. In the core domain it reads one beat per cycle, passes the beats on to the input buffer,
+and parses the start of each frame. For every frame it sends one header request to the forwarding
+database, one tail report to ``alk_psfp`` and, for an error-free PTP event message, one rx time stamp
+record to ``alk_time``.
+
+The unit never back-pressures the MAC outside reset. The MAC writes at most one beat per 6.4 ns and the
+core reads one beat per 1.875 ns, so the crossing FIFO of eight words never fills.
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk_core``, ``rst_core``
+     - in
+     - 1
+     - Core clock and core reset, synchronous, active high.
+   * - ``port_rst_core``
+     - in
+     - 1
+     - Port reset in the core domain, from ``alk_port_reset``.
+   * - ``mac_clk``, ``port_rst_mac``
+     - in
+     - 1
+     - MAC clock and the port reset in the MAC domain.
+   * - ``mac_time``, ``mac_time_valid``
+     - in
+     - 80, 1
+     - Replica time ``{seconds[47:0], nanoseconds[31:0]}`` in the MAC domain, and its lock flag.
+   * - ``core_ready``
+     - in
+     - 1
+     - All init sweeps done (core domain).
+   * - ``s_rx_tvalid``, ``s_rx_tready``
+     - in, out
+     - 1
+     - Receive handshake (MAC domain).
+   * - ``s_rx_tdata``, ``s_rx_tkeep``, ``s_rx_tlast``
+     - in
+     - 64, 8, 1
+     - Frame bytes, byte 0 of the frame in bits 7:0 of its first beat. Keep is contiguous from bit 0.
+   * - ``s_rx_tuser``
+     - in
+     - 2
+     - ``ALK_RX_TUSER_ERR`` (frame error, read with ``tlast``) and ``ALK_RX_TUSER_EXP`` (express marker,
+       read on the first beat).
+   * - ``cfg_default_vid``, ``cfg_default_pcp``
+     - in
+     - 12, 3
+     - Port VID and priority for untagged and priority-tagged frames.
+   * - ``cfg_max_len``
+     - in
+     - 11
+     - Largest accepted frame in bytes.
+   * - ``m_beat_valid``, ``m_beat_data``, ``m_beat_keep``, ``m_beat_last``, ``m_beat_error``
+     - out
+     - 1, 64, 8, 1, 1
+     - Beat stream to ``alk_ibuf``, without ready.
+   * - ``m_hdr_valid``, ``m_hdr_ready``, ``m_hdr_data``
+     - out, in, out
+     - 1, 1, 211
+     - Header request (``ALK_HDR_*``).
+   * - ``m_tail_valid``, ``m_tail_ready``, ``m_tail_data``
+     - out, in, out
+     - 1, 1, 35
+     - Tail report (``ALK_TAIL_*``).
+   * - ``m_rxts_valid``, ``m_rxts_data``
+     - out
+     - 1, 100
+     - Rx time stamp record (``ALK_TSREC_*``), a one-cycle pulse.
+
+MAC side
+========
+
+``s_rx_tready`` is high unless ``port_rst_mac`` is asserted, ``core_ready`` (through a two-flop
+synchronizer) is low, or the crossing FIFO is full. The last condition never occurs once the port is out of
+reset, and a bound checker asserts it. Each accepted beat is written into the FIFO together with its keep,
+last, error and express bits, the current ``mac_time`` and ``mac_time_valid``. The core side takes the time
+of the first beat of each frame as the frame's ingress time stamp.
+
+The first beat accepted after a port reset starts a frame. The MAC is reset with the port when the reset
+comes from ``mac_rst``. A MAC that is not reset with the port (a core reset) must restart at a frame
+boundary, because a frame tail it resumes is taken as a new frame.
+
+Beat stream
+===========
+
+A beat read from the FIFO reaches ``m_beat_*`` two core cycles later. Let ``offset`` be the number of bytes
+before the beat in its frame and ``L`` the frame length. The beat is forwarded when ``offset`` is below
+``cfg_max_len``. A later beat is dropped, except the MAC's last beat, which is replaced by a closing beat
+with ``last`` and ``error`` set and its data and keep left undefined. Inside a frame every forwarded beat
+has a full keep.
+
+``m_beat_error`` is set on the last beat of a frame when any of these holds:
+
+* the MAC's error flag was set with ``tlast``,
+* ``L`` is below 64 bytes (runt),
+* ``L`` is above ``cfg_max_len`` (too long),
+* the frame was cut by a port reset.
+
+``cfg_max_len`` must not change while frames are received, and it must be at most 2,000 so that a frame
+fits in 32 cells.
+
+Header request
+==============
+
+The parser reads the first four beats of every frame into registers. The outer tag is present when bytes
+12 and 13 hold 0x8100 or 0x88A8, and an inner tag is present when the outer tag is followed by 0x8100. The
+payload starts at byte ``P``, which is 14 with no tag, 18 with one and 22 with two. The header request is
+sent one cycle after the beat that completes byte ``P - 1`` leaves on ``m_beat_*``, or, when the frame ends
+earlier, one cycle after its last beat with ``ALK_HDR_SHORT`` set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``DA``, ``SA``
+     - Bytes 0 to 5 and 6 to 11, the first byte in bits 47:40.
+   * - ``TAGGED``
+     - The outer tag is present.
+   * - ``VID``
+     - The outer tag's VID, or ``cfg_default_vid`` when there is no tag or the VID is 0.
+   * - ``PCP``, ``DEI``
+     - The outer tag's PCP and DEI, or ``cfg_default_pcp`` and 0 without a tag.
+   * - ``ETYPE``
+     - Bytes ``P - 2`` and ``P - 1``.
+   * - ``EXPRESS``
+     - The express marker of the first beat.
+   * - ``SHORT``
+     - The frame ended before byte ``P - 1``. The fields above are then undefined, except ``EXPRESS`` and
+       ``TS``.
+   * - ``TS``
+     - ``mac_time`` at the first beat.
+
+PTP event detection
+===================
+
+A frame is a PTP event message in either of two forms, and in both the whole PTP header up to the sequence
+ID must lie inside the frame.
+
+* EtherType 0x88F7, with ``messageType`` (low nibble of byte ``P``) from 0 to 3. The sequence ID is at bytes
+  ``P + 30`` and ``P + 31``.
+* EtherType 0x0800 with an IPv4 header of version 4 and an IHL of at least 5, protocol 17, fragment offset 0
+  and UDP destination port 319 at bytes ``U + 2`` and ``U + 3``, where ``U = P + 4 * IHL``. The PTP header
+  starts at ``U + 8``. Its ``messageType`` is reported as it is, because port 319 carries only event
+  messages.
+
+The offsets behind the IPv4 header depend on IHL, so they are computed once the third beat is in, and the
+fields are captured as their beats pass. No field used by this rule lies below byte 36, which leaves the two
+cycles that the offsets need.
+
+Tail report and rx time stamp
+=============================
+
+The tail report is written one cycle after the last beat leaves on ``m_beat_*``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``LEN``
+     - Frame length in bytes as received from the MAC, saturating at 2,047.
+   * - ``ERR``
+     - The MAC's error flag, or the frame was cut by a port reset.
+   * - ``RUNT``
+     - The length is below 64 bytes.
+   * - ``LONG``
+     - The length is above ``cfg_max_len``.
+   * - ``PTP``, ``MSGTYPE``, ``SEQID``
+     - The frame is a PTP event message by the rule above, with its message type and sequence ID. The flag
+       does not depend on ``ERR``, ``RUNT`` or ``LONG``. Both fields are 0 when ``PTP`` is clear.
+
+An rx time stamp record ``{SEQID, MSGTYPE, TS}`` is sent in the same cycle for a PTP event frame with
+``ERR``, ``RUNT`` and ``LONG`` clear, when ``mac_time_valid`` was high at its first beat. A time stamp taken
+from a replica that is not locked carries no usable time, so none is sent.
+
+Queues and rates
+================
+
+Header requests and tail reports wait in their own FIFOs of eight entries, so back-pressure from
+``alk_fdb`` and ``alk_psfp`` loses nothing. A bound checker asserts that neither FIFO is written while
+full. A 64-byte frame with its preamble and the minimum inter-frame gap takes 36 core cycles at line rate,
+so the depth covers bursts as long as fdb and psfp each serve the port at least once every 32 cycles on
+average. A MAC that sends a long run of runts faster than that can fill them, which the checker reports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Cycles
+   * - FIFO output to ``m_beat_valid``
+     - 2 core cycles
+   * - Completing beat on ``m_beat_*`` to ``m_hdr_valid``
+     - 1 core cycle, when the header FIFO is empty
+   * - Last beat on ``m_beat_*`` to ``m_tail_valid`` and ``m_rxts_valid``
+     - 1 core cycle, when the tail FIFO is empty
+   * - Reset end to ``s_rx_tready``
+     - The MAC cycle in which ``port_rst_mac`` falls, or 2 MAC cycles after ``core_ready`` rises
+
+Reset
+=====
+
+``rst_core`` clears the core side, both frame FIFOs and every frame in flight, with no header or tail.
+
+``port_rst_core`` and ``port_rst_mac`` reset the two halves of the crossing FIFO together. The core side
+stops reading at once. When a frame has started on ``m_beat_*`` and has not ended, the unit closes it with
+one beat that has ``last`` and ``error`` set and a keep of zero, sends its header request if it was not sent
+yet (with ``SHORT`` when the header was incomplete), and writes its tail report with ``ERR`` set and
+``LEN`` equal to the bytes forwarded. The closing beat leaves within three core cycles of the reset, and the
+port is then silent until both halves are out of reset. Beats still in the FIFO are lost, and a frame none
+of whose beats had been read leaves no trace. ``s_rx_tready`` stays low while ``port_rst_mac`` is
+asserted.
+
+Verification
+============
+
+The ingress testbench (``dv/ingress``) runs four receive units on their own MAC clocks (156.25 MHz with
+offsets up to 100 ppm and a random phase) with ``alk_psfp`` and a behavioural stand-in for ``alk_fdb``.
+Every frame is checked against a model of the parser written in the testbench: each beat, the header
+fields, the tail report, the rx time stamp record and the verdict. The results are listed in the
+specification of ``alk_psfp``.
