@@ -1,0 +1,154 @@
+==============================
+Transmit port (alk_port_tx)
+==============================
+
+The transmit port carries the frames that ``alk_obuf`` streams for one port from the core domain into the
+port's MAC domain and drives the two AXI4-Stream masters, express and preemptable, of the MAC merge
+sublayer. Each channel has its own asynchronous FIFO. A frame leaves its channel when ``alk_tsel``
+launches it, and then without gaps until ``tlast``. The unit reports the start of every frame back to
+``alk_obuf`` as a commit, and it time-stamps PTP event frames with the replica time of their first beat.
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Domain
+     - Meaning
+   * - ``clk_core``, ``port_rst_core``
+     - in
+     - 1
+     - core
+     - Core clock and core half of the port reset.
+   * - ``mac_clk``, ``port_rst_mac``
+     - in
+     - 1
+     - MAC
+     - MAC clock and MAC half of the port reset.
+   * - ``mac_time``
+     - in
+     - 80
+     - MAC
+     - Replica time ``{seconds, ns}``.
+   * - ``s_tx_valid``, ``s_tx_ready``, ``s_tx_channel``
+     - in, out, in
+     - 1, 2, 1
+     - core
+     - Beat from ``alk_obuf``. It moves when ``s_tx_valid`` and ``s_tx_ready[s_tx_channel]`` are high.
+   * - ``s_tx_data``, ``s_tx_keep``, ``s_tx_last``, ``s_tx_user``
+     - in
+     - 64, 8, 1, 5
+     - core
+     - Beat contents and sideband (``ALK_TXU_*``: class, PTP, first).
+   * - ``m_commit_valid``, ``m_commit_class``
+     - out
+     - 1, 3
+     - core
+     - One pulse per frame whose first beat the MAC accepted, with its class.
+   * - ``launch``
+     - in
+     - 2
+     - MAC
+     - Start the head frame of the channel.
+   * - ``chan_head_ready``
+     - out
+     - 2
+     - MAC
+     - The head frame cannot underrun.
+   * - ``chan_frame_done``
+     - out
+     - 2
+     - MAC
+     - The last beat of a frame is accepted in this cycle.
+   * - ``chan_busy``
+     - out
+     - 2
+     - MAC
+     - From the launch cycle to the cycle of the last accepted beat.
+   * - ``m_txe_*``, ``m_txp_*``
+     - out, ``tready`` in
+     - 1, 64, 8, 1
+     - MAC
+     - AXI4-Stream masters (``tvalid``, ``tready``, ``tdata``, ``tkeep``, ``tlast``), express and preemptable.
+   * - ``m_txts_valid``, ``m_txts_data``
+     - out
+     - 1, 100
+     - MAC
+     - Egress time stamp record (``ALK_TSREC_*``), a one-cycle pulse.
+
+Channel FIFOs
+=============
+
+Each channel has an asynchronous FIFO of 32 beats that holds data, keep, last and the sideband.
+``s_tx_ready[ch]`` is high while the channel's FIFO has room, and it does not depend on ``s_tx_valid`` or
+``s_tx_channel``.
+
+A frame may start only when it cannot underrun, which is the case once its last beat or at least eight of
+its beats are in the FIFO, because ``alk_obuf`` then delivers at least a cell every two slots to the
+channel. The core side counts the beats of the frame being written and, when the frame reaches its last or
+its eighth beat, sends a token through a second asynchronous FIFO of eight entries. The token is held back
+four core cycles so that it cannot be seen in the MAC domain before the beats it stands for, whatever the
+synchronizers of the two FIFOs resolve. ``chan_head_ready`` is high while a token is waiting, and a launch
+takes one.
+
+Launch and output
+=================
+
+Each master has one output register. From a launch until the last beat, the register is reloaded from the
+FIFO whenever it is empty or its beat is accepted. The first beat is offered in the cycle after the launch,
+and each further beat in the cycle after the previous one is accepted, so a frame is never interrupted.
+``tvalid`` and the payload hold while ``tready`` is low. Beats in the FIFO that have not been launched are
+never offered.
+
+``chan_busy`` is high in the launch cycle and until the last beat is accepted, and ``chan_frame_done`` is
+high in the cycle that beat is accepted.
+
+Commits
+=======
+
+The first accepted beat of every frame produces a commit with the class from its sideband. Each channel
+keeps its commit in a register until the single write port of a four-entry asynchronous FIFO into the core
+takes it, the express channel first, so commits of both channels in the same MAC cycle are both delivered.
+The core side reads one commit per cycle onto ``m_commit_valid``. Frames are at least eight beats long, so
+a register is always free again before its channel's next frame starts.
+
+Egress time stamps
+==================
+
+The replica time in the cycle of the first accepted beat is the frame's egress time stamp. A frame whose
+sideband has the PTP flag set is parsed as it passes, with the rule of ``alk_port_rx``: up to two tags,
+EtherType 0x88F7 with the PTP header right after it, or IPv4 with UDP, where the PTP header follows the
+IPv4 header (of ``4 * IHL`` bytes) and the 8-byte UDP header. The message type is the low nibble of the
+first byte of the PTP header and the sequence ID is in its bytes 30 and 31. The parser looks at the current
+and the previous beat, and the offsets are known at the third beat. A field counts only if all its bytes are
+inside the frame.
+
+One cycle after the last beat, a frame with the PTP flag and both fields found gives a record
+``{SEQID, MSGTYPE, TIME}``. Records of the two channels are held one each and leave one per cycle, express
+first, on ``m_txts_*``. ``alk_time`` queues them per port.
+
+Reset
+=====
+
+``port_rst_core`` and ``port_rst_mac`` reset both halves of every crossing (data, token, commit) together.
+In the MAC domain the output registers clear, so a frame on the wire ends without ``tlast``, and its commit
+and time stamp are lost if they had not left. No beat is offered during the reset, and after it only
+frames written after the reset and then launched are sent. ``s_tx_ready`` is low while ``port_rst_core`` is
+high.
+
+Verification
+============
+
+``alk_port_tx`` is tested with ``alk_tsel`` in ``dv/egress/tb_egress.sv`` (see the transmission selection
+specification for the list of tests). The MAC model compares every byte of every frame and the length, and
+takes the replica time at each first accepted beat to check the time stamp, the message type and the
+sequence ID of every PTP frame (0x88F7 with and without a tag, IPv4 with options and UDP, with and without a
+tag). The bound checker asserts on each master that ``tvalid`` holds until ``tready``, that the payload
+is stable while it waits, that there is no gap inside a frame, that keep is full except on the last beat
+and contiguous on it, and that nothing is offered in reset. It also checks that the first beat after a
+launch carries the sideband's first flag, that no token is lost, and that no commit or record is
+overwritten before it leaves.

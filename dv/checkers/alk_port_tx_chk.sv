@@ -1,0 +1,137 @@
+module alk_port_tx_chan_chk (
+    input logic        clk_core,
+    input logic        port_rst_core,
+    input logic        s_ready,
+    input logic        mac_clk,
+    input logic        port_rst_mac,
+    input logic        launch,
+    input logic        head_ready,
+    input logic        busy,
+    input logic        frame_done,
+    input logic        m_tvalid,
+    input logic        m_tready,
+    input logic [63:0] m_tdata,
+    input logic [7:0]  m_tkeep,
+    input logic        m_tlast,
+    input logic        first_accept,
+    input logic        user_first,
+    input logic        token_wr_valid,
+    input logic        token_wr_ready
+);
+
+  logic in_frame;
+
+  always_ff @(posedge mac_clk) begin
+    if (port_rst_mac) in_frame <= 1'b0;
+    else if (m_tvalid && m_tready) in_frame <= !m_tlast;
+  end
+
+  // AXI4-Stream master
+  a_tvalid_held :
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac) m_tvalid && !m_tready |=> m_tvalid)
+  else $error("tvalid dropped before tready");
+
+  a_payload_stable :
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+      m_tvalid && !m_tready |=> $stable(m_tdata) && $stable(m_tkeep) && $stable(m_tlast))
+  else $error("payload changed while waiting for tready");
+
+  a_no_gap :
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac) in_frame |-> m_tvalid)
+  else $error("gap inside a frame");
+
+  a_keep_full :
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac) m_tvalid && !m_tlast |-> m_tkeep == 8'hff)
+  else $error("partial keep before the last beat");
+
+  a_keep_contiguous :
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+      m_tvalid && m_tlast |-> m_tkeep != 8'h00 && ((m_tkeep + 8'h01) & m_tkeep) == 8'h00)
+  else $error("last keep not contiguous from byte 0");
+
+  a_quiet_in_reset :
+  assert property (@(posedge mac_clk) port_rst_mac |=> !m_tvalid)
+  else $error("beat offered during port reset");
+
+  // framing against the launcher
+  a_launch_head_ready :
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac) launch |-> head_ready && !in_frame)
+  else $error("launch without a frame ready, or inside a frame");
+
+  a_first_is_frame_start :
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac) first_accept |-> user_first && !in_frame)
+  else $error("first beat after launch is not the start of a frame");
+
+  a_done_while_busy :
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac) frame_done |-> busy)
+  else $error("frame done outside a busy channel");
+
+  a_no_intake_in_reset :
+  assert property (@(posedge clk_core) port_rst_core |-> !s_ready)
+  else $error("beat accepted from obuf during port reset");
+
+  // crossing: a token is never dropped
+  a_token_room :
+  assert property (@(posedge clk_core) disable iff (port_rst_core) token_wr_valid |-> token_wr_ready)
+  else $error("channel token queue full");
+
+endmodule
+
+module alk_port_tx_chk (
+    input logic       mac_clk,
+    input logic       port_rst_mac,
+    input logic [1:0] first_accept,
+    input logic [1:0] commit_pend_reg,
+    input logic       commit_take_0,
+    input logic       commit_take_1,
+    input logic [1:0] rec_valid,
+    input logic [1:0] rec_pend_reg,
+    input logic       rec_take_0,
+    input logic       rec_take_1
+);
+
+  // commits and records are held until taken, never overwritten
+  a_commit_0_kept :
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+      first_accept[0] |-> !commit_pend_reg[0] || commit_take_0)
+  else $error("express commit overwritten before it crossed");
+
+  a_commit_1_kept :
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+      first_accept[1] |-> !commit_pend_reg[1] || commit_take_1)
+  else $error("preemptable commit overwritten before it crossed");
+
+  a_record_0_kept :
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+      rec_valid[0] |-> !rec_pend_reg[0] || rec_take_0)
+  else $error("express time stamp overwritten");
+
+  a_record_1_kept :
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+      rec_valid[1] |-> !rec_pend_reg[1] || rec_take_1)
+  else $error("preemptable time stamp overwritten");
+
+endmodule
+
+bind alk_port_tx_chan alk_port_tx_chan_chk u_chk (
+    .clk_core      (clk_core),
+    .port_rst_core (port_rst_core),
+    .s_ready       (s_ready),
+    .mac_clk       (mac_clk),
+    .port_rst_mac  (port_rst_mac),
+    .launch        (launch),
+    .head_ready    (head_ready),
+    .busy          (busy),
+    .frame_done    (frame_done),
+    .m_tvalid      (m_tvalid),
+    .m_tready      (m_tready),
+    .m_tdata       (m_tdata),
+    .m_tkeep       (m_tkeep),
+    .m_tlast       (m_tlast),
+    .first_accept  (first_accept),
+    .user_first    (user_first),
+    .token_wr_valid(token_delay_reg[TOKEN_DELAY-1]),
+    .token_wr_ready(token_wr_ready)
+);
+
+bind alk_port_tx alk_port_tx_chk u_chk (.*);

@@ -1,0 +1,9 @@
+TESTS += time_replica time_replica_seed2
+time_replica_FILES       := dv/time/tb_time.f
+time_replica_TOP         := tb_time
+time_replica_SEED        := 1
+time_replica_ARGS        :=
+time_replica_seed2_FILES := dv/time/tb_time.f
+time_replica_seed2_TOP   := tb_time
+time_replica_seed2_SEED  := 2
+time_replica_seed2_ARGS  :=

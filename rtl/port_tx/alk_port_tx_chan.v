@@ -1,0 +1,183 @@
+`include "alk_defs.vh"
+
+module alk_port_tx_chan (
+    // core side
+    input  wire                    clk_core,
+    input  wire                    port_rst_core,
+    input  wire                    s_valid,
+    output wire                    s_ready,
+    input  wire [ `ALK_DATA_W-1:0] s_data,
+    input  wire [ `ALK_KEEP_W-1:0] s_keep,
+    input  wire                    s_last,
+    input  wire [  `ALK_TXU_W-1:0] s_user,
+    // MAC side
+    input  wire                    mac_clk,
+    input  wire                    port_rst_mac,
+    input  wire                    launch,
+    output wire                    head_ready,
+    output wire                    frame_done,
+    output wire                    busy,
+    output wire                    m_tvalid,
+    input  wire                    m_tready,
+    output wire [ `ALK_DATA_W-1:0] m_tdata,
+    output wire [ `ALK_KEEP_W-1:0] m_tkeep,
+    output wire                    m_tlast,
+    output wire                    first_accept,
+    output wire [`ALK_CLASS_W-1:0] frame_class,
+    output wire                    frame_ptp
+);
+
+  localparam DW = `ALK_DATA_W;
+  localparam KW = `ALK_KEEP_W;
+  localparam UW = `ALK_TXU_W;
+  localparam BEAT_W = DW + KW + 1 + UW;
+  localparam DATA_ADDR_W = 5;
+  localparam TOKEN_ADDR_W = 3;
+  localparam TOKEN_DELAY = 4;
+
+  // core side: beats into the crossing, and a token once the frame cannot underrun
+  wire                   data_wr_ready;
+  wire                   push;
+  reg  [            2:0] beat_count_reg;
+  reg                    token_sent_reg;
+  reg  [TOKEN_DELAY-1:0] token_delay_reg;
+  wire                   token_now;
+
+  assign s_ready = data_wr_ready && !port_rst_core;
+  assign push = s_valid && s_ready;
+  assign token_now = push && !token_sent_reg && (s_last || (beat_count_reg == 3'd7));
+
+  always @(posedge clk_core) begin
+    if (port_rst_core) begin
+      beat_count_reg  <= 3'd0;
+      token_sent_reg  <= 1'b0;
+      token_delay_reg <= {TOKEN_DELAY{1'b0}};
+    end else begin
+      if (push) begin
+        if (s_last) begin
+          beat_count_reg <= 3'd0;
+          token_sent_reg <= 1'b0;
+        end else begin
+          if (beat_count_reg != 3'd7) begin
+            beat_count_reg <= beat_count_reg + 3'd1;
+          end
+          if (token_now) begin
+            token_sent_reg <= 1'b1;
+          end
+        end
+      end
+      // the token trails its beat by a few core cycles, so the MAC side never sees the token
+      // before the data pointer, whatever the synchronizers resolve
+      token_delay_reg <= {token_delay_reg[TOKEN_DELAY-2:0], token_now};
+    end
+  end
+
+  wire              data_rd_valid;
+  wire              pop;
+  wire [BEAT_W-1:0] data_rd_data;
+  wire              token_rd_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a token carries only its presence, and its queue never fills, which the checker asserts
+  wire              token_rd_data;
+  wire              token_wr_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  alk_async_fifo #(
+      .WIDTH (BEAT_W),
+      .ADDR_W(DATA_ADDR_W)
+  ) u_data (
+      .wr_clk  (clk_core),
+      .wr_rst  (port_rst_core),
+      .wr_valid(push),
+      .wr_ready(data_wr_ready),
+      .wr_data ({s_user, s_last, s_keep, s_data}),
+      .rd_clk  (mac_clk),
+      .rd_rst  (port_rst_mac),
+      .rd_valid(data_rd_valid),
+      .rd_ready(pop),
+      .rd_data (data_rd_data)
+  );
+
+  alk_async_fifo #(
+      .WIDTH (1),
+      .ADDR_W(TOKEN_ADDR_W)
+  ) u_token (
+      .wr_clk  (clk_core),
+      .wr_rst  (port_rst_core),
+      .wr_valid(token_delay_reg[TOKEN_DELAY-1]),
+      .wr_ready(token_wr_ready),
+      .wr_data (1'b1),
+      .rd_clk  (mac_clk),
+      .rd_rst  (port_rst_mac),
+      .rd_valid(token_rd_valid),
+      .rd_ready(launch),
+      .rd_data (token_rd_data)
+  );
+
+  assign head_ready = token_rd_valid;
+
+  // MAC side: one output register, reloaded on every accepted beat from launch to the last beat
+  reg           sending_reg;
+  reg           first_pend_reg;
+  reg           out_valid_reg;
+  reg           out_first_reg;
+  reg  [DW-1:0] out_data_reg;
+  reg  [KW-1:0] out_keep_reg;
+  reg           out_last_reg;
+  reg  [UW-1:0] out_user_reg;
+  wire          accept;
+  wire          load;
+
+  assign accept = out_valid_reg && m_tready;
+  assign load = (launch || sending_reg) && (!out_valid_reg || m_tready);
+  assign pop = load && data_rd_valid;
+
+  always @(posedge mac_clk) begin
+    if (port_rst_mac) begin
+      sending_reg    <= 1'b0;
+      first_pend_reg <= 1'b0;
+      out_valid_reg  <= 1'b0;
+      out_first_reg <= 1'b0;
+      out_last_reg  <= 1'b0;
+    end else begin
+      if (load) begin
+        out_valid_reg <= data_rd_valid;
+        if (data_rd_valid) begin
+          out_first_reg  <= launch || first_pend_reg;
+          first_pend_reg <= 1'b0;
+          out_last_reg   <= data_rd_data[DW+KW];
+          sending_reg    <= !data_rd_data[DW+KW];
+        end else begin
+          first_pend_reg <= launch || first_pend_reg;
+          sending_reg    <= 1'b1;
+        end
+      end else if (accept) begin
+        out_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge mac_clk) begin
+    if (pop) begin
+      out_data_reg <= data_rd_data[DW-1:0];
+      out_keep_reg <= data_rd_data[DW+:KW];
+      out_user_reg <= data_rd_data[DW+KW+1+:UW];
+    end
+  end
+
+  assign m_tvalid     = out_valid_reg;
+  assign m_tdata      = out_data_reg;
+  assign m_tkeep      = out_keep_reg;
+  assign m_tlast      = out_last_reg;
+  assign frame_done   = accept && out_last_reg;
+  assign busy         = launch || sending_reg || out_valid_reg;
+  assign first_accept = accept && out_first_reg;
+  assign frame_class  = out_user_reg[`ALK_TXU_CLASS];
+  assign frame_ptp    = out_user_reg[`ALK_TXU_PTP];
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the first flag of the sideband is only compared with the launch by the checker
+  wire user_first = out_user_reg[`ALK_TXU_FIRST];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/tsel/alk_tsel_launch.v
+rtl/tsel/alk_tsel.v
