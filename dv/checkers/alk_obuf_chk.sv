@@ -1,0 +1,252 @@
+`include "alk_defs.vh"
+
+module alk_obuf_chk #(
+    parameter int NUM_PORTS = 16
+) (
+    input logic                        clk,
+    input logic                        rst,
+    input logic                        port_rst,
+    input logic [                 2:0] slot_phase,
+    input logic [                 2:0] cell_phase,
+    input logic [                 2:0] k,
+    input logic                        init_done,
+    input logic                        s_cell_valid,
+    input logic                        s_cell_first,
+    input logic [       `ALK_CH_W-1:0] s_cell_hdr,
+    input logic [`ALK_NUM_CLASSES-1:0] ready,
+    input logic                        s_fetch_valid,
+    input logic                        s_fetch_ready,
+    input logic [    `ALK_CLASS_W-1:0] s_fetch_class,
+    input logic                        s_fetch_channel,
+    input logic                        s_commit_valid,
+    input logic [    `ALK_CLASS_W-1:0] s_commit_class,
+    input logic                        m_tx_valid,
+    input logic [                 1:0] m_tx_ready,
+    input logic                        m_tx_channel,
+    input logic [     `ALK_KEEP_W-1:0] m_tx_keep,
+    input logic                        m_tx_last,
+    input logic [`ALK_NUM_CLASSES-1:0] head_valid,
+    input logic [                 3:0] head_count,
+    input logic [                 9:0] free_count,
+    input logic                        link_step,
+    input logic                        reserve_now,
+    input logic [                 5:0] reserve_cells,
+    input logic                        enqueue,
+    input logic                        drop_free,
+    input logic [                 5:0] b_cells,
+    input logic [                 9:0] queued_cells         [`ALK_NUM_CLASSES],
+    input logic [                 9:0] frames               [`ALK_NUM_CLASSES],
+    input logic [                 9:0] unfetched            [`ALK_NUM_CLASSES],
+    input logic [                 9:0] committed            [`ALK_NUM_CLASSES],
+    input logic [                 9:0] guar_used            [`ALK_NUM_CLASSES],
+    input logic [                 9:0] shared_class         [`ALK_NUM_CLASSES],
+    input logic [                 9:0] shared_used,
+    input logic                        release_pending,
+    input logic [                 9:0] release_pending_cells,
+    input logic [                 9:0] reserve_avail,
+    input logic [                 9:0] shared_free
+);
+
+  localparam int NC = `ALK_NUM_CLASSES;
+  localparam int CELLS = 512;
+
+  // cells and reservations of frames still arriving
+  int cells_open;
+  int reserved_open;
+  int queued_sum;
+  int held_sum;
+  int shared_sum;
+
+  always_comb begin
+    queued_sum = 0;
+    held_sum   = 0;
+    shared_sum = 0;
+    for (int c = 0; c < NC; c++) begin
+      queued_sum += queued_cells[c];
+      held_sum += guar_used[c] + shared_class[c];
+      shared_sum += shared_class[c];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cells_open    <= 0;
+      reserved_open <= 0;
+    end else begin
+      cells_open <= cells_open + int'(link_step) - ((enqueue || drop_free) ? int'(b_cells) : 0);
+      reserved_open <= reserved_open + (reserve_now ? int'(reserve_cells) : 0) -
+          ((enqueue || drop_free) ? int'(b_cells) : 0);
+    end
+  end
+
+  // per-context cell count from the headers, to check the sender
+  int ctx_cells[NUM_PORTS*NC];
+  int ctx_need[NUM_PORTS*NC];
+  wire [$clog2(
+NUM_PORTS*NC
+)-1:0] ctx_index = {
+    s_cell_hdr[`ALK_CH_SRC] % NUM_PORTS, s_cell_hdr[`ALK_CH_CLASS]
+  };
+  wire [`ALK_LEN_W-1:0] hdr_len = s_cell_hdr[`ALK_CH_LEN];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int i = 0; i < NUM_PORTS * NC; i++) begin
+        ctx_cells[i] <= 0;
+        ctx_need[i]  <= 0;
+      end
+    end else if (s_cell_valid && s_cell_first) begin
+      if (s_cell_hdr[`ALK_CH_FIRST]) begin
+        ctx_need[ctx_index]  <= (int'(hdr_len) + 63) / 64;
+        ctx_cells[ctx_index] <= s_cell_hdr[`ALK_CH_LAST] ? 0 : 1;
+      end else begin
+        ctx_cells[ctx_index] <= s_cell_hdr[`ALK_CH_LAST] ? 0 : ctx_cells[ctx_index] + 1;
+      end
+    end
+  end
+
+  a_phase_tracks :
+  assert property (@(posedge clk) disable iff (rst) k == 3'(slot_phase - cell_phase));
+
+  // cell input
+  a_cell_phase :
+  assert property (@(posedge clk) disable iff (rst) s_cell_valid && s_cell_first |-> k == 3'd0);
+
+  a_cell_beats :
+  assert property (@(posedge clk) disable iff (rst)
+      s_cell_valid && s_cell_first |=> (s_cell_valid && !s_cell_first) [* 7]);
+
+  a_cell_after_init :
+  assert property (@(posedge clk) disable iff (rst) s_cell_valid |-> init_done);
+
+  a_first_in_order :
+  assert property (@(posedge clk) disable iff (rst)
+      s_cell_valid && s_cell_first && s_cell_hdr[`ALK_CH_FIRST] |-> ctx_cells[ctx_index] == 0);
+
+  a_cells_per_frame :
+  assert property (@(posedge clk) disable iff (rst)
+      s_cell_valid && s_cell_first && s_cell_hdr[`ALK_CH_LAST] |->
+          (s_cell_hdr[`ALK_CH_FIRST] ? (int'(hdr_len) + 63) / 64 == 1 :
+                                       ctx_cells[ctx_index] + 1 == ctx_need[ctx_index]));
+
+  // space: a first cell always finds its frame's cells
+  a_reserve_fits :
+  assert property (@(posedge clk) disable iff (rst)
+      reserve_now |-> int'(reserve_cells) <= int'(reserve_avail) + int'(shared_free));
+
+  a_pop_nonempty :
+  assert property (@(posedge clk) disable iff (rst) init_done && link_step |-> free_count != 0);
+
+  a_cells_conserved :
+  assert property (@(posedge clk) disable iff (rst)
+      init_done |-> int'(free_count) + queued_sum + cells_open == CELLS);
+
+  a_space_conserved :
+  assert property (@(posedge clk) disable iff (rst)
+      init_done |-> held_sum == queued_sum + reserved_open +
+          (release_pending ? int'(release_pending_cells) : 0));
+
+  a_space_ops_apart :
+  assert property (@(posedge clk) disable iff (rst) !(reserve_now && release_pending));
+
+  a_stored_within_reserved :
+  assert property (@(posedge clk) disable iff (rst) cells_open <= reserved_open);
+
+  a_shared_sum :
+  assert property (@(posedge clk) disable iff (rst) shared_sum == int'(shared_used));
+
+  a_space_bound :
+  assert property (@(posedge clk) disable iff (rst) held_sum <= CELLS);
+
+  // fetch and commit
+  a_fetch_held :
+  assert property (@(posedge clk) disable iff (rst || port_rst)
+      s_fetch_valid && !s_fetch_ready |=> s_fetch_valid && $stable(
+      s_fetch_class
+  ) && $stable(
+      s_fetch_channel
+  ));
+
+  a_fetch_has_frame :
+  assert property (@(posedge clk) disable iff (rst)
+      s_fetch_valid && s_fetch_ready |-> head_valid[s_fetch_class]);
+
+  a_commit_has_frame :
+  assert property (@(posedge clk) disable iff (rst)
+      s_commit_valid && !port_rst |->
+          frames[s_commit_class] - unfetched[s_commit_class] > committed[s_commit_class]);
+
+  a_head_count_step :
+  assert property (@(posedge clk) disable iff (rst) !port_rst |=> head_count == $past(
+      head_count
+  ) || head_count == $past(
+      head_count
+  ) + 4'd1);
+
+  // transmit
+  a_tx_ready :
+  assert property (@(posedge clk) disable iff (rst) m_tx_valid |-> m_tx_ready[m_tx_channel]);
+
+  a_tx_keep :
+  assert property (@(posedge clk) disable iff (rst)
+      m_tx_valid |-> m_tx_keep[0] && ((m_tx_keep & (m_tx_keep + 8'd1)) == 8'd0) &&
+          (m_tx_last || m_tx_keep == 8'hff));
+
+  // reset and init
+  a_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (rst) port_rst |-> !m_tx_valid && !s_fetch_ready);
+
+  a_ready_in_reset :
+  assert property (@(posedge clk) disable iff (rst) init_done && port_rst |=> ready == '1);
+
+  a_quiet_in_init :
+  assert property (@(posedge clk) disable iff (rst) !init_done |-> ready == '0 && !s_fetch_ready);
+
+endmodule
+
+bind alk_obuf alk_obuf_chk #(
+    .NUM_PORTS(NUM_PORTS)
+) u_alk_obuf_chk (
+    .clk                  (clk),
+    .rst                  (rst),
+    .port_rst             (port_rst),
+    .slot_phase           (slot_phase),
+    .cell_phase           (CELL_PHASE),
+    .k                    (k),
+    .init_done            (init_done),
+    .s_cell_valid         (s_cell_valid),
+    .s_cell_first         (s_cell_first),
+    .s_cell_hdr           (s_cell_hdr),
+    .ready                (ready),
+    .s_fetch_valid        (s_fetch_valid),
+    .s_fetch_ready        (s_fetch_ready),
+    .s_fetch_class        (s_fetch_class),
+    .s_fetch_channel      (s_fetch_channel),
+    .s_commit_valid       (s_commit_valid),
+    .s_commit_class       (s_commit_class),
+    .m_tx_valid           (m_tx_valid),
+    .m_tx_ready           (m_tx_ready),
+    .m_tx_channel         (m_tx_channel),
+    .m_tx_keep            (m_tx_keep),
+    .m_tx_last            (m_tx_last),
+    .head_valid           (head_valid),
+    .head_count           (head_count),
+    .free_count           (free_count_reg),
+    .link_step            (link_step),
+    .reserve_now          (reserve_now),
+    .reserve_cells        (a_cells_reg),
+    .enqueue              (enqueue),
+    .drop_free            (drop_free_reg),
+    .b_cells              (b_cells_reg),
+    .queued_cells         (queued_cells_reg),
+    .frames               (frames_reg),
+    .unfetched            (unfetched_reg),
+    .committed            (committed_reg),
+    .guar_used            (u_space.guar_used_reg),
+    .shared_class         (u_space.shared_class_reg),
+    .shared_used          (u_space.shared_used_reg),
+    .release_pending      (u_space.release_valid_reg),
+    .release_pending_cells(u_space.release_cells_reg),
+    .reserve_avail        (u_space.reserve_avail),
+    .shared_free          (u_space.shared_free_clip)
+);

@@ -1,0 +1,3 @@
+rtl/obuf/alk_obuf_space.v
+rtl/obuf/alk_obuf_egress.v
+rtl/obuf/alk_obuf.v
