@@ -1,0 +1,150 @@
+`include "alk_defs.vh"
+
+module alk_sched_chk #(
+    parameter int NUM_PORTS = 16
+) (
+    input logic                                    clk,
+    input logic                                    rst,
+    input logic [                 `ALK_SLOT_W-1:0] slot_phase,
+    input logic [               NUM_PORTS-1:0]     grant_valid,
+    input logic [   NUM_PORTS*`ALK_PORT_W-1:0]     grant_out,
+    input logic [  NUM_PORTS*`ALK_CLASS_W-1:0]     grant_class,
+    input logic [               NUM_PORTS-1:0]     xbar_sel_valid,
+    input logic [   NUM_PORTS*`ALK_PORT_W-1:0]     xbar_sel_in
+);
+
+  localparam int N = NUM_PORTS;
+  localparam int PW = `ALK_PORT_W;
+  localparam int SLOT = `ALK_CELL_BEATS;
+  localparam int L_IBUF = `ALK_L_IBUF;
+  localparam int SEL_START = (L_IBUF + SLOT - 1) % SLOT;
+  localparam int LOCK_CYCLES = `ALK_L_IBUF + `ALK_L_XBAR + `ALK_L_OBUF_READY + `ALK_L_ELIG;
+
+  // matching summaries
+  logic         grant_clash;
+  logic         sel_clash;
+  logic         grant_range;
+  logic         sel_range;
+  logic [N-1:0] granted_valid;
+  logic [N*PW-1:0] granted_in;
+
+  always_comb begin
+    grant_clash   = 1'b0;
+    sel_clash     = 1'b0;
+    grant_range   = 1'b1;
+    sel_range     = 1'b1;
+    granted_valid = '0;
+    granted_in    = '0;
+    for (int a = 0; a < N; a++) begin
+      if (grant_valid[a] && grant_out[a*PW+:PW] >= N) grant_range = 1'b0;
+      if (xbar_sel_valid[a] && xbar_sel_in[a*PW+:PW] >= N) sel_range = 1'b0;
+      for (int b = a + 1; b < N; b++) begin
+        if (grant_valid[a] && grant_valid[b] && grant_out[a*PW+:PW] == grant_out[b*PW+:PW])
+          grant_clash = 1'b1;
+        if (xbar_sel_valid[a] && xbar_sel_valid[b] &&
+            xbar_sel_in[a*PW+:PW] == xbar_sel_in[b*PW+:PW])
+          sel_clash = 1'b1;
+      end
+      for (int b = 0; b < N; b++) begin
+        if (grant_valid[b] && grant_out[b*PW+:PW] == a) begin
+          granted_valid[a]       = 1'b1;
+          granted_in[a*PW+:PW]   = PW'(b);
+        end
+      end
+    end
+  end
+
+  // cycles since reset, so that history checks skip the reset
+  int unsigned since_reset;
+
+  always_ff @(posedge clk) begin
+    if (rst) since_reset <= 0;
+    else if (since_reset < 1000) since_reset <= since_reset + 1;
+  end
+
+  // single expression forms for the proof tools
+  always @(posedge clk) begin
+    if (!rst) begin
+      a_grant_one_to_one_imm :
+      assert (!grant_clash)
+      else $error("alk_sched: two inputs granted the same output");
+      a_sel_one_to_one_imm :
+      assert (!sel_clash)
+      else $error("alk_sched: one input selected by two outputs");
+      a_grant_phase_imm :
+      assert (grant_valid == '0 || slot_phase == 3'd7)
+      else $error("alk_sched: grant outside phase 7");
+    end
+  end
+
+  // the proof tools read the immediate forms above only, from a reset start
+`ifdef FORMAL
+  logic formal_started = 1'b0;
+
+  always @(posedge clk) begin
+    formal_started <= 1'b1;
+    if (!formal_started) assume (rst);
+  end
+`else
+
+  a_grant_one_to_one :
+  assert property (@(posedge clk) disable iff (rst) (grant_valid != '0) |-> !grant_clash);
+
+  a_sel_one_to_one :
+  assert property (@(posedge clk) disable iff (rst) (xbar_sel_valid != '0) |-> !sel_clash);
+
+  a_grant_phase :
+  assert property (@(posedge clk) disable iff (rst) (grant_valid != '0) |-> slot_phase == 3'd7);
+
+  a_grant_range :
+  assert property (@(posedge clk) disable iff (rst) grant_range && sel_range);
+
+  a_phase_after_reset :
+  assert property (@(posedge clk) $fell(rst) |-> slot_phase == 3'd0);
+
+  a_phase_step :
+  assert property (@(posedge clk) disable iff (rst)
+      !$past(rst) |-> slot_phase == 3'($past(slot_phase) + 1));
+
+  a_sel_changes_at_slot_edge :
+  assert property (@(posedge clk) disable iff (rst)
+      (since_reset > 1) && ($changed(xbar_sel_valid) || $changed(xbar_sel_in))
+      |-> slot_phase == 3'(SEL_START));
+
+  for (genvar g = 0; g < N; g++) begin : g_out
+    a_sel_follows_grant :
+    assert property (@(posedge clk) disable iff (rst)
+        (since_reset > L_IBUF + 1) && slot_phase == 3'(SEL_START)
+        |-> xbar_sel_valid[g] == $past(granted_valid[g], L_IBUF) &&
+            (!xbar_sel_valid[g] ||
+             xbar_sel_in[g*PW+:PW] == $past(granted_in[g*PW+:PW], L_IBUF)));
+
+    a_sel_held :
+    assert property (@(posedge clk) disable iff (rst)
+        $rose(xbar_sel_valid[g]) |=> (xbar_sel_valid[g] && $stable(xbar_sel_in[g*PW+:PW]))[*7]);
+  end
+
+  // the lock length is counted in a 4 bit slot counter
+  initial begin
+    assert ((LOCK_CYCLES + SLOT - 2) / SLOT < 16)
+    else $fatal(1, "alk_sched: lock length does not fit its counter");
+    assert (L_IBUF >= 2)
+    else $fatal(1, "alk_sched: select delay line needs ALK_L_IBUF of 2 or more");
+  end
+
+`endif
+
+endmodule
+
+bind alk_sched alk_sched_chk #(
+    .NUM_PORTS(NUM_PORTS)
+) u_alk_sched_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .slot_phase    (slot_phase),
+    .grant_valid   (grant_valid),
+    .grant_out     (grant_out),
+    .grant_class   (grant_class),
+    .xbar_sel_valid(xbar_sel_valid),
+    .xbar_sel_in   (xbar_sel_in)
+);

@@ -1,0 +1,1 @@
+rtl/xbar/alk_xbar.v
