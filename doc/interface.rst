@@ -166,7 +166,7 @@ Resets
 ======
 
 A core reset (``rst_core``) clears every table, queue and counter and re-initializes the RAM-held state by a
-hardware sweep that takes about 4,200 core cycles. Until it ends, every ``s_rx_tready`` is low and the AXI4-Lite
+hardware sweep that ends at most 5,000 core cycles after the reset is released. Until it ends, every ``s_rx_tready`` is low and the AXI4-Lite
 slave accepts nothing. Every port is also held in reset while ``rst_core`` is asserted, as below.
 
 A reset of MAC domain p alone (``mac_rst[p]``) holds port p in reset on both sides of every clock crossing of
@@ -179,9 +179,11 @@ that port, until both the core and MAC domain p are out of reset. While port p i
   is locked and its configuration has been sent again into its MAC domain.
 * Tables, registers, counters and every other port continue undisturbed.
 
-The first beat offered on ``s_rx_tvalid[p]`` in the cycle after the reset ends is accepted as soon as
-``s_rx_tready[p]`` rises, and an AXI4-Lite access in the first cycle after ``rst_core`` ends waits for the sweep
-and then completes normally.
+Port p leaves reset no later than 16 cycles of ``mac_clk[p]`` after the later of ``rst_core`` and
+``mac_rst[p]`` is released (plus the sweep after a core reset). A beat offered on ``s_rx_tvalid[p]`` from the
+first cycle after the reset is held until ``s_rx_tready[p]`` rises and is then accepted normally. An AXI4-Lite
+request presented in the first cycle after ``rst_core`` is released waits for the sweep and then completes
+normally.
 
 Internal cell format
 ====================

@@ -1,0 +1,12 @@
+dv/checkers/alk_csr_chk.sv
+dv/checkers/alk_fdb_chk.sv
+dv/checkers/alk_ibuf_chk.sv
+dv/checkers/alk_lib_chk.sv
+dv/checkers/alk_obuf_chk.sv
+dv/checkers/alk_port_rx_chk.sv
+dv/checkers/alk_port_tx_chk.sv
+dv/checkers/alk_psfp_chk.sv
+dv/checkers/alk_sched_chk.sv
+dv/checkers/alk_time_chk.sv
+dv/checkers/alk_tsel_chk.sv
+dv/checkers/alk_xbar_chk.sv
