@@ -63,10 +63,11 @@ module alk_xbar_chk #(
     assert property (@(posedge clk) disable iff (rst)
         !$past(rst) |-> m_cell_first[g] == $past(sel_valid[g] && src_valid[g] && src_first[g]));
 
+    // the unused words of a frame's last cell are never written, so compare unknown bits too
     a_data_follows :
     assert property (@(posedge clk) disable iff (rst)
-        m_cell_valid[g] |-> m_cell_data[g*DW+:DW] == $past(src_data[g*DW+:DW]) &&
-            m_cell_hdr[g*HW+:HW] == $past(src_hdr[g*HW+:HW]));
+        m_cell_valid[g] |-> m_cell_data[g*DW+:DW] === $past(src_data[g*DW+:DW]) &&
+            m_cell_hdr[g*HW+:HW] === $past(src_hdr[g*HW+:HW]));
   end
 
 endmodule
