@@ -306,6 +306,28 @@
     check(status[1] && !status[5] && status[3:2] == `ALK_TBL_ST_OK, "engine did not recover from a timeout");
   endtask
 
+  // status registers after a core reset, first with nothing behind them and then after a
+  // timed-out command and a command refused while busy
+  task automatic test_status_reset();
+    bit [31:0] status;
+    for (int r = 0; r < 2; r++) begin
+      rd_expect(TBL_STATUS, 32'h0, "reset value");
+      rd_expect(TBL_CMD, 32'h0, "reset value");
+      rd_expect(IRQ_STATUS, 32'h0, "reset value");
+
+      owners_silent = 1'b1;
+      wr(TBL_CMD, {25'd0, 3'(`ALK_TBL_OP_READ), 4'd0});
+      wr(TBL_CMD, {25'd0, 3'(`ALK_TBL_OP_READ), 4'd1});
+      do rd(TBL_STATUS, status); while (status[0]);
+      owners_silent = 1'b0;
+      check(status[5] && status[4] && status[1] && status[3:2] == `ALK_TBL_ST_REFUSED,
+            $sformatf("status %h after a timeout and a refused command", status));
+      rd_expect(IRQ_STATUS, 32'hC, "after a timeout and a refused command");
+
+      core_reset_with_early_access();
+    end
+  endtask
+
   // counters
   task automatic test_counters();
     bit [31:0] word;
@@ -617,6 +639,7 @@
     if (test == "all" || test == "counters") test_counters();
     if (test == "all" || test == "mac") test_mac();
     if (test == "all" || test == "time") test_time();
+    if (test == "status") test_status_reset();
     if (test == "all" || test == "reset") begin
       test_random_rw(100);
       core_reset_with_early_access();

@@ -45,3 +45,9 @@ csr_all_FILES := dv/csr/tb_csr.f
 csr_all_TOP   := tb_csr
 csr_all_SEED  := 8
 csr_all_ARGS  := +test=all
+
+TESTS += csr_status
+csr_status_FILES := dv/csr/tb_csr.f
+csr_status_TOP   := tb_csr
+csr_status_SEED  := 9
+csr_status_ARGS  := +test=status

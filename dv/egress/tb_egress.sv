@@ -510,6 +510,13 @@ module tb_egress;
     end
   end
 
+  // fetch order as the obuf takes them
+  int fetch_log[$];
+
+  always @(posedge clk_core) begin
+    if (!port_rst_core && fetch_valid && fetch_ready) fetch_log.push_back(fetch_channel);
+  end
+
   // test steps
   task automatic wait_mac(input int cycles);
     repeat (cycles) @(posedge mac_clk);
@@ -654,6 +661,47 @@ module tb_egress;
     end
   endtask
 
+  task automatic run_turns();
+    // single-channel fetches between the rounds, so the turn must not follow every fetch
+    int singles[3] = '{1, 0, 2};
+    int rounds = 0;
+    int last_winner = -1;
+    check_channel = 1;
+    start_port(1'b1, 8'b0000_0001);
+    wait_drained(20);
+    for (int round = 0; round < 12; round++) begin
+      int first;
+      for (int k = 0; k < singles[round%3]; k++) begin
+        build_frame((k == 0) ? 7 : 0, 64 + $urandom % 100, 0);
+        wait_drained(20);
+        wait_mac(30);
+      end
+
+      // both channels can fetch in the same cycle once one status shows both frames
+      first = fetch_log.size();
+      build_frame(7, 64 + $urandom % 200, 1);
+      build_frame(0, 64 + $urandom % 200, 1);
+      wait_drained(20);
+      wait_mac(30);
+      if (fetch_log.size() != first + 2 || fetch_log[first] == fetch_log[first+1]) begin
+        errors++;
+        $error("round %0d: %0d fetches, expected one per channel", round, fetch_log.size() - first);
+        continue;
+      end
+      if (fetch_log[first] == last_winner) begin
+        errors++;
+        $error("round %0d: channel %0d fetched first again", round, last_winner);
+      end
+      last_winner = fetch_log[first];
+      rounds++;
+    end
+    $display("turns: %0d rounds checked", rounds);
+    if (rounds < 10) begin
+      errors++;
+      $error("only %0d rounds checked", rounds);
+    end
+  endtask
+
   task automatic run_reset();
     tready_pct = 85;
     start_port(1'b1, 8'b0000_1111);
@@ -733,6 +781,7 @@ module tb_egress;
         wait_drained(600);
       end
       "reset": run_reset();
+      "turns": run_turns();
       default: begin
         errors++;
         $error("unknown test %s", test_name);

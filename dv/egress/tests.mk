@@ -1,4 +1,4 @@
-TESTS += egress_rate egress_mixed egress_priority egress_preempt egress_stall egress_reset egress_reset_seed2
+TESTS += egress_rate egress_mixed egress_priority egress_preempt egress_stall egress_reset egress_reset_seed2 egress_turns
 egress_rate_FILES        := dv/egress/tb_egress.f
 egress_rate_TOP          := tb_egress
 egress_rate_SEED         := 1
@@ -27,3 +27,7 @@ egress_reset_seed2_FILES := dv/egress/tb_egress.f
 egress_reset_seed2_TOP   := tb_egress
 egress_reset_seed2_SEED  := 2
 egress_reset_seed2_ARGS  := +test=reset
+egress_turns_FILES       := dv/egress/tb_egress.f
+egress_turns_TOP         := tb_egress
+egress_turns_SEED        := 3
+egress_turns_ARGS        := +test=turns

@@ -18,6 +18,8 @@ module tb_obuf #(
   // a release is seen in ready no later than this after both its conditions hold
   localparam int RELEASE_MARGIN = 256;
   localparam int RING = 64;
+  // the init sweep visits every cell once
+  localparam int INIT_CYCLES = CELLS + 1;
 
   // frame record of the model
   class frame_t;
@@ -621,6 +623,12 @@ module tb_obuf #(
     s_fetch_valid <= 1'b0;
   endtask
 
+  // init watchdog
+  always @(posedge clk) begin
+    if (!rst && !init_done && cyc > INIT_CYCLES + 64)
+      $fatal(1, "watchdog: init_done still low %0d cycles after reset", cyc);
+  end
+
   // main loop
   bit reset_done;
   bit reset_case_seen;
@@ -860,6 +868,7 @@ module tb_obuf #(
         tx_ready_pct = 40;
         commit_delay_max = 60;
       end
+      "init": frames_total = 100;
       default:  $fatal(1, "unknown test %s", test_name);
     endcase
     for (int c = 0; c < NCL; c++) cfg_class_min[c*10+:10] = class_min[c];
@@ -949,6 +958,8 @@ module tb_obuf #(
              "only %0d frames of other classes while class 0 was closed", limit_flow_frames));
       if (min_full_seen == 0) fail("class at its minimum with the shared pool full never seen");
     end
+    if (test_name == "init" && init_cycle != INIT_CYCLES)
+      fail($sformatf("init_done raised %0d cycles after reset, expected %0d", init_cycle, INIT_CYCLES));
     if (test_name == "reset") begin
       if (!reset_done || expected_discards == 0) fail("port reset did not discard");
       if (!reset_case_seen)

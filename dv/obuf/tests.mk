@@ -46,3 +46,10 @@ obuf_drain_FILES := dv/obuf/tb_obuf.f
 obuf_drain_TOP   := tb_obuf
 obuf_drain_SEED  := 38
 obuf_drain_ARGS  := +test=drain
+
+TESTS += obuf_init
+obuf_init_FILES := dv/obuf/tb_obuf.f
+obuf_init_TOP   := tb_obuf
+obuf_init_SEED  := 39
+obuf_init_ARGS  := +test=init
+obuf_init_RANDOM_INIT := alk_obuf

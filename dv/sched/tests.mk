@@ -66,3 +66,9 @@ sched_pattern_4_FILES := $(SCHED_TB_FILES)
 sched_pattern_4_TOP   := tb_sched4
 sched_pattern_4_SEED  := 31
 sched_pattern_4_ARGS  := +test=pattern +slots=4000
+
+TESTS += sched_pick
+sched_pick_FILES := dv/sched/tb_sched_pick.f
+sched_pick_TOP   := tb_sched_pick
+sched_pick_SEED  := 32
+sched_pick_ARGS  :=
