@@ -320,7 +320,9 @@ does not hold traffic for a dead port. The 32 cycles that follow cover the first
 that forced ready and are still in the ibuf and crossbar. A flush that has started always finishes, also
 after ``port_rst`` falls, so every frame that was queued or fetched and uncommitted at the reset is
 discarded. Frames whose first cell arrived before the reset and whose last cell arrives after discard mode
-are kept. ``evt_discard`` gives one pulse per cycle while discards are pending.
+are kept. A frame whose first cell arrives after discard mode is stored as usual, so frames that were
+still waiting in an input buffer when discard mode ended are delivered once the port transmits again.
+``evt_discard`` gives one pulse per cycle while discards are pending.
 
 Channel flush
 =============
@@ -425,45 +427,54 @@ model's.
    * - ``obuf_random``
      - 400 frames of 64 to 2,000 bytes, all classes, 70% ready per channel.
      - 400, 0, 0
-     - 262,218 and 258,377
+     - 244,978 and 261,304
    * - ``obuf_small``
      - 1,200 frames of 64 to 80 bytes with 20% ready per channel, so the buffer fills with one- and
        two-cell frames.
      - 1,200, 0, 0
-     - 275,688 and 385,186
+     - 289,657 and 396,675
    * - ``obuf_limits``
      - Class 0 is not served and fills its minimum and the shared pool while class 5 keeps flowing within
        its guarantee. Then class 5 is closed at its minimum with the shared pool full, and both must show
        ``ready`` low. Then all classes drain.
      - 700, 0, 0
-     - 215,393 and 260,412
+     - 188,365 and 258,603
    * - ``obuf_noshared``
      - Minimums of 64 cells for every class, so there is no shared pool, 50% ready per channel.
      - 400, 0, 0
-     - 480,088 and 482,315
+     - 432,845 and 432,159
    * - ``obuf_reset``
      - A long port reset in mid-stream with a committed frame still being read, uncommitted fetched
        frames and frames in progress, with traffic arriving during the reset. Then a two-cycle reset with
        at least six classes queued.
-     - 229, 69, 2
-     - 166,203 and 219,411
+     - 236, 63, 1
+     - 233,245 and 232,954
+   * - ``obuf_reset_full``
+     - The MAC stops. Commits are withheld and each channel takes 48 beats, so the buffer fills until the
+       shared pool is used up, with uncommitted fetched frames of which at least one has been read
+       completely. No new frame starts, and once every frame in progress has completed the port is reset
+       for 41 cycles (12 MAC cycles). 300 cycles later the free cells, every class's reserved cells and
+       room for a new frame, ``ready``, ``head_valid``, ``head_count`` and the discard count must equal
+       the model's idle values. The same fill then runs again before the MAC resumes.
+     - 256, 44, 0
+     - 126,056 and 133,665
    * - ``obuf_random_init``
      - ``obuf_reset`` from a random initial state of the unit's registers and RAMs.
-     - 232, 66, 2
-     - 173,161 and 233,656
+     - 216, 82, 2
+     - 173,881 and 211,675
    * - ``obuf_random4``
      - ``obuf_random`` on the 4-port build.
      - 400, 0, 0
-     - 223,735 and 234,002
+     - 279,852 and 271,829
    * - ``obuf_drain``
      - 300 one-cell frames are queued, then drained with both channels ready, except that channel 1 is
        stalled for the first 800 cycles. The drain must take at most 8 cycles per frame plus the stall, and
        channel 0 must carry at least 90 frames during the stall. Measured: 2,433 cycles, 95 frames.
      - 300, 0, 0
-     - 64,051 and 81,944
+     - 63,896 and 81,944
 
 A frame that is cut off was committed and then abandoned by a port reset, and is neither delivered nor
-counted. The whole set runs in about 15 seconds. The testbench also runs under Verilator with assertions on, where the six tests on ``tb_obuf`` together
+counted. The whole set takes about 25 seconds of simulation. The testbench also runs under Verilator with assertions on, where the six tests on ``tb_obuf`` together
 reach every line of the three RTL files and every branch but one, the clamp of the free shared count, which
 only a minimum changed under traffic can reach.
 

@@ -20,6 +20,10 @@ module tb_obuf #(
   localparam int RING = 64;
   // the init sweep visits every cell once
   localparam int INIT_CYCLES = CELLS + 1;
+  // a port_tx channel that the MAC does not drain takes about this many beats
+  localparam int HOLD_BEATS = 48;
+  // mac_rst for 12 cycles of the 156.25 MHz MAC clock
+  localparam int MAC_RESET_CYCLES = 41;
 
   // frame record of the model
   class frame_t;
@@ -166,6 +170,11 @@ module tb_obuf #(
   bit source_paused;
   bit egress_paused;
 
+  // stopped MAC
+  bit commit_hold;
+  bit no_new_frames;
+  int held_beats[2];
+
   // drain measurement
   localparam int DRAIN_HOLD = 800;
   longint drain_start;
@@ -201,8 +210,8 @@ module tb_obuf #(
     return (len + 63) / 64;
   endfunction
 
-  // ready as the specification defines it, from reserved cells per class
-  function automatic bit formula_ready(int res[NCL], int cls);
+  // cells a new frame of the class can reserve, from reserved cells per class
+  function automatic int class_space(int res[NCL], int cls);
     int shared_size;
     int shared_used;
     int shared_free;
@@ -217,7 +226,12 @@ module tb_obuf #(
     shared_free = shared_size - shared_used;
     if (shared_free < 0) shared_free = 0;
     avail = (class_min[cls] > res[cls]) ? class_min[cls] - res[cls] : 0;
-    return (avail + shared_free) >= FRAME_CELLS;
+    return avail + shared_free;
+  endfunction
+
+  // ready as the specification defines it
+  function automatic bit formula_ready(int res[NCL], int cls);
+    return class_space(res, cls) >= FRAME_CELLS;
   endfunction
 
   function automatic int shared_free_now(int res[NCL]);
@@ -281,7 +295,8 @@ module tb_obuf #(
 
     // first cells obey the ready sample and the first-cell lock
     sample = cyc - 7;
-    may_start = (frames_made < frames_total) && (sample >= last_first_grant + LOCK_CYCLES) &&
+    may_start = (frames_made < frames_total) && !no_new_frames &&
+                (sample >= last_first_grant + LOCK_CYCLES) &&
                 (cands.size() == 0 || $urandom_range(99, 0) < new_pct);
     start_cls = -1;
     if (may_start) begin
@@ -529,6 +544,7 @@ module tb_obuf #(
              "frame %0d byte %0d: %02x, model %02x", f.id, off + i, m_tx_data[i*8+:8], f.data[off+i]
              ));
     end
+    if (commit_hold) held_beats[ch]++;
     if (off == 0) begin
       when = cyc + $urandom_range(commit_delay_max, 0);
       for (int i = 0; i < commit_at.size(); i++) if (commit_at[i] >= when) when = commit_at[i] + 1;
@@ -557,7 +573,7 @@ module tb_obuf #(
   task automatic drive_commit();
     frame_t f;
     s_commit_valid <= 1'b0;
-    if (in_reset || commit_q.size() == 0 || commit_at[0] > cyc) return;
+    if (in_reset || commit_hold || commit_q.size() == 0 || commit_at[0] > cyc) return;
     f = commit_q.pop_front();
     void'(commit_at.pop_front());
     s_commit_valid <= 1'b1;
@@ -648,8 +664,8 @@ module tb_obuf #(
       drive_fetch();
       drive_commit();
       drive_source();
-      m_tx_ready[0] <= ($urandom_range(99, 0) < tx_ready_pct);
-      m_tx_ready[1] <= ($urandom_range(99, 0) < tx_ready_pct) && !drain_hold();
+      m_tx_ready[0] <= ($urandom_range(99, 0) < tx_ready_pct) && !tx_stalled(0);
+      m_tx_ready[1] <= ($urandom_range(99, 0) < tx_ready_pct) && !drain_hold() && !tx_stalled(1);
       cyc++;
     end
   end
@@ -659,7 +675,12 @@ module tb_obuf #(
     if (test_name == "reset") run_reset();
     if (test_name == "limits") run_limits();
     if (test_name == "drain") run_drain();
+    if (test_name == "reset_full") run_reset_full();
   endtask
+
+  function automatic bit tx_stalled(int ch);
+    return commit_hold && held_beats[ch] >= HOLD_BEATS;
+  endfunction
 
   // drain: the buffer is filled with one-cell frames, then emptied with channel 1 stalled at first
 
@@ -816,6 +837,108 @@ module tb_obuf #(
     endcase
   endtask
 
+  // reset_full: a short port reset with the MAC stopped and the buffer full, then the same fill again
+  int full_step;
+  longint full_mark;
+  int fetched_at_reset;
+  int read_at_reset;
+  int idle_checks;
+
+  function automatic int uncommitted_count(bit read_only);
+    int count;
+    count = 0;
+    for (int c = 0; c < NCL; c++)
+    for (int i = 0; i < uncommitted[c].size(); i++)
+    if (!read_only || uncommitted[c][i].t_done != 0) count++;
+    return count;
+  endfunction
+
+  function automatic bit lanes_idle();
+    for (int s = 0; s < N; s++) begin
+      for (int c = 0; c < NCL; c++) if (lane[s][c] != null) return 0;
+    end
+    return granted_frame == null && drive_frame == null;
+  endfunction
+
+  task automatic check_idle();
+    int model_free;
+    int held;
+    int space;
+    int model_space;
+    model_free = CELLS;
+    for (int c = 0; c < NCL; c++) begin
+      model_free -= res_lo[c];
+      if (res_lo[c] != 0)
+        fail($sformatf("model still reserves %0d cells of class %0d", res_lo[c], c));
+    end
+    if (dut.free_count_reg != model_free)
+      fail($sformatf("%0d cells free after the reset, model %0d", dut.free_count_reg, model_free));
+    for (int c = 0; c < NCL; c++) begin
+      held = dut.u_space.guar_used_reg[c] + dut.u_space.shared_class_reg[c];
+      space = dut.u_space.avail_now[c] + dut.u_space.shared_free_clip;
+      model_space = class_space(res_lo, c);
+      if (held != res_lo[c])
+        fail($sformatf("class %0d holds %0d cells after the reset, model %0d", c, held, res_lo[c]));
+      if (space != model_space)
+        fail($sformatf(
+             "class %0d has room for %0d cells after the reset, model %0d", c, space, model_space));
+    end
+    if (ready != '1) fail($sformatf("ready %b after the reset", ready));
+    if (head_valid != '0) fail($sformatf("head_valid %b after the reset", head_valid));
+    if (head_count != 4'd0) fail($sformatf("head_count %0d after the reset", head_count));
+    if (seen_discards != expected_discards)
+      fail($sformatf(
+           "%0d discard events after the reset, model %0d", seen_discards, expected_discards));
+    idle_checks++;
+  endtask
+
+  task automatic run_reset_full();
+    case (full_step)
+      0: begin
+        if (shared_free_now(res_lo) < FRAME_CELLS && uncommitted_count(1) > 0) begin
+          no_new_frames = 1;
+          full_step = 1;
+        end
+      end
+      1: begin
+        if (lanes_idle() && slot_phase == 3'd2) begin
+          fetched_at_reset = uncommitted_count(0);
+          read_at_reset = uncommitted_count(1);
+          port_rst <= 1'b1;
+          in_reset = 1;
+          egress_paused = 1;
+          port_reset_model();
+          held_beats = '{0, 0};
+          full_mark  = cyc + 1;
+          full_step  = 2;
+          $display("[%0d] port reset with %0d frames fetched and not committed, %0d of them read",
+                   cyc, fetched_at_reset, read_at_reset);
+        end
+      end
+      2: begin
+        if (cyc == full_mark + MAC_RESET_CYCLES - 1) port_rst <= 1'b0;
+        if (cyc == full_mark + 300) begin
+          check_idle();
+          in_reset = 0;
+          egress_paused = 0;
+          no_new_frames = 0;
+          full_mark = cyc;
+          full_step = 3;
+        end
+      end
+      3: begin
+        if (shared_free_now(res_lo) < FRAME_CELLS && cyc > full_mark + 100) begin
+          $display("[%0d] buffer full again, the MAC resumes", cyc);
+          commit_hold = 0;
+          held_beats  = '{0, 0};
+          reset_done  = 1;
+          full_step   = 4;
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     frames_total = 400;
@@ -869,6 +992,11 @@ module tb_obuf #(
         commit_delay_max = 60;
       end
       "init": frames_total = 100;
+      "reset_full": begin
+        frames_total = 300;
+        len_max = 1518;
+        commit_hold = 1;
+      end
       default:  $fatal(1, "unknown test %s", test_name);
     endcase
     for (int c = 0; c < NCL; c++) cfg_class_min[c*10+:10] = class_min[c];
@@ -888,7 +1016,8 @@ module tb_obuf #(
     // run until every frame has left or been discarded, then let the unit settle
     watchdog = 0;
     while (!(frames_made == frames_total && delivered + expected_discards + abandoned >= frames_total &&
-             commit_q.size() == 0 && release_q.size() == 0 && (reset_done || test_name != "reset"))) begin
+             commit_q.size() == 0 && release_q.size() == 0 &&
+             (reset_done || (test_name != "reset" && test_name != "reset_full")))) begin
       @(posedge clk);
       watchdog++;
       if (watchdog > 400000) begin
@@ -960,6 +1089,10 @@ module tb_obuf #(
     end
     if (test_name == "init" && init_cycle != INIT_CYCLES)
       fail($sformatf("init_done raised %0d cycles after reset, expected %0d", init_cycle, INIT_CYCLES));
+    if (test_name == "reset_full") begin
+      if (!reset_done || idle_checks != 1) fail("the reset with a full buffer did not run");
+      if (read_at_reset == 0) fail("no fully read, uncommitted frame at the reset");
+    end
     if (test_name == "reset") begin
       if (!reset_done || expected_discards == 0) fail("port reset did not discard");
       if (!reset_case_seen)

@@ -53,3 +53,9 @@ obuf_init_TOP   := tb_obuf
 obuf_init_SEED  := 39
 obuf_init_ARGS  := +test=init
 obuf_init_RANDOM_INIT := alk_obuf
+
+TESTS += obuf_reset_full
+obuf_reset_full_FILES := dv/obuf/tb_obuf.f
+obuf_reset_full_TOP   := tb_obuf
+obuf_reset_full_SEED  := 40
+obuf_reset_full_ARGS  := +test=reset_full
