@@ -25,7 +25,8 @@ covers the case, or says that it does not exist yet.
      - A port reset holds both halves of every crossing of the port in reset together. The core ends the
        partial receive frame as errored, the output buffer gives up its fetch, and the port accepts nothing
        until both halves are out of reset.
-     - TBD
+     - ``top_reset_mac``, ``top_reset_core``, ``top_reset_leak``, ``ingress_reset_mac``, ``egress_reset``,
+       ``obuf_reset``, ``lib_port_reset``, ``csr_reset``.
    * - 2
      - Gate lists and the reservation table are committed with a base time in the past just before a cycle
        boundary. The walkers run at different lookaheads, so one takes the boundary and another the next one,
@@ -41,7 +42,7 @@ covers the case, or says that it does not exist yet.
      - major
      - Descriptors are a second admission and PFC resource. XOFF fires on whichever of cells and descriptors
        crosses its level first. Running out of descriptors drops only lossy frames.
-     - TBD
+     - ``ibuf_pfc_flood``, ``ibuf_lossy_flood``, ``top_pfc``.
    * - 4
      - A stream gate closes at E. A frame stamped just before E reaches the policer after the gate engine has
        moved on, so it is dropped although it arrived while the gate was open. An opening gives the reverse
@@ -72,7 +73,8 @@ covers the case, or says that it does not exist yet.
      - major
      - The loop averages many marks whose sampling phase sweeps the core period, and the replica error budget
        is 1 ns.
-     - TBD
+     - ``time_replica`` (replica error at plus and minus 100 ppm MAC offsets and plus and minus 200 ppm
+       rate), ``top_ptp_timestamps`` (time stamp error).
    * - 8
      - At plus 200 ppm a 15 ns window can hold no slot start and its pair is never connected. At minus
        200 ppm it can hold two.
@@ -86,20 +88,20 @@ covers the case, or says that it does not exist yet.
      - major
      - Lookups have priority and keep full rate. Learns use free bank cycles and are otherwise dropped and
        counted. A learn re-reads its set when it writes, so a key is never stored twice.
-     - TBD
+     - ``fdb_storm``, ``fdb_balanced``, ``top_learn_storm``.
    * - 10
      - The policer as first planned needs about 714 million filter accesses and 750 million gate accesses per
        second on single-port RAMs at 533 MHz.
      - major
      - Filter fields travel from header to tail, blocked flags are flops, gate reads use the header-side
        table, and meters take one frame every two cycles.
-     - TBD (filters). Gates and meters not built yet.
+     - ``ingress_line_rate``, ``ingress_stream`` (filters). Gates and meters not built yet.
    * - 11
      - Preemption is switched while a class has frames in one channel, and its next frames overtake them on
        the other channel.
      - major
      - A class changes channel only once none of its frames is in flight in either channel.
-     - TBD
+     - ``egress_preempt``, ``top_preempt_toggle``.
    * - 12
      - Two frames from one new station arrive on two ports close together, both miss and both learn, storing
        the key twice.
@@ -112,20 +114,21 @@ covers the case, or says that it does not exist yet.
      - major
      - The output buffer keeps a fetched frame until the MAC accepts its first beat. A channel flush returns
        the uncommitted frames to the heads of their class queues.
-     - TBD (commit and return on port reset). The flush waits for the gate lists.
+     - ``obuf_reset`` (commit and return on port reset). The flush and its test wait for the gate lists.
    * - R2
      - A closed best-effort class fills the shared output space, so another class with an open gate loses its
        ready flag and stops.
      - major
      - Every class has a guaranteed minimum of 32 cells, and the scheduler starts at most one unreflected
        frame per output, so a ready flag needs room for one maximum frame only.
-     - TBD
+     - ``obuf_limits``, ``sched_lock``.
    * - R3
      - Two scheduled classes share one lane. A long frame of one holds the lane through a window reserved for
        the other, which then misses its gate.
      - major
      - Every class is its own lane, with one reassembly context per input and class in the output buffer.
-     - TBD (lanes). The window test waits for the reservation table.
+     - ``sched_random``, ``obuf_random`` (classes interleaved per input). The window test waits for the
+       reservation table.
    * - R4
      - A reset of one MAC domain clears its gate states and configuration, and nothing restores them until
        the next event or register write.
@@ -133,7 +136,8 @@ covers the case, or says that it does not exist yet.
      - The configuration is sent again into the MAC domain whenever the port leaves reset, and the launcher
        starts nothing until it has arrived and the replica is locked. The gate walker will also resend the
        gate state in force and the events still ahead.
-     - TBD (configuration). Gate state not built yet.
+     - ``csr_mac`` (configuration resent after every port reset), ``egress_reset``. Gate state not built
+       yet.
    * - R5
      - A schedule change, a short cycle or a time step just after an event leaves two events of one stream
        gate between visits of the gate engine, which the header table cannot represent.
