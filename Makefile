@@ -1,4 +1,5 @@
 include tools/tools.mk
+.DEFAULT_GOAL := all
 
 BUILD      := build
 TOP        := alk_switch
@@ -10,6 +11,7 @@ SLANG      := slang
 
 TESTS :=
 -include $(sort $(wildcard dv/*/tests.mk))
+include dv/formal/formal.mk
 
 # a check prints one PASS or FAIL line and leaves its log in build/checks
 define run_check

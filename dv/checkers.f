@@ -10,3 +10,6 @@ dv/checkers/alk_sched_chk.sv
 dv/checkers/alk_time_chk.sv
 dv/checkers/alk_tsel_chk.sv
 dv/checkers/alk_xbar_chk.sv
+dv/formal/alk_lib_props.sv
+dv/formal/alk_sched_props.sv
+dv/formal/alk_obuf_props.sv

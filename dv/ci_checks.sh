@@ -4,7 +4,7 @@ set -u
 mkdir -p build
 log=build/ci.log
 : > "$log"
-for target in lint elab test mutants; do
+for target in lint elab test mutants formal; do
   echo "== make $target" | tee -a "$log"
   make --no-print-directory "$target" 2>&1 | tee -a "$log"
 done

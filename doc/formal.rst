@@ -1,0 +1,176 @@
+==============
+Formal proofs
+==============
+
+The formal proofs check, on small builds, the properties that random simulation is least likely to break:
+one-to-one crossbar matching, grants only to requesting queues, the first-cell lock, the crossbar data path,
+output buffer space accounting, FIFO order and the port reset protocol. They run under SymbiYosys with the
+Yosys ``read_slang`` front end. ``make formal`` runs every proof in ``build/formal`` and prints one line per
+proof, ``PASS formal/<name>`` or ``FAIL formal/<name> (<reason>)``, and exits non-zero if any proof failed.
+
+Each proof has a wrapper in ``dv/formal`` that instantiates the unit, constrains its inputs to what the
+neighbouring units promise and states the properties as immediate assertions, the only form the proof flow
+reads. The same properties are written as concurrent assertions for the simulator, either in the unit's bound
+checker under ``dv/checkers`` or, where the checker lacked them, in a bound module under ``dv/formal``
+(``alk_sched_props.sv``, ``alk_obuf_props.sv``, ``alk_lib_props.sv``). Lemmas that only strengthen an
+induction (pointer distance, the tracked FIFO entry in memory, the room kept after a ready) stay in the
+wrappers. Every wrapper starts in reset and
+leaves reset free afterwards, so a reset in any later cycle is covered as well. Cover statements in every
+wrapper show that the interesting states are reachable within the bound.
+
+Proofs
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 44 30
+
+   * - Proof
+     - Build
+     - Properties
+     - Method
+   * - ``sched``
+     - ``alk_sched``, 4 ports
+     - Grants are one-to-one in outputs, crossbar selects are one-to-one in inputs, grants come only at
+       slot phase 7 and name only ports of the build, every grant names a VOQ whose corrected request was
+       present at the sample of its slot, a first cell to an output follows the previous first cell to
+       that output by at least 21 cycles (the lock), the crossbar select of every output equals the grant of
+       the previous slot and changes only at slot phase 7.
+     - Full proof. k-induction of length 26, base case checked to depth 27 by bounded model checking.
+   * - ``xbar``
+     - ``alk_xbar``, 4 ports
+     - Each output carries the selected input's valid, first, data and header one cycle later, is valid only
+       when selected, and is quiet in the cycle after reset.
+     - Full proof by k-induction, depth 4.
+   * - ``obuf_space``
+     - ``alk_obuf_space``, 512 cells
+     - A first cell always finds room for its frame in its class minimum and the shared pool, the cells held
+       per class equal what the sender reserved less what was released, no class exceeds its minimum in
+       guaranteed cells, the shared pool is never overdrawn, the held total never exceeds 512, a release
+       never takes more than the class holds, and a class whose ready was seen keeps room for a maximum
+       frame until its next first cell.
+     - Bounded, 12 cycles from reset.
+   * - ``fifo``
+     - ``alk_fifo``, 8 bits, 4 entries
+     - The count follows pushes and pops and never exceeds the depth, no push when full, no pop when
+       empty, and every entry leaves in push order with its data.
+     - Full proof by k-induction, depth 8.
+   * - ``async_fifo``
+     - ``alk_async_fifo``, 8 bits, 4 entries, with ``alk_port_reset``
+     - No overflow or underflow of the real occupancy, both pointers gray coded and changing by at most one
+       bit per edge, no read from empty, no write to full, and every entry leaves in write order with its
+       data, in both directions (write side in the MAC domain and in the core domain).
+     - Bounded, 52 steps of the global clock.
+   * - ``port_reset``
+     - ``alk_port_reset``
+     - Each half is in reset while its own input is, the core half follows a MAC reset within 4 core
+       cycles, the core half is released only with both inputs low, the MAC half only with the MAC reset
+       low, and both halves overlap in reset for at least 2 cycles of each clock before either is released.
+     - Full proof attempted with property directed reachability. Fails, see below.
+
+``make formal`` runs two proofs at a time and needs about 16 minutes of processor time, about 8 minutes on
+two cores. The base case and the induction of ``sched`` take about 4 minutes each, the bounded runs of
+``async_fifo`` 1 to 2 minutes each, ``obuf_space`` 1 minute and the rest seconds. A task that reaches its
+time limit fails.
+
+Assumptions
+===========
+
+The scheduler proof leaves every eligibility input (``elig``, ``head_first``, ``head_last`` and
+``elig_after``) free in every cycle. The properties therefore hold for any input buffer behaviour, and the
+proof needs nothing from the input buffer's eligibility rules. The request property is checked against a
+model of the stale-sample correction in the wrapper (``elig_after`` and ``head_last`` for the VOQ granted
+in the previous slot), not against the scheduler's own sample register. One output, chosen freely by the
+solver at the start, is watched for the request and lock properties, which covers every output.
+
+The crossbar proof assumes that a valid select names a port of the build, which the scheduler proof shows.
+
+The output buffer proof covers the space counters only (``alk_obuf_space``). Its environment follows the
+output buffer and the scheduler:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Assumption
+     - Reason
+   * - Class minimums are chosen once after reset and sum to at most 512.
+     - The pool size is computed from them. A change while frames are held is outside the proof.
+   * - ``enable`` rises at least 4 cycles after reset and then stays high.
+     - It is the end of the initialization sweep, 513 cycles after reset in the unit.
+   * - A reservation is at most 32 cells.
+     - A frame is at most 2,000 bytes.
+   * - A reservation of class c comes only after ``ready[c]`` was seen high, without a forced ready, in a
+       cycle at least 2 cycles after the previous reservation.
+     - The first-cell lock holds every first cell to an output until the scheduler's sample reflects the
+       previous one, which the output buffer shows in ``ready`` within 3 cycles.
+   * - A reservation never falls in the cycle of a release or in the cycle after it.
+     - Reservations and releases fall on different slot phases in the output buffer, and a release reaches
+       the counters one cycle late.
+   * - A release of class c never exceeds the cells reserved for class c and not yet released.
+     - Only frames that reserved their cells are released.
+
+The FIFO proofs leave data, valid and ready free. The asynchronous FIFO proof runs both clocks free, each
+input changing only at an edge of its own clock. Its two halves are reset by an ``alk_port_reset`` instance
+as in every port crossing, both reset inputs are held for the first 4 edges of each clock, and either can
+pulse at any time after. Checks start once both halves have first left reset and hold while both are out
+of reset. The port reset proof runs both clocks free with the same rule for its inputs.
+
+Results
+=======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Proof
+     - Result
+     - Note
+   * - ``sched``
+     - proved
+     - Every property fails on a copy of the RTL with one deliberate change: correction dropped, lock of
+       one slot, matched inputs or outputs offered again to later iterations, grants at phase 6, a wrong
+       grant index, the select loaded in the wrong phase.
+   * - ``xbar``
+     - proved
+     - Fails with the select ignored, data taken from input 0, first taken without valid, or valid left
+       out of reset.
+   * - ``obuf_space``
+     - bounded, 12 cycles
+     - The induction did not close within the time tried, so the result holds only to the bound, which
+       allows two or three reservations after the earliest one (cycle 7). Free class minimums make a
+       reservation that exactly fills the room reachable at cycle 9. Fails with every release taken from the
+       shared pool, or with ready raised at 16 free cells.
+   * - ``fifo``
+     - proved
+     - Fails with the read pointer replaced by the write pointer, ``wr_ready`` tied high, ``rd_valid``
+       tied high or the count raised on a push that meets a pop.
+   * - ``async_fifo``
+     - bounded, 52 steps
+     - The cover statements reach a full FIFO at step 43 and a read after a second reset at step 42, so
+       the bound covers both with little margin. Fails with the full compare on one gray bit, a binary
+       write pointer, or the head read at the gray read pointer.
+   * - ``port_reset``
+     - fails
+     - A second acknowledge for one request lets a later episode end without the overlap.
+
+Both overlap checks of the port reset fail (``a_core_overlap`` and ``a_mac_overlap``), with counterexamples
+of 57 to 70 steps from power-up. In each, a MAC reset pulse arrives while the MAC half's acknowledge of a
+core request is still crossing to the core domain. The local MAC reset clears the acknowledge, and the MAC
+half, still seeing the request through its synchronizer, counts its overlap again and raises a second
+acknowledge for the same request. The core half has meanwhile taken the first acknowledge, withdrawn its
+request and counted its settle cycles in the gap between the two acknowledges, so it returns to idle. When
+the next reset cause comes, the second acknowledge is still high at the core, the core half goes from
+request straight to withdrawal, and the new episode ends with one half released after fewer than 2
+overlapping cycles (the MAC half not in reset at all in one trace, 1 MAC cycle of overlap in the other).
+
+Not proved
+==========
+
+* The output buffer as a whole. Cell conservation through the link RAM and the frame order of the class
+  queues depend on the free list held in a 512-entry RAM that is built by a 513-cycle sweep, which the
+  bounded search cannot reach. The space counters are proved alone, and the cell-count assertions of the
+  unit's checker run in simulation only.
+* The input buffer. Its free list, reference counts and 1,024 cells have no reduced-size parameter.
+* The other library crossings (``alk_cdc_pulse``, ``alk_cdc_bundle``) and the round-robin arbiter.
+* The reservation table, which the scheduler does not yet contain.

@@ -1,0 +1,219 @@
+`include "alk_defs.vh"
+
+module alk_sched_formal #(
+    parameter int NUM_PORTS = 4
+) (
+    input logic                                            clk,
+    input logic                                            rst,
+    input logic [NUM_PORTS*NUM_PORTS*`ALK_NUM_CLASSES-1:0] elig,
+    input logic [NUM_PORTS*NUM_PORTS*`ALK_NUM_CLASSES-1:0] head_last,
+    input logic [NUM_PORTS*NUM_PORTS*`ALK_NUM_CLASSES-1:0] elig_after,
+    input logic [NUM_PORTS*NUM_PORTS*`ALK_NUM_CLASSES-1:0] head_first
+);
+
+  localparam int N = NUM_PORTS;
+  localparam int NC = `ALK_NUM_CLASSES;
+  localparam int PW = `ALK_PORT_W;
+  localparam int CW = `ALK_CLASS_W;
+  localparam int SLOT = `ALK_CELL_BEATS;
+  localparam int LOCK_CYCLES = `ALK_L_IBUF + `ALK_L_XBAR + `ALK_L_OBUF_READY + `ALK_L_ELIG;
+  localparam int FIRST_GAP = LOCK_CYCLES + SLOT - 1;
+  localparam logic [2:0] SEL_PHASE = 3'((`ALK_L_IBUF + SLOT - 1) % SLOT);
+
+  logic [ `ALK_SLOT_W-1:0] slot_phase;
+  logic [         N-1:0] grant_valid;
+  logic [      N*PW-1:0] grant_out;
+  logic [      N*CW-1:0] grant_class;
+  logic [         N-1:0] xbar_sel_valid;
+  logic [      N*PW-1:0] xbar_sel_in;
+
+  alk_sched #(
+      .NUM_PORTS(N)
+  ) dut (
+      .clk           (clk),
+      .rst           (rst),
+      .slot_phase    (slot_phase),
+      .elig          (elig),
+      .head_last     (head_last),
+      .elig_after    (elig_after),
+      .head_first    (head_first),
+      .grant_valid   (grant_valid),
+      .grant_out     (grant_out),
+      .grant_class   (grant_class),
+      .xbar_sel_valid(xbar_sel_valid),
+      .xbar_sel_in   (xbar_sel_in)
+  );
+
+  // start in reset
+  logic started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
+  always @* begin
+    if (!started) assume (rst);
+  end
+
+  // one output is watched. The register has no reset and only holds itself, so the
+  // solver picks its value once, at the start.
+  logic [PW-1:0] watch_out;
+
+  always @(posedge clk) watch_out <= watch_out;
+
+  always @* assume (watch_out < N);
+
+  // last grant, as the scheduler sees it at the next sample
+  logic [   N-1:0] prev_valid;
+  logic [N*PW-1:0] prev_out;
+  logic [N*CW-1:0] prev_class;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      prev_valid <= '0;
+    end else begin
+      prev_valid <= grant_valid;
+    end
+    prev_out   <= grant_out;
+    prev_class <= grant_class;
+  end
+
+  // corrected request and first flag of every (input, class) to the watched output
+  logic [N*NC-1:0] want_elig;
+  logic [N*NC-1:0] want_first;
+  logic [N*NC-1:0] snap_elig;
+  logic [N*NC-1:0] snap_first;
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      for (int c = 0; c < NC; c++) begin
+        automatic int bit_index = (i * N + watch_out) * NC + c;
+        automatic logic was_granted = prev_valid[i] && prev_out[i*PW+:PW] == watch_out &&
+            prev_class[i*CW+:CW] == CW'(c);
+        want_elig[i*NC+c]  = was_granted ? elig_after[bit_index] : elig[bit_index];
+        want_first[i*NC+c] = was_granted ? head_last[bit_index] : head_first[bit_index];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slot_phase == 3'd0) begin
+      snap_elig  <= want_elig;
+      snap_first <= want_first;
+    end
+  end
+
+  // grants to the watched output
+  logic [N-1:0] to_watch;
+  logic [N-1:0] to_watch_requested;
+  logic [N-1:0] to_watch_first;
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      automatic int cls = grant_class[i*CW+:CW];
+      to_watch[i] = grant_valid[i] && grant_out[i*PW+:PW] == watch_out;
+      to_watch_requested[i] = snap_elig[i*NC+cls];
+      to_watch_first[i] = to_watch[i] && snap_first[i*NC+cls];
+    end
+  end
+
+  // cycles since the last first cell granted to the watched output
+  logic [5:0] since_first;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      since_first <= 6'd63;
+    end else if (to_watch_first != '0) begin
+      since_first <= 6'd1;
+    end else if (since_first != 6'd63) begin
+      since_first <= since_first + 6'd1;
+    end
+  end
+
+  // grant map of the last grant cycle, against the crossbar select one slot later
+  logic [   N-1:0] map_valid;
+  logic [N*PW-1:0] map_in;
+  logic [   N-1:0] granted_valid;
+  logic [N*PW-1:0] granted_in;
+
+  always_comb begin
+    granted_valid = '0;
+    granted_in    = '0;
+    for (int o = 0; o < N; o++) begin
+      for (int i = 0; i < N; i++) begin
+        if (grant_valid[i] && grant_out[i*PW+:PW] == PW'(o)) begin
+          granted_valid[o]     = 1'b1;
+          granted_in[o*PW+:PW] = PW'(i);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      map_valid <= '0;
+      map_in    <= '0;
+    end else if (slot_phase == SEL_PHASE) begin
+      map_valid <= granted_valid;
+      map_in    <= granted_in;
+    end
+  end
+
+  logic          prev_rst;
+  logic [   N-1:0] prev_sel_valid;
+  logic [N*PW-1:0] prev_sel_in;
+
+  always @(posedge clk) begin
+    prev_rst       <= rst;
+    prev_sel_valid <= xbar_sel_valid;
+    prev_sel_in    <= xbar_sel_in;
+  end
+
+  // matching summaries
+  logic grant_clash;
+  logic sel_clash;
+  logic out_of_range;
+  logic sel_mismatch;
+
+  always_comb begin
+    grant_clash  = 1'b0;
+    sel_clash    = 1'b0;
+    out_of_range = 1'b0;
+    sel_mismatch = 1'b0;
+    for (int a = 0; a < N; a++) begin
+      if (grant_valid[a] && grant_out[a*PW+:PW] >= N) out_of_range = 1'b1;
+      if (xbar_sel_valid[a] && xbar_sel_in[a*PW+:PW] >= N) out_of_range = 1'b1;
+      if (xbar_sel_valid[a] != map_valid[a]) sel_mismatch = 1'b1;
+      if (xbar_sel_valid[a] && xbar_sel_in[a*PW+:PW] != map_in[a*PW+:PW]) sel_mismatch = 1'b1;
+      for (int b = a + 1; b < N; b++) begin
+        if (grant_valid[a] && grant_valid[b] && grant_out[a*PW+:PW] == grant_out[b*PW+:PW])
+          grant_clash = 1'b1;
+        if (xbar_sel_valid[a] && xbar_sel_valid[b] &&
+            xbar_sel_in[a*PW+:PW] == xbar_sel_in[b*PW+:PW])
+          sel_clash = 1'b1;
+      end
+    end
+  end
+
+  // properties
+  always @(posedge clk) begin
+    if (started && !rst) begin
+      a_grant_one_to_one : assert (!grant_clash);
+      a_sel_one_to_one : assert (!sel_clash);
+      a_in_range : assert (!out_of_range);
+      a_grant_phase : assert (grant_valid == '0 || slot_phase == 3'd7);
+      a_grant_requested : assert ((to_watch & ~to_watch_requested) == '0);
+      a_first_lock : assert (to_watch_first == '0 || since_first >= 6'(FIRST_GAP));
+      a_sel_follows_grant : assert (slot_phase != SEL_PHASE || sel_mismatch == 1'b0);
+      a_sel_held : assert (prev_rst || slot_phase == SEL_PHASE ||
+          (xbar_sel_valid == prev_sel_valid && xbar_sel_in == prev_sel_in));
+    end
+  end
+
+  // reachability
+  always @(posedge clk) begin
+    if (started && !rst) begin
+      c_full_match : cover (grant_valid == '1);
+      c_first_cell : cover (to_watch_first != '0);
+    end
+  end
+
+endmodule

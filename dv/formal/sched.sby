@@ -1,0 +1,29 @@
+[tasks]
+base
+step
+cover
+
+[options]
+base: mode bmc
+base: depth 27
+step: mode prove
+step: depth 27
+cover: mode cover
+cover: depth 12
+timeout 540
+
+[engines]
+base: abc bmc3
+step: smtbmc --induction yices
+cover: smtbmc boolector
+
+[script]
+read_slang alk_sched_rr_pick.v alk_sched_level_arb.v alk_sched.v alk_sched_formal.sv --top alk_sched_formal
+prep -top alk_sched_formal
+
+[files]
+rtl/include/alk_defs.vh
+rtl/sched/alk_sched_rr_pick.v
+rtl/sched/alk_sched_level_arb.v
+rtl/sched/alk_sched.v
+dv/formal/alk_sched_formal.sv
