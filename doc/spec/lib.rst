@@ -104,17 +104,35 @@ Port reset
    * - Overlap
      - Both halves are in reset together for at least two cycles of each clock.
    * - Release
-     - A half leaves reset only once both inputs are low. The MAC half leaves first and the core half follows at
-       least four core cycles after it has seen the MAC half out of reset.
+     - The core half leaves reset only once both inputs are low. The MAC half leaves once ``mac_rst`` is low
+       and the core has withdrawn its request, which it does only with both inputs low. The MAC half leaves
+       first and the core half follows at least four core cycles after it has seen the MAC half out of reset.
    * - One pulse
      - A one-cycle pulse on either input resets each half exactly once.
 
-The core half leads a four-phase handshake. A ``mac_rst`` pulse of any length is caught by a reset
-synchronizer with an asynchronous set. The core raises a request, the MAC half enters reset and
-acknowledges after two MAC cycles, the core withdraws the request once both inputs are low, the MAC half
-leaves reset and drops the acknowledge, and the core leaves reset after the settling cycles. A reset that
-arrives while the request is being withdrawn is held until the acknowledge has fallen and then starts a new
-request, so every request sees a fresh acknowledge.
+The core half leads a four-phase handshake with the MAC half. A cause (``rst_core``, or ``mac_rst`` seen
+through a reset synchronizer with an asynchronous set, so that a pulse of any length counts) raises the
+request. The MAC half enters reset when it sees the request and raises the acknowledge after two MAC cycles
+in reset. The core withdraws the request once it has seen the acknowledge with both inputs low. The MAC half
+then drops the acknowledge and leaves reset, and the core half leaves reset once it has seen the acknowledge
+low for four core cycles. Because the acknowledge follows the request alone, a request is never
+acknowledged twice.
+
+``mac_rst`` is the only reset that both halves see. It clears the request and the acknowledge at once,
+asynchronously, so that neither synchronizer still holds a value from before the pulse when a half leaves
+its own reset, however short the pulse and whatever the phase of the handshake. The core raises a new
+request when its synchronized copy of ``mac_rst`` falls, and the MAC half stays in reset until that request
+has been acknowledged and withdrawn. ``rst_core`` only raises or holds the request. Clearing the request on
+``rst_core`` would leave the MAC half with an acknowledge that the core no longer expects.
+
+A cause that arrives while the request is being withdrawn starts a new request as soon as the acknowledge
+has fallen. If ``rst_core`` rose after the withdrawal, the MAC half is then out of reset for a few cycles
+while the core half stays in reset, and it meets the overlap rule again in the new request.
+
+The module has no reset besides its two inputs. When only ``rst_core`` is asserted at power-up, from a random
+state of every flop, the port leaves reset and every later reset follows the rules, but the first release of
+either half can come with less overlap. Asserting ``mac_rst`` at power-up as well gives the rules from the
+first reset.
 
 Tests
 =====
@@ -132,7 +150,12 @@ Tests
    * - ``lib_cdc``
      - Bundle and pulse crossings in both directions, bursts of pulses, and port resets in mid-traffic.
    * - ``lib_port_reset``, ``lib_port_reset_fast_mac``
-     - One-cycle and long pulses on each side, random mixtures, and a MAC clock faster than the core.
+     - One-cycle and long pulses on each side, random mixtures, and a MAC clock faster than the core. A
+       ``mac_rst`` shorter than a MAC cycle lands just after each MAC edge of a core-led reset, and a
+       one-cycle ``rst_core`` follows the release after 0 to 8 core cycles.
+   * - ``lib_port_reset_random_init``
+     - The same checks from a random state of every flop of the module, with only ``rst_core`` asserted at
+       power-up.
    * - ``lib_rr_arb``
      - Grants against a pointer model for 5 and 16 requesters, exact fairness under full load and a bound on
        the wait under random load.

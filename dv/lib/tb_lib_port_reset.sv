@@ -3,6 +3,7 @@
 module tb_lib_port_reset;
 
   localparam int EPISODES = 200;
+  localparam int CORE_GAPS[6] = '{0, 1, 2, 3, 5, 8};
 
   logic clk_core = 1'b0;
   logic mac_clk = 1'b0;
@@ -39,6 +40,12 @@ module tb_lib_port_reset;
   bit core_wait;
   bit mac_wait;
 
+  // from a random state with only rst_core at power-up, either half can leave the first reset
+  // early, and the episode checks start once the port has been out of reset
+  bit settled = !$test$plusargs("core_reset_only");
+
+  always @(posedge clk_core) if (!port_rst_core && !port_rst_mac) settled <= 1'b1;
+
   // measure each reset episode on both clocks, independently of the bound checker
   always @(posedge clk_core) begin
     if (rst_core || mac_rst) begin
@@ -48,11 +55,11 @@ module tb_lib_port_reset;
     end
     if (port_rst_core && port_rst_mac) core_overlap <= core_overlap + 1;
     if ($fell(port_rst_core)) begin
-      if (core_overlap < 2) begin
+      if (core_overlap < 2 && settled) begin
         $error("core half left reset after %0d overlapping core cycles", core_overlap);
         errors++;
       end
-      if ($past(rst_core) || $past(mac_rst)) begin
+      if (($past(rst_core) || $past(mac_rst)) && settled) begin
         $error("core half left reset with an input high");
         errors++;
       end
@@ -64,11 +71,11 @@ module tb_lib_port_reset;
   always @(posedge mac_clk) begin
     if (port_rst_core && port_rst_mac) mac_overlap <= mac_overlap + 1;
     if ($fell(port_rst_mac)) begin
-      if (mac_overlap < 2) begin
+      if (mac_overlap < 2 && settled) begin
         $error("mac half left reset after %0d overlapping mac cycles", mac_overlap);
         errors++;
       end
-      if ($past(mac_rst)) begin
+      if ($past(mac_rst) && settled) begin
         $error("mac half left reset with mac_rst high");
         errors++;
       end
@@ -142,6 +149,19 @@ module tb_lib_port_reset;
     end
   endtask
 
+  // mac_rst glitch while an acknowledge crosses, then a core pulse soon after the release.
+  // The glitch falls between two mac edges to let the core see its end before the mac half.
+  task automatic mac_glitch_in_handshake(input int mac_delay, input int core_gap);
+    core_pulse(1);
+    wait (port_rst_mac);
+    repeat (mac_delay) @(posedge mac_clk);
+    #(mac_half / 4) mac_rst = 1'b1;
+    #(mac_half / 2) mac_rst = 1'b0;
+    expect_release();
+    repeat (core_gap) @(posedge clk_core);
+    isolated(1);
+  endtask
+
   // both halves must come out of reset once the inputs stay low
   task automatic expect_release();
     fork
@@ -159,11 +179,15 @@ module tb_lib_port_reset;
 
   initial begin
     rst_core = 1'b1;
-    mac_rst  = 1'b1;
+    mac_rst  = !$test$plusargs("core_reset_only");
     repeat (4) @(posedge mac_clk);
     rst_core <= 1'b0;
     mac_rst  <= 1'b0;
     expect_release();
+
+    for (int mac_delay = 0; mac_delay < 8; mac_delay++) begin
+      foreach (CORE_GAPS[i]) mac_glitch_in_handshake(mac_delay, CORE_GAPS[i]);
+    end
 
     // one-cycle pulses on each side alone
     repeat (20) begin

@@ -34,6 +34,13 @@ lib_port_reset_fast_mac_TOP   := tb_lib_port_reset
 lib_port_reset_fast_mac_SEED  := 5
 lib_port_reset_fast_mac_ARGS  := +fast_mac
 
+TESTS += lib_port_reset_random_init
+lib_port_reset_random_init_FILES       := dv/lib/tb_lib_port_reset.f
+lib_port_reset_random_init_TOP         := tb_lib_port_reset
+lib_port_reset_random_init_SEED        := 3
+lib_port_reset_random_init_ARGS        := +core_reset_only
+lib_port_reset_random_init_RANDOM_INIT := alk_port_reset alk_sync_bit alk_sync_reset
+
 TESTS += lib_rr_arb
 lib_rr_arb_FILES := dv/lib/tb_lib_rr_arb.f
 lib_rr_arb_TOP   := tb_lib_rr_arb

@@ -13,7 +13,6 @@ module alk_port_reset (
 
   localparam MAC_IDLE = 1'b0;
   localparam MAC_RESET = 1'b1;
-  localparam [1:0] OVERLAP_CYCLES = 2'd2;
   localparam [2:0] SETTLE_CYCLES = 3'd4;
 
   // core half
@@ -28,14 +27,15 @@ module alk_port_reset (
 
   // mac half
   reg        mac_state_reg;
+  reg        mac_state_next;
   reg  [1:0] overlap_reg;
+  wire       overlap_done;
   reg        ack_reg;
+  reg        ack_next;
   wire       req_at_mac;
   wire       mac_rst_held;
 
-  // a one-cycle mac_rst is caught by the asynchronous set of the reset synchronizer. The
-  // core then leads a four-phase handshake so that neither half leaves reset before the
-  // other has been in reset for OVERLAP_CYCLES of its own clock.
+  // crossings
   alk_sync_reset u_sync_mac_rst (
       .clk    (clk_core),
       .rst_in (mac_rst),
@@ -48,11 +48,23 @@ module alk_port_reset (
       .q  (ack_at_core)
   );
 
+  alk_sync_bit u_sync_req (
+      .clk(mac_clk),
+      .d  (req_reg),
+      .q  (req_at_mac)
+  );
+
+  alk_sync_reset u_sync_mac_rst_local (
+      .clk    (mac_clk),
+      .rst_in (mac_rst),
+      .rst_out(mac_rst_held)
+  );
+
+  // core request
   assign core_cause = rst_core || mac_rst_at_core;
 
-  // a cause that arrives while the request is being withdrawn waits for the acknowledge to
-  // fall, so that every request sees a fresh acknowledge. The core half then stays in reset
-  // for SETTLE_CYCLES more, until the crossings have seen the mac half leave reset.
+  // a new request waits for the last acknowledge to be seen low, so that an acknowledge
+  // always answers the request in flight. rst_core never forces the state for the same reason.
   always @(*) begin
     core_state_next = core_state_reg;
     case (core_state_reg)
@@ -62,8 +74,12 @@ module alk_port_reset (
         end
       end
       CORE_DROP: begin
-        if (!ack_at_core && settle_reg == SETTLE_CYCLES) begin
-          core_state_next = (core_cause || pending_reg) ? CORE_REQ : CORE_IDLE;
+        if (!ack_at_core) begin
+          if (core_cause || pending_reg) begin
+            core_state_next = CORE_REQ;
+          end else if (settle_reg == SETTLE_CYCLES) begin
+            core_state_next = CORE_IDLE;
+          end
         end
       end
       default: begin
@@ -74,12 +90,9 @@ module alk_port_reset (
     endcase
   end
 
-  // rst_core enters as a cause like mac_rst and never forces the state, so that it cannot
-  // cut a withdrawal short and leave the mac half waiting for a request
   always @(posedge clk_core) begin
     core_state_reg <= core_state_next;
     pending_reg    <= (core_state_next == CORE_DROP) && (pending_reg || core_cause);
-    req_reg        <= (core_state_next == CORE_REQ);
     if (core_state_reg != CORE_DROP || ack_at_core) begin
       settle_reg <= 3'd0;
     end else if (settle_reg != SETTLE_CYCLES) begin
@@ -87,41 +100,51 @@ module alk_port_reset (
     end
   end
 
+  // mac_rst clears the request and the acknowledge at once, asynchronously, so that both
+  // synchronizers are flushed before either half leaves reset, even after a pulse shorter than
+  // a clock period. Both are held low through the synchronized reset, which keeps the
+  // asynchronous release away from a changing input.
+  always @(posedge clk_core or posedge mac_rst) begin
+    if (mac_rst) begin
+      req_reg <= 1'b0;
+    end else begin
+      req_reg <= (core_state_next == CORE_REQ) && !mac_rst_at_core;
+    end
+  end
+
   assign port_rst_core = rst_core || (core_state_reg != CORE_IDLE);
 
-  // mac half follows the request and acknowledges once it has overlapped
-  alk_sync_reset u_sync_mac_rst_local (
-      .clk    (mac_clk),
-      .rst_in (mac_rst),
-      .rst_out(mac_rst_held)
-  );
+  // mac acknowledge
+  // the overlap is a shift of the request rather than a count, so that it is known after two
+  // cycles from any state, also in a simulation that starts from X
+  assign overlap_done  = &overlap_reg;
 
-  alk_sync_bit u_sync_req (
-      .clk(mac_clk),
-      .d  (req_reg),
-      .q  (req_at_mac)
-  );
+  always @(*) begin
+    ack_next = req_at_mac && (mac_state_reg == MAC_RESET) && (ack_reg || overlap_done);
+  end
+
+  // a local reset holds the mac half until a request has been acknowledged and withdrawn.
+  // The core sends one after every mac_rst.
+  always @(*) begin
+    mac_state_next = mac_state_reg;
+    if (mac_rst_held || req_at_mac) begin
+      mac_state_next = MAC_RESET;
+    end else if (ack_reg) begin
+      mac_state_next = MAC_IDLE;
+    end
+  end
+
+  always @(posedge mac_clk or posedge mac_rst) begin
+    if (mac_rst) begin
+      ack_reg <= 1'b0;
+    end else begin
+      ack_reg <= ack_next && !mac_rst_held;
+    end
+  end
 
   always @(posedge mac_clk) begin
-    if (mac_rst_held) begin
-      mac_state_reg <= MAC_RESET;
-      overlap_reg   <= 2'd0;
-      ack_reg       <= 1'b0;
-    end else if (mac_state_reg == MAC_IDLE) begin
-      if (req_at_mac) begin
-        mac_state_reg <= MAC_RESET;
-      end
-      overlap_reg <= 2'd0;
-      ack_reg     <= 1'b0;
-    end else if (req_at_mac) begin
-      if (overlap_reg != OVERLAP_CYCLES) begin
-        overlap_reg <= overlap_reg + 1'b1;
-      end
-      ack_reg <= (overlap_reg == OVERLAP_CYCLES);
-    end else if (ack_reg) begin
-      mac_state_reg <= MAC_IDLE;
-      ack_reg       <= 1'b0;
-    end
+    mac_state_reg <= mac_state_next;
+    overlap_reg   <= {overlap_reg[0], !mac_rst_held && req_at_mac && (mac_state_reg == MAC_RESET)};
   end
 
   assign port_rst_mac = mac_rst || mac_rst_held || (mac_state_reg == MAC_RESET);
