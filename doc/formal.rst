@@ -66,7 +66,7 @@ Proofs
      - Each half is in reset while its own input is, the core half follows a MAC reset within 4 core
        cycles, the core half is released only with both inputs low, the MAC half only with the MAC reset
        low, and both halves overlap in reset for at least 2 cycles of each clock before either is released.
-     - Full proof attempted with property directed reachability. Fails, see below.
+     - Full proof by property directed reachability.
 
 ``make formal`` runs two proofs at a time and needs about 16 minutes of processor time, about 8 minutes on
 two cores. The base case and the induction of ``sched`` take about 4 minutes each, the bounded runs of
@@ -151,18 +151,11 @@ Results
        the bound covers both with little margin. Fails with the full compare on one gray bit, a binary
        write pointer, or the head read at the gray read pointer.
    * - ``port_reset``
-     - fails
-     - A second acknowledge for one request lets a later episode end without the overlap.
-
-Both overlap checks of the port reset fail (``a_core_overlap`` and ``a_mac_overlap``), with counterexamples
-of 57 to 70 steps from power-up. In each, a MAC reset pulse arrives while the MAC half's acknowledge of a
-core request is still crossing to the core domain. The local MAC reset clears the acknowledge, and the MAC
-half, still seeing the request through its synchronizer, counts its overlap again and raises a second
-acknowledge for the same request. The core half has meanwhile taken the first acknowledge, withdrawn its
-request and counted its settle cycles in the gap between the two acknowledges, so it returns to idle. When
-the next reset cause comes, the second acknowledge is still high at the core, the core half goes from
-request straight to withdrawal, and the new episode ends with one half released after fewer than 2
-overlapping cycles (the MAC half not in reset at all in one trace, 1 MAC cycle of overlap in the other).
+     - proved
+     - An earlier handshake let the MAC half raise a second acknowledge for one request after a local MAC
+       reset, and the next episode then ended without the overlap. The proof found it with counterexamples
+       of 57 to 70 steps from power-up. The acknowledge now follows the request alone and both handshake
+       flops are cleared by the MAC reset, which both halves see.
 
 Not proved
 ==========
