@@ -39,7 +39,10 @@ Clocks and resets
      - MAC p
      - Synchronous reset of each MAC domain, active high.
 
-A reset must be held for at least one cycle of its own clock. The clocks must run during reset.
+A reset must be held for at least one cycle of its own clock, and the clocks must run during reset. After
+power-up, ``rst_core`` and every ``mac_rst`` must be asserted together before the first release, because the
+flops of a MAC domain are otherwise unknown until a reset reaches them. Afterwards each reset may be asserted
+alone.
 
 Receive channels
 ================
