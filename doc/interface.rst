@@ -133,8 +133,9 @@ Each port has two AXI4-Stream masters in its MAC domain, express (``m_txe_*``) a
 
 Frames leave unmodified, FCS included. Once a frame's first beat is valid, ``tvalid`` stays high until its last
 beat is accepted, so the MAC never sees an underrun. The MAC may lower ``tready`` at any time (for example
-while a preemptable frame is held by an express frame). The egress time stamp is taken at the cycle in which
-the first beat is accepted.
+while a preemptable frame is held by an express frame). The egress time stamp is the PTP time at the start of the MAC
+cycle in which the first beat is accepted, that is at the clock edge before the one that transfers the
+beat. The receive time stamp is taken the same way for the first beat of a received frame.
 
 Management
 ==========

@@ -1,0 +1,389 @@
+============
+Verification
+============
+
+The top-level testbench drives ``alk_switch`` through its ports only. Frames are built in the testbench,
+offered by MAC receive models, captured by MAC transmit models, and compared at the end of each test with the
+outcome of a transaction-level reference model. The model and the tests are written from the interface and
+unit specifications, not from the RTL. Unit testbenches sit beside their units under ``dv/`` and are
+described in the unit specifications.
+
+Testbench
+=========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - File
+     - Role
+   * - Receive MAC model
+     - ``dv/top/alk_mac_rx.svh``
+     - One per port, on its own MAC clock. Offers frames on the receive channel at up to line rate, with the
+       error flag at ``tlast`` and the express marker in ``tuser``. Acts as the PFC link partner and owns the
+       port's MAC-domain reset.
+   * - Transmit MAC model
+     - ``dv/top/alk_mac_tx.svh``
+     - One per port. Paces the express and preemptable channels as a 10GBASE-R MAC behind a merge sublayer,
+       honors ``tx_hold``, can stop accepting (paused link) and captures every frame with its channel, the
+       time of its first beat and the ideal PTP time of that beat.
+   * - AXI4-Lite master
+     - ``dv/top/alk_axil_master.svh``
+     - Read, write and poll tasks with random delays of 0 to 3 cycles on every channel.
+   * - Register names
+     - ``dv/top/alk_regs.svh``
+     - Offsets of the register map, by the names of ``sw/alk_regs.h``.
+   * - Scoreboard
+     - ``dv/top/alk_scoreboard.svh``
+     - Runs the model over every frame offered and accounts for every frame captured.
+   * - Environment and tests
+     - ``dv/top/alk_env.svh``, ``dv/top/alk_tests.svh``
+     - Resets, table and counter access, time stamp reads, traffic helpers and the test sequences, chosen by
+       ``+test=NAME``.
+   * - Reference model
+     - ``dv/model/``
+     - Frames, forwarding (VLAN, MAC table with learning, aging and static entries, link-local trap) and the
+       ideal PTP clock.
+   * - Top
+     - ``dv/top/tb_top.sv``
+     - Clocks, the DUT, interfaces, power-up reset and the watchdog.
+
+``dv/top/tb_top.f`` builds the 4-port testbench and ``dv/top/tb_top16.f`` the 16-port one. Tests are
+registered in ``dv/top/tests.mk``. Plusargs: ``+test=NAME``, ``+frames=N`` to scale a test, ``+timeout_us=N``
+for the watchdog (3,000 us by default) and ``+verbose`` for the congestion, reset and time stamp details.
+
+Clocks and power-up
+-------------------
+
+The core clock has a period of 1.875 ns. Every MAC clock has a nominal period of 6.4 ns with its own offset,
+drawn between minus and plus 100 ppm, and its own phase, drawn over a whole period. The time precision is
+1 fs so that the offsets hold exactly over a run. At power-up the core reset is held for 40 core cycles and
+every MAC reset for 8 MAC cycles inside it.
+
+Receive pacing
+--------------
+
+A receive model sends one beat per MAC cycle inside a frame. Between frames it counts the line bytes it owes:
+eight for each beat, the valid bytes of the last beat plus 20 (preamble and minimum gap) at the end of a
+frame, less eight per cycle. A new frame starts once at most four bytes are owed, which stands for a start
+in lane 4 under the deficit idle count of IEEE 802.3 clause 46. One frame of L bytes therefore takes exactly
+L + 20 byte times in the long run, and 64-byte frames alternate between 10 and 11 MAC cycles. Tests add random
+idle cycles after each frame to set a lower load.
+
+The receive model checks every cycle that ``s_rx_tready`` is known and high outside reset, and low in every
+cycle after one in which its MAC domain was in reset. Low ready is allowed for 16 MAC cycles after a MAC reset
+ends and for 2,000 MAC cycles (12.8 us) after a core reset, which covers the initialization sweep. A frame
+whose ``tready`` falls inside it is abandoned, as a MAC without a receive buffer would do, and the model
+expects it to be dropped.
+
+Transmit pacing
+---------------
+
+The transmit model owes eight bytes for the preamble at each frame start, eight for each beat, and the last
+beat's valid bytes plus 12 at the end. ``tready`` is raised for a new frame once at most four bytes are owed.
+Inside a frame ``tready`` stays high on the channel that holds the line. Express frames take the line first.
+With preemption enabled in the model, a preemptable frame that has sent at least 64 bytes of its current
+fragment yields at the next beat boundary to a waiting express frame or to ``tx_hold``, paying 4 bytes of
+mCRC and 12 of gap, and each continuation fragment pays its own preamble. The model flags a beat on both
+channels in one cycle, ``tvalid`` falling inside a frame, ``tvalid`` in a cycle after one in reset, and
+unknown ``tvalid``, ``tx_hold`` or ``pfc_req`` outside reset.
+
+Egress utilization is the line time used (frame bytes, preamble, gap and preemption overhead) divided by eight
+bytes times the number of MAC cycles of that port in the measuring window.
+
+PFC link partner
+----------------
+
+``pfc_req`` of each port is delayed by 64 MAC cycles (409.6 ns) in the receive model. A class whose delayed
+bit is set starts no new frame, and frames of other classes may pass it, so order is kept only within a
+class. A frame already started is finished.
+
+Ideal PTP clock
+---------------
+
+The ideal clock is zero at the last core edge at which ``rst_core`` is sampled high and runs at the rate set
+by ``TIME_INCR`` from then on. A rate change is applied to the ideal clock when the register write completes,
+which misplaces it by a few core cycles and the clock by less than 0.01 ns at 200 ppm. A beat accepted at a
+MAC edge belongs to the cycle that began at the edge before, and its time stamp is compared with the ideal
+time of that earlier edge.
+
+Reference model
+===============
+
+The model is given every frame that was offered, with the simulation time of its first and last accepted
+beats, and predicts for each frame the set of egress port masks that the specification allows. An empty mask
+is a drop and carries its drop reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Rule
+   * - Receive checks
+     - A frame with the error flag, a frame cut short by a reset, a runt (under 64 bytes) and a frame over the
+       port's maximum length are dropped, with this precedence.
+   * - VLAN
+     - VID and PCP come from the outer tag, or from the port default when the frame is untagged or priority
+       tagged. An invalid VLAN drops the frame, and so does an ingress port that is not a member.
+   * - Destination
+     - A link-local destination (01-80-C2-00-00-0x) goes to the management mask. Any other destination goes
+       to its table entry, unicast or group, and floods to the VLAN members on a miss.
+   * - Egress mask
+     - The mask is limited to the VLAN members and to the existing ports, and the ingress port is removed. An
+       empty mask drops the frame.
+   * - Learning
+     - A frame that is not dropped, in a VLAN with learning enabled and with a unicast source address teaches
+       its source address and VID the ingress port, after its last beat. A learn never changes a static entry.
+   * - Aging
+     - A dynamic entry is removed between 1,024 and 2,048 aging ticks after its last learn or hit, a tick
+       being ``AGE_PERIOD / 1024`` core cycles, counted from the later of the last hit and the write of
+       ``AGE_PERIOD``.
+   * - Class
+     - The class is the port's PCP map applied to the frame's PCP.
+
+The scoreboard matches captured frames to offered frames by a sequence tag in the eight bytes before the FCS
+and compares every byte. The congestion test also predicts input buffer admission exactly (see below).
+
+Allowed freedoms
+----------------
+
+Where the specification leaves the outcome to timing, the scoreboard accepts each allowed outcome and nothing
+else.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Accepted outcomes
+   * - A learn racing a later lookup of the same key
+     - A learn is certain to be seen by frames that start 2 us or more after the learning frame ended, and is
+       not seen by a frame that starts more than 1 us before that end. Between the two both the old and the
+       new entry are accepted.
+   * - A learning frame whose own outcome is uncertain
+     - Its learn is treated as both made and not made by later frames.
+   * - Learns during the learning storm
+     - Learns of frames that end during the storm may be dropped, and ``CNT_LEARN_DROPS`` is not compared in
+       that test. Everywhere else it must stay zero.
+   * - An entry between its earliest and latest aging time
+     - Both the entry and a flood are accepted, with 10% and 5 us of margin on the latest time for the waits
+       of the sweep.
+   * - Core reset
+     - Frames that ended within 20 us before the reset started, or started before it ended, may be lost on
+       any port. Tables return to their defaults at the end of the reset. Counters are not compared.
+   * - Reset of MAC domain p
+     - Frames from port p that ended within 2 us before the reset started, or started before it ended, may
+       be lost. Copies for port p of frames that started between 20 us before the reset and 2 us after it may
+       be missing, and in ``top_reset_leak``, whose stopped port holds older frames, from 400 us before it.
+       Counters are not compared, except where a test names them.
+   * - Lossy floods in ``top_pfc``, every frame in ``top_stress``
+     - Each frame may be dropped whole by the input buffer, never in part, and every such drop must be
+       counted in ``CNT_IBUF_DROPS``.
+
+Checks
+======
+
+Every test ends with the same accounting:
+
+* every captured frame carries a known sequence tag and is byte for byte the frame that was offered;
+* no frame leaves twice on one port;
+* within each input, output and class, frames leave in the order their first beats were accepted, across
+  both channels;
+* the set of ports each frame left on is one that the model allows, so every admitted frame left on each
+  destination port and every dropped frame is one the model drops;
+* every queued frame was offered and the outputs stayed quiet for 40 us before the end (longer than a
+  replica takes to lock after a reset), so nothing is left inside;
+* ``CNT_RX_FRAMES``, ``CNT_TX_FRAMES``, ``CNT_DROP[1]`` to ``CNT_DROP[6]`` and ``CNT_IBUF_DROPS`` of every port
+  equal the scoreboard's counts, and ``CNT_LEARN_DROPS`` is zero;
+* no AXI4-Lite response is an error.
+
+A test fails if it checked no frame, and the watchdog fails a test that runs past its limit. ``TEST PASSED``
+is printed only after the accounting.
+
+Tests
+=====
+
+All tests run on the 4-port build except the three whose names end in 16. Seeds are fixed in
+``dv/top/tests.mk``. The status is that of the RTL at the time of writing, run with the bound checkers of
+``dv/checkers.f``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+     - Covers
+     - Status
+   * - ``top_unicast``
+     - Stations are taught by broadcast frames, then random unicast traffic of random sizes, tags, PCPs,
+       express markers and PTP frames, one in twenty frames addressed to the sender's own port.
+     - Forwarding, order, unmodified frames
+     - Passes
+   * - ``top_learning``
+     - Stations are learned from the traffic itself, then one station moves to another port.
+     - Learning, flooding on a miss, station move
+     - Passes
+   * - ``top_flooding``
+     - Broadcast, multicast and unknown unicast from every port.
+     - Flooding
+     - Passes
+   * - ``top_vlan``
+     - VLANs 10, 20 (learning off) and 30 with partial membership, port 3 defaulting to VLAN 20, frames in
+       these VLANs, VLAN 1 and an unknown VLAN.
+     - VLAN filtering, unknown VLAN, not a member, empty mask
+     - Passes
+   * - ``top_static_link_local``
+     - A static unicast entry with two ports, a static multicast entry, link-local frames with a management
+       mask, a station that claims the static address from another port, then the delete of the static
+       entry.
+     - Static entries, link-local trap
+     - Passes
+   * - ``top_registers``
+     - Reset values of the global, port and class registers, byte strobes, a write to a read-only register,
+       reads and writes of reserved and unmapped addresses, and 24 writes and reads of one register offered
+       0 to 3 cycles apart, each read checked against the order of its handshakes.
+     - Register map, concurrent accesses
+     - Passes
+   * - ``top_aging``
+     - A 16,384-cycle aging period, active and silent stations, frames to both after 120 us. ``CNT_AGE`` must
+       equal the number of silent stations.
+     - Aging
+     - Passes
+   * - ``top_errors``
+     - Frames with the error flag, runts, over-length frames and frames of 1,519 to 2,000 bytes among good
+       frames. Errored and over-length frames carry new source addresses, and later frames to those addresses
+       must flood.
+     - Drops, learning only from error-free frames
+     - Passes
+   * - ``top_stress``
+     - Every port near line rate with unicast, floods, errors and runts in all classes. A frame may be
+       dropped by the input buffer only whole, and every such drop must be counted.
+     - Mixed traffic under load
+     - Passes
+   * - ``top_learn_storm``, ``top_learn_storm16``
+     - 64-byte frames at line rate, each with a new source address whose key falls in MAC table bank 0 (by
+       the hash of the table, at most three per set), then each station again at a low rate, then unicast
+       to every station. No frame may be lost or delayed into a drop, learns of the storm may be dropped,
+       and every station must be reached by unicast at the end. On 16 ports this is 238 Mpps into one bank.
+     - Review finding 9
+     - Passes (16 ports: 261 learned and 395 dropped in the storm, all 640 learned afterwards)
+   * - ``top_line_rate``, ``top_line_rate16``
+     - 64-byte frames at line rate on every port of the 4-port and the 16-port build. Each round sends every
+       input to a random derangement of the outputs, so that every output is offered exactly line rate. No
+       drop is allowed and egress utilization must be at least 99% on every port.
+     - Use case 3, first part
+     - Passes
+   * - ``top_congestion``
+     - Output 2 stopped, input 0 sends it 90 spaced frames of class 0, three in ten drop eligible. The test
+       computes the output buffer fill (class 0 takes a first cell while it reserves at most 256 cells) and
+       the input buffer admission rules with the reset limits, and predicts every drop, which must match
+       frame by frame and in ``CNT_IBUF_DROPS``. Output 2 then resumes.
+     - Congestion drops
+     - Passes
+   * - ``top_egress_pause``
+     - Output 2 stops accepting while a small backlog builds up, then resumes. Nothing may leave while it is
+       stopped and nothing may be lost.
+     - Paused link
+     - Passes
+   * - ``top_pfc``
+     - Class 3 lossless, its cell XOFF raised to 1,000. Port 0 floods 64-byte frames at line rate with
+       outputs 2 and 3 stopped, so each held frame takes one cell and two descriptors. PFC must be requested
+       for class 3 only, the partner must stop within 4 frames before and 9 after frame 1,025 (257 frames
+       taken by the output buffers, then XOFF at 1,536 descriptors), and no frame may be lost. Then the same
+       flood in lossy class 0.
+     - Use case 3, second part, review finding 3
+     - Passes
+   * - ``top_hotspot16``
+     - 16 ports, class 3 lossless with its cell XOFF lowered to 200. Inputs 4 to 15 send class 3 frames of
+       512 to 1,518 bytes at line rate to outputs 0 to 3, three inputs to each, while inputs 0 to 3 send light
+       lossy traffic to the other outputs. Every hot input must request PFC for class 3 and for no other
+       class, and no frame may be lost.
+     - Use case 3, second part (four hotspot outputs)
+     - Passes
+   * - ``top_ptp_timestamps``
+     - PTP event messages over Ethernet and IPv4/UDP at the nominal rate and at plus and minus 200 ppm. Every
+       receive and transmit time stamp is read from the FIFOs and compared with the ideal clock.
+     - Use case 4 (rate offsets)
+     - Passes
+   * - ``top_preempt_toggle``
+     - Three inputs load port 1 with every class at about 80% while its preemption setting and mask change
+       every 8 us. A class moves only once its frames in flight are done, so a frame received 1 us or more
+       after a change must leave on the channel of that setting or of a later one in force before it starts.
+     - Review finding 11
+     - Passes
+   * - ``top_reset_core``
+     - Core reset in mid-traffic, a register read (``ID``) offered in the first cycle after it ends, traffic
+       afterwards.
+     - Review finding 1, core reset
+     - Passes
+   * - ``top_reset_mac``
+     - Each MAC domain reset alone while a frame is on the wire in both directions of its port, a frame
+       offered on that port in the first cycle after the reset ends.
+     - Review finding 1
+     - Passes
+   * - ``top_reset_leak``
+     - Output 2 stopped with a full output buffer and more frames for it waiting in the input buffer when
+       its MAC domain is reset. The waiting frames must leave once the port sends again,
+       ``CNT_OBUF_DISCARDS`` must count every frame lost, and the exact congestion round then runs into
+       port 2 and into port 1, so a cell lost in either buffer shows as a wrong drop.
+     - Review finding 1, no leak after a port reset
+     - Passes
+   * - ``top_random_init``
+     - ``top_unicast`` with the switch started from a random two-state value in every register.
+     - Control state is reset
+     - Passes
+   * - ``top_unicast16``
+     - ``top_unicast`` on the 16-port build with 6 frames per port.
+     - 16-port build
+     - Passes
+
+The whole set takes about 510 s of simulation, run two at a time, of which the four 16-port tests take 220 s.
+
+Not covered
+-----------
+
+Gate control lists, the reservation table, stream gates, meters, guard band, hold and release, shapers and
+timed time steps are not built, so use cases 1, 2 and 5, review findings 2 and 4 to 8, and the time step
+part of use case 4 have no top-level test. The stream identification and filter tables (maximum SDU,
+blocking) are covered by the ingress testbench only. Strict priority between classes at an output is not
+checked at the top level, only the order within each class.
+
+Results
+=======
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Egress utilization, 64-byte frames at line rate, 4 ports
+     - 0.9995 worst port, 0.9998 mean, no drop
+   * - Time stamp error against the ideal clock, nominal and plus and minus 200 ppm
+     - 0.501 ns worst receive, 0.510 ns worst transmit, 68 of each (limit 1.875 ns)
+   * - Receive ready after the end of a MAC reset
+     - 10 MAC cycles
+   * - First transmitted frame after the end of a MAC reset, frames waiting
+     - 7.5 to 10.8 us (replica lock)
+   * - Egress utilization, 64-byte frames at line rate, 16 ports
+     - 0.9990 worst port, 0.9993 mean, no drop
+   * - Learning storm, 238 Mpps of new stations into one MAC table bank
+     - 261 learned and 395 dropped during the storm, all 656 stations learned afterwards, no frame lost
+   * - PFC partner stop in ``top_pfc``
+     - after frame 1,032, XOFF predicted at frame 1,025
+   * - Drops in ``top_congestion`` (seeds 16, 1, 2, 3)
+     - 45, 43, 36 and 47, each frame as predicted
+   * - All tests with seeds 1 to 3 besides their own
+     - every test passes
+
+Coverage build
+==============
+
+The same testbench, bound checkers included, builds under Verilator for line and branch coverage::
+
+   verilator --binary --timing --assert --coverage-line --coverage-user -j 8 -Wno-fatal -Wno-lint \
+     -Wno-style --top-module tb_top -Mdir build/verif/vlcov -f dv/top/tb_top.f -o tb_top
+   build/verif/vlcov/tb_top +test=unicast +verilator+seed+11
+   verilator_coverage --write-info build/verif/vlcov/cov.info coverage.dat
+
+The build takes about 23 minutes on 8 cores, nearly all of it in the C++ compiler, so it belongs in the
+coverage target rather than in every test run. ``top_unicast`` alone reaches 84% of the RTL lines of the
+4-port build.

@@ -1,0 +1,206 @@
+class alk_mac_rx;
+  virtual alk_mac_if vif;
+  int port;
+  alk_fwd_model model;
+  alk_ptp_model ptp;
+
+  alk_frame pending[$];
+  alk_frame record[$];
+  int send_seq;
+  int errors;
+  bit unknown_seen;
+
+  // link partner answer to PFC, in MAC cycles from request to the last frame start
+  int pause_delay = 64;
+  bit [7:0] pause_line[$];
+  bit [7:0] paused;
+  bit [7:0] pause_seen;
+
+  // extra idle MAC cycles after each frame, drawn between these bounds
+  int idle_min = 0;
+  int idle_max = 0;
+
+  // MAC cycles in which tready may stay low after a core reset (init sweep) and after a MAC reset
+  int core_grace = 0;
+  int reset_grace = 16;
+  int core_left = 0;
+  int ready_wait = -1;
+  int worst_ready_wait = 0;
+
+  // The driver owns the MAC domain reset, so that it can offer a beat in the very cycle after
+  // the reset ends.
+  int reset_request;
+  bit in_reset;
+  realtime reset_start;
+  realtime reset_end;
+  bit mid_frame;
+  int cut_frames;
+
+  // A beat accepted at an edge belongs to the cycle that began at the edge before, and its
+  // time stamp is the time of that earlier edge.
+  realtime last_edge;
+  realtime cycle_start;
+
+  function new(virtual alk_mac_if vif, int port, alk_fwd_model model, alk_ptp_model ptp);
+    this.vif   = vif;
+    this.port  = port;
+    this.model = model;
+    this.ptp   = ptp;
+  endfunction
+
+  function void send(alk_frame f);
+    f.src = port;
+    pending.push_back(f);
+  endfunction
+
+  function bit busy();
+    return pending.size() > 0;
+  endfunction
+
+  function int pick();
+    foreach (pending[i]) begin
+      int c = model.frame_class(pending[i]);
+      if (!paused[c]) return i;
+    end
+    return -1;
+  endfunction
+
+  task run();
+    alk_frame f;
+    int beat;
+    int beats;
+    int owed;
+    int idle;
+    bit rst_prev;
+    int grace;
+
+    vif.rst <= 0;
+    vif.rx_tvalid <= 0;
+    vif.rx_tlast <= 0;
+    vif.rx_tdata <= 0;
+    vif.rx_tkeep <= 0;
+    vif.rx_tuser <= 0;
+    f = null;
+    owed = 0;
+    idle = 0;
+    grace = 0;
+    forever begin
+      cycle_start = last_edge;
+      @(posedge vif.clk);
+      last_edge = $realtime;
+
+      // own reset
+      if (reset_request > 0) begin
+        if (!in_reset) reset_start = $realtime;
+        in_reset = 1;
+        vif.rst <= 1;
+        reset_request--;
+      end else if (in_reset) begin
+        in_reset = 0;
+        vif.rst <= 0;
+        reset_end = $realtime;
+      end
+
+      // partner pause state after its round trip
+      pause_line.push_back(vif.pfc_req);
+      if (pause_line.size() > pause_delay) paused = pause_line.pop_front();
+      pause_seen |= vif.pfc_req;
+
+      // tready is only ever low in reset or the init sweep after a core reset
+      if (vif.core_rst) grace = core_grace;
+      else if (vif.rst) grace = reset_grace;
+      else if (grace > 0) grace--;
+
+      // cycles from the end of a MAC reset until tready rises
+      if (vif.core_rst) core_left = core_grace;
+      else if (core_left > 0) core_left--;
+      if (vif.core_rst || core_left > 0) ready_wait = -1;
+      else if (in_reset) ready_wait = 0;
+      else if (ready_wait >= 0 && !vif.rx_tready) ready_wait++;
+      else if (ready_wait >= 0) begin
+        if (ready_wait > worst_ready_wait) worst_ready_wait = ready_wait;
+        ready_wait = -1;
+      end
+      if (!vif.core_rst && !in_reset && grace == 0 && $isunknown(vif.rx_tready) && !unknown_seen) begin
+        $error("rx port %0d: tready unknown outside reset", port);
+        unknown_seen = 1;
+        errors++;
+      end
+      if (rst_prev && vif.rx_tready === 1'b1) begin
+        if (errors < 5) $error("rx port %0d: tready high in reset", port);
+        errors++;
+      end
+      if (vif.rx_tready === 1'b0 && !vif.rst && !vif.core_rst && grace == 0) begin
+        if (errors < 5) $error("rx port %0d: tready low outside reset", port);
+        errors++;
+      end
+      rst_prev = vif.rst;
+
+      if (f != null) begin
+        if (vif.rx_tvalid && vif.rx_tready) begin
+          if (beat == 0) begin
+            f.start_time = $realtime;
+            f.start_ptp  = ptp.at(cycle_start);
+            f.send_seq   = send_seq++;
+          end
+          beat++;
+          if (beat == beats) begin
+            owed += (f.len() - 8 * (beats - 1)) + 20;
+            f.end_time = $realtime;
+            f.sent = 1;
+            f = null;
+            idle = (idle_max > idle_min) ? $urandom_range(idle_max, idle_min) : idle_min;
+          end else begin
+            owed += 8;
+          end
+        end else if (in_reset || (beat > 0 && !vif.rx_tready)) begin
+          // the MAC loses a frame it cannot deliver
+          if (beat > 0) cut_frames++;
+          f.aborted = 1;
+          f.sent = 1;
+          f.end_time = $realtime;
+          if (beat == 0) f.start_time = $realtime;
+          f = null;
+        end
+      end
+      owed = (owed > 8) ? owed - 8 : 0;
+
+      if (f == null && !in_reset && owed <= 4) begin
+        if (idle > 0) idle--;
+        else begin
+          int k = pick();
+          if (k >= 0) begin
+            f = pending[k];
+            pending.delete(k);
+            record.push_back(f);
+            beat  = 0;
+            beats = (f.len() + 7) / 8;
+          end
+        end
+      end
+
+      mid_frame = (f != null && beat > 0);
+      if (f != null && !in_reset) begin
+        bit [63:0] word;
+        bit [ 7:0] keep;
+        word = 0;
+        keep = 0;
+        for (int b = 0; b < 8; b++) begin
+          if (8 * beat + b < f.len()) begin
+            word[8*b+:8] = f.data[8*beat+b];
+            keep[b] = 1;
+          end
+        end
+        vif.rx_tvalid <= 1;
+        vif.rx_tdata  <= word;
+        vif.rx_tkeep  <= keep;
+        vif.rx_tlast  <= (beat == beats - 1);
+        vif.rx_tuser  <= {f.express, (beat == beats - 1) ? f.mac_error : 1'b0};
+      end else begin
+        vif.rx_tvalid <= 0;
+        vif.rx_tlast  <= 0;
+        vif.rx_tuser  <= 0;
+      end
+    end
+  endtask
+endclass

@@ -1,0 +1,210 @@
+class alk_capture;
+  int port;
+  int channel;
+  byte unsigned data[];
+  realtime first_time;
+  real first_ptp;
+  int fragments;
+endclass
+
+class alk_mac_tx;
+  virtual alk_mac_if vif;
+  int port;
+  alk_ptp_model ptp;
+
+  alk_capture frames[$];
+  int errors;
+  bit unknown_seen;
+  int partial_dropped;
+
+  // time stamps refer to the edge that began the cycle of the first beat
+  realtime last_edge;
+  realtime cycle_start;
+
+  // link control from the test
+  bit stopped;
+  bit mid_frame;
+  bit preempt_enable;
+
+  // line occupancy in bytes of line time, counted from window_start
+  realtime window_start;
+  realtime window_end;
+  longint line_bytes;
+
+  typedef enum int {
+    LINE_IDLE,
+    LINE_EXPRESS,
+    LINE_PREEMPT
+  } line_state_e;
+
+  function new(virtual alk_mac_if vif, int port, alk_ptp_model ptp);
+    this.vif = vif;
+    this.port = port;
+    this.ptp = ptp;
+    window_start = 0;
+    window_end = 0;
+  endfunction
+
+  function void count_line(int bytes);
+    if ($realtime >= window_start && (window_end == 0 || $realtime < window_end)) line_bytes += bytes;
+  endfunction
+
+  task run();
+    byte unsigned express_bytes[$];
+    byte unsigned preempt_bytes[$];
+    alk_capture express_frame;
+    alk_capture preempt_frame;
+    line_state_e line;
+    bit preempt_open;
+    int fragment_bytes;
+    int owed;
+    bit rst_prev;
+
+    vif.txe_tready <= 0;
+    vif.txp_tready <= 0;
+    line = LINE_IDLE;
+    preempt_open = 0;
+    owed = 0;
+    forever begin
+      cycle_start = last_edge;
+      @(posedge vif.clk);
+      last_edge = $realtime;
+
+      // reset drops whatever was in progress
+      if (vif.rst || vif.core_rst) begin
+        if (express_frame != null || preempt_frame != null) partial_dropped++;
+        express_frame = null;
+        preempt_frame = null;
+        express_bytes.delete();
+        preempt_bytes.delete();
+        line = LINE_IDLE;
+        preempt_open = 0;
+        owed = 0;
+        if (rst_prev && (vif.txe_tvalid || vif.txp_tvalid)) begin
+          $error("tx port %0d: valid in reset", port);
+          errors++;
+        end
+        rst_prev = vif.rst;
+        vif.txe_tready <= 0;
+        vif.txp_tready <= 0;
+        continue;
+      end
+      rst_prev = 0;
+      if ($isunknown({vif.txe_tvalid, vif.txp_tvalid, vif.tx_hold, vif.pfc_req}) && !unknown_seen) begin
+        $error("tx port %0d: unknown valid, hold or pause request outside reset", port);
+        unknown_seen = 1;
+        errors++;
+      end
+
+      // no underrun once a frame has started
+      if (express_frame != null && !vif.txe_tvalid) begin
+        $error("tx port %0d: express valid dropped inside a frame", port);
+        errors++;
+      end
+      if (preempt_frame != null && !vif.txp_tvalid) begin
+        $error("tx port %0d: preemptable valid dropped inside a frame", port);
+        errors++;
+      end
+
+      // express beat
+      if (vif.txe_tvalid && vif.txe_tready) begin
+        if (express_frame == null) begin
+          express_frame = new();
+          express_frame.port = port;
+          express_frame.channel = 0;
+          express_frame.first_time = $realtime;
+          express_frame.first_ptp = ptp.at(cycle_start);
+          express_frame.fragments = 1;
+          owed += 8;
+          count_line(8);
+        end
+        for (int b = 0; b < 8; b++) if (vif.txe_tkeep[b]) express_bytes.push_back(vif.txe_tdata[8*b+:8]);
+        owed += vif.txe_tlast ? $countones(vif.txe_tkeep) + 12 : 8;
+        count_line(vif.txe_tlast ? $countones(vif.txe_tkeep) + 12 : 8);
+        line = LINE_EXPRESS;
+        if (vif.txe_tlast) begin
+          express_frame.data = new[express_bytes.size()];
+          foreach (express_bytes[i]) express_frame.data[i] = express_bytes[i];
+          frames.push_back(express_frame);
+          express_frame = null;
+          express_bytes.delete();
+          line = LINE_IDLE;
+        end
+      end
+
+      // preemptable beat
+      if (vif.txp_tvalid && vif.txp_tready) begin
+        if (preempt_frame == null) begin
+          preempt_frame = new();
+          preempt_frame.port = port;
+          preempt_frame.channel = 1;
+          preempt_frame.first_time = $realtime;
+          preempt_frame.first_ptp = ptp.at(cycle_start);
+          preempt_frame.fragments = 1;
+          owed += 8;
+          count_line(8);
+          fragment_bytes = 0;
+        end else if (!preempt_open) begin
+          // continuation fragment: preamble with SMD-C
+          preempt_frame.fragments++;
+          owed += 8;
+          count_line(8);
+          fragment_bytes = 0;
+        end
+        preempt_open = 1;
+        for (int b = 0; b < 8; b++) if (vif.txp_tkeep[b]) preempt_bytes.push_back(vif.txp_tdata[8*b+:8]);
+        fragment_bytes += 8;
+        owed += vif.txp_tlast ? $countones(vif.txp_tkeep) + 12 : 8;
+        count_line(vif.txp_tlast ? $countones(vif.txp_tkeep) + 12 : 8);
+        line = LINE_PREEMPT;
+        if (vif.txp_tlast) begin
+          preempt_frame.data = new[preempt_bytes.size()];
+          foreach (preempt_bytes[i]) preempt_frame.data[i] = preempt_bytes[i];
+          frames.push_back(preempt_frame);
+          preempt_frame = null;
+          preempt_bytes.delete();
+          preempt_open = 0;
+          line = LINE_IDLE;
+        end
+      end
+      if (vif.txe_tvalid && vif.txe_tready && vif.txp_tvalid && vif.txp_tready) begin
+        $error("tx port %0d: both channels moved in one cycle", port);
+        errors++;
+      end
+
+      // preempt at an 8 byte boundary once the fragment holds 64 bytes, paying mCRC and IFG
+      if (line == LINE_PREEMPT && preempt_enable && fragment_bytes >= 64 &&
+          (vif.txe_tvalid || vif.tx_hold)) begin
+        owed += 4 + 12;
+        count_line(4 + 12);
+        preempt_open = 0;
+        line = LINE_IDLE;
+      end
+
+      owed = (owed > 8) ? owed - 8 : 0;
+
+      mid_frame = (express_frame != null || preempt_frame != null);
+
+      // grant the line for the next cycle
+      if (line == LINE_EXPRESS) begin
+        vif.txe_tready <= 1;
+        vif.txp_tready <= 0;
+      end else if (line == LINE_PREEMPT) begin
+        vif.txe_tready <= 0;
+        vif.txp_tready <= 1;
+      end else if (owed > 4 || stopped) begin
+        vif.txe_tready <= 0;
+        vif.txp_tready <= 0;
+      end else if (vif.txe_tvalid || preempt_frame == null && !vif.txp_tvalid) begin
+        vif.txe_tready <= 1;
+        vif.txp_tready <= 0;
+      end else if (!vif.tx_hold || !preempt_enable) begin
+        vif.txe_tready <= 0;
+        vif.txp_tready <= 1;
+      end else begin
+        vif.txe_tready <= 0;
+        vif.txp_tready <= 0;
+      end
+    end
+  endtask
+endclass

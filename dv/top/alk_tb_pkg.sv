@@ -1,0 +1,10 @@
+package alk_tb_pkg;
+  import alk_model_pkg::*;
+  `include "alk_regs.svh"
+  `include "alk_mac_rx.svh"
+  `include "alk_mac_tx.svh"
+  `include "alk_axil_master.svh"
+  `include "alk_scoreboard.svh"
+  `include "alk_env.svh"
+  `include "alk_tests.svh"
+endpackage
