@@ -127,8 +127,8 @@ covers the case, or says that it does not exist yet.
        the other, which then misses its gate.
      - major
      - Every class is its own lane, with one reassembly context per input and class in the output buffer.
-     - ``sched_random``, ``obuf_random`` (classes interleaved per input). The window test waits for the
-       reservation table.
+     - ``top_class_lanes`` (a short class 7 frame overtakes a long class 6 frame of the same input and
+       output), ``sched_random``, ``obuf_random``. The window test waits for the reservation table.
    * - R4
      - A reset of one MAC domain clears its gate states and configuration, and nothing restores them until
        the next event or register write.
@@ -136,8 +136,8 @@ covers the case, or says that it does not exist yet.
      - The configuration is sent again into the MAC domain whenever the port leaves reset, and the launcher
        starts nothing until it has arrived and the replica is locked. The gate walker will also resend the
        gate state in force and the events still ahead.
-     - ``csr_mac`` (configuration resent after every port reset), ``egress_reset``. Gate state not built
-       yet.
+     - ``top_reset_keeps_config``, ``csr_mac`` (configuration resent after every port reset),
+       ``egress_reset``. Gate state not built yet.
    * - R5
      - A schedule change, a short cycle or a time step just after an event leaves two events of one stream
        gate between visits of the gate engine, which the header table cannot represent.

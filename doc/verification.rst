@@ -335,6 +335,18 @@ All tests run on the 4-port build except the three whose names end in 16. Seeds 
      - ``top_unicast`` on the 16-port build with 6 frames per port.
      - 16-port build
      - Passes
+   * - ``top_class_lanes``
+     - A 1,518 B frame of class 6 and then a 64 B frame of class 7 from one input to one output, six
+       rounds. The class 7 frame must leave first, because every class is its own lane and the scheduler
+       serves the higher class first.
+     - Review case R3, classes interleaved per input
+     - Passes
+   * - ``top_reset_keeps_config``
+     - Preemption is set for classes 0 to 3 of one port, its MAC domain alone is reset, and the same
+       traffic is sent again. Every frame must leave on its programmed channel in both rounds and the
+       register must read back unchanged.
+     - Review case R4, configuration resent after a MAC reset
+     - Passes
 
 The whole set takes about 510 s of simulation, run two at a time, of which the four 16-port tests take 220 s.
 

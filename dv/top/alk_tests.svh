@@ -47,6 +47,8 @@ class alk_tests;
       "hotspot": hotspot(frames > 0 ? frames : 40);
       "reset_core": reset_core();
       "reset_mac": reset_mac();
+      "class_lanes": class_lanes(frames > 0 ? frames : 6);
+      "reset_keeps_config": reset_keeps_config(frames > 0 ? frames : 6);
       default: begin
         $error("unknown test %s", name);
         errors++;
@@ -970,4 +972,90 @@ class alk_tests;
       env.errors++;
     end
   endtask
+  // A 1518 B frame of class 6 and then a 64 B frame of class 7 enter one port for one output. Every
+  // class is its own lane and the scheduler serves the higher class first, so the class 7 frame
+  // crosses between the cells of the long frame, completes first and leaves first.
+  task class_lanes(int rounds);
+    int first_short = 0;
+    int src = num_ports - 1;
+    int dst = 1;
+    env.teach(1);
+    for (int r = 0; r < rounds; r++) begin
+      alk_frame long_frame = env.make(src, env.station(dst, 0), env.station(src, 0), 1518, 1, 1, 6);
+      alk_frame short_frame = env.make(src, env.station(dst, 0), env.station(src, 0), 64, 1, 1, 7);
+      int long_at = -1;
+      int short_at = -1;
+      env.rx[src].idle_min = 0;
+      env.rx[src].idle_max = 0;
+      env.rx[src].send(long_frame);
+      env.rx[src].send(short_frame);
+      env.drain();
+      foreach (env.tx[dst].frames[k]) begin
+        int unsigned id = alk_frame::tag_of(env.tx[dst].frames[k].data);
+        if (id == long_frame.id) long_at = k;
+        if (id == short_frame.id) short_at = k;
+      end
+      if (long_at < 0 || short_at < 0) begin
+        $error("class lanes: round %0d lost a frame (long at %0d, short at %0d)", r, long_at, short_at);
+        env.errors++;
+      end else if (short_at < long_at) begin
+        first_short++;
+      end else begin
+        $error("class lanes: round %0d, the class 7 frame left after the class 6 frame it followed", r);
+        env.errors++;
+      end
+    end
+    $display("class lanes: class 7 frame left first in %0d of %0d rounds", first_short, rounds);
+  endtask
+
+  // Preemption is set up on one port, its MAC domain alone is reset, and the same traffic is sent
+  // again. The port must come back with the programmed configuration, so every class keeps its
+  // channel, and the register still reads what was written.
+  task reset_keeps_config(int frames);
+    int dst = 1;
+    bit [9:0] cfg = {1'b1, 8'h0F, 1'b1};
+    int checked[2] = '{0, 0};
+    int wrong = 0;
+    env.teach(1);
+    env.tx[dst].preempt_enable = 1;
+    env.axil.write_ok(env.port_reg(dst, ALK_REG_PORT_MAC_CFG), cfg);
+    env.core_cycles(2000);
+    for (int round = 0; round < 2; round++) begin
+      int start = env.tx[dst].frames.size();
+      alk_frame sent[int unsigned];
+      if (round == 1) begin
+        env.mac_reset(dst, 12);
+        env.core_cycles(4000);
+        env.expect_register(env.port_reg(dst, ALK_REG_PORT_MAC_CFG), cfg, "MAC configuration after reset");
+      end
+      for (int i = 0; i < frames; i++)
+        for (int p = 0; p < num_ports; p++)
+          if (p != dst) begin
+            alk_frame f = env.make(p, env.station(dst, 0), env.station(p, 0), env.random_len(), 1, 1,
+                                   $urandom_range(7, 0));
+            env.rx[p].send(f);
+            sent[f.id] = f;
+          end
+      env.drain();
+      for (int k = start; k < env.tx[dst].frames.size(); k++) begin
+        alk_capture c = env.tx[dst].frames[k];
+        int unsigned id = alk_frame::tag_of(c.data);
+        int expected;
+        if (!sent.exists(id)) continue;
+        expected = cfg[1 + sent[id].pcp] ? 1 : 0;
+        checked[round]++;
+        if (c.channel != expected) begin
+          wrong++;
+          $display("round %0d: class %0d frame on channel %0d, programmed %0d", round, sent[id].pcp,
+                   c.channel, expected);
+        end
+      end
+    end
+    $display("configuration across a MAC reset: %0d and %0d frames checked", checked[0], checked[1]);
+    if (wrong != 0 || checked[0] == 0 || checked[1] == 0) begin
+      $error("configuration across a MAC reset: %0d frames on the wrong channel", wrong);
+      env.errors++;
+    end
+  endtask
+
 endclass

@@ -145,3 +145,15 @@ top_learn_storm16_FILES := $(TOP_TB_FILES_16)
 top_learn_storm16_TOP   := tb_top
 top_learn_storm16_SEED  := 35
 top_learn_storm16_ARGS  := +test=learn_storm +frames=40
+
+TESTS += top_class_lanes
+top_class_lanes_FILES := $(TOP_TB_FILES)
+top_class_lanes_TOP   := tb_top
+top_class_lanes_SEED  := 41
+top_class_lanes_ARGS  := +test=class_lanes
+
+TESTS += top_reset_keeps_config
+top_reset_keeps_config_FILES := $(TOP_TB_FILES)
+top_reset_keeps_config_TOP   := tb_top
+top_reset_keeps_config_SEED  := 42
+top_reset_keeps_config_ARGS  := +test=reset_keeps_config
