@@ -359,6 +359,28 @@ part of use case 4 have no top-level test. The stream identification and filter 
 blocking) are covered by the ingress testbench only. Strict priority between classes at an output is not
 checked at the top level, only the order within each class.
 
+The following tests are planned for the parts not built yet:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planned test
+     - Stimulus and checks
+     - Covers
+   * - Blocked fetched frame
+     - Preemption on, classes 0 and 1 preemptable. A class 1 frame is fetched to start just before its gate
+       closes, and an express 1,518 B frame takes the line first. The class 1 frame must be flushed and
+       returned, class 0 must send in its open window, and switching preemption off must complete.
+     - Review case R1
+   * - Gate state after a MAC reset
+     - A gate list with a 10 ms interval with class 0 closed. MAC domain p alone is reset 1 ms into the
+       interval. No class 0 frame may start before the interval ends, and open classes must send at once.
+     - Review case R4, gate part
+   * - Stream gate across a schedule change
+     - The old list opens a stream gate 100 ns before a config change at T that closes it. Frames stamped
+       within 100 ns either side of T must get the state in force at their stamp.
+     - Review case R5 and finding 4
+
 Results
 =======
 

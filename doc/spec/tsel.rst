@@ -155,7 +155,11 @@ Not built
 * The gate control lists (admin and operational, 256 entries), the walker with base time, cycle time and
   cycle time extension, and the gate events sent to the MAC domain.
 * The guard band, the credit-based shapers and the hold and release operations. ``tx_hold`` is low.
-* Flushing a channel whose head frame fails its final check.
+* Flushing a channel whose head frame fails its final check. The rule is fixed: when the final check of
+  a fetched frame fails, the launcher flushes that channel, the output buffer returns every uncommitted
+  frame of the channel to the head of its class queue in order, and the launcher chooses again.
+* Resending the gate state after a port reset. When the port leaves reset, the walker sends the gate state
+  in force and every event still ahead, and the launcher starts no frame before they have arrived.
 
 Verification
 ============
