@@ -62,7 +62,11 @@ manifest:
 	@touch $(BUILD)/tests.txt
 
 test: manifest
-	@$(SIM_RUNNER) $(BUILD)/tests.txt --out $(BUILD)/test $(if $(ONLY),--only $(ONLY))
+	@mkdir -p $(BUILD)/checks
+	@rm -f $(BUILD)/checks/failed
+	@$(SIM_RUNNER) $(BUILD)/tests.txt --out $(BUILD)/test $(if $(ONLY),--only $(ONLY)) || echo test/simulator >> $(BUILD)/checks/failed
+	$(if $(ONLY),,$(call run_check,test/verilator-top_unicast,bash dv/top/verilator_run.sh unicast 11))
+	$(end_checks)
 
 ci:
 	@bash dv/ci_checks.sh
