@@ -60,7 +60,7 @@ Proofs
      - No overflow or underflow of the real occupancy, both pointers gray coded and changing by at most one
        bit per edge, no read from empty, no write to full, and every entry leaves in write order with its
        data, in both directions (write side in the MAC domain and in the core domain).
-     - Bounded, 52 steps of the global clock.
+     - Bounded, 60 steps of the global clock.
    * - ``port_reset``
      - ``alk_port_reset``
      - Each half is in reset while its own input is, the core half follows a MAC reset within 4 core
@@ -146,9 +146,10 @@ Results
      - Fails with the read pointer replaced by the write pointer, ``wr_ready`` tied high, ``rd_valid``
        tied high or the count raised on a push that meets a pop.
    * - ``async_fifo``
-     - bounded, 52 steps
-     - The cover statements reach a full FIFO at step 43 and a read after a second reset at step 42, so
-       the bound covers both with little margin. Fails with the full compare on one gray bit, a binary
+     - bounded, 60 steps
+     - With the port reset handshake as it is now, the cover statements reach a full FIFO at step 48, a
+       read after a second reset at step 49 and a tracked entry leaving at step 53, so the bound covers
+       them with a margin of 7 steps. Fails with the full compare on one gray bit, a binary
        write pointer, or the head read at the gray read pointer.
    * - ``port_reset``
      - proved

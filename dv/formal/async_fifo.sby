@@ -8,10 +8,10 @@ multiclock on
 timeout 300
 rx_bmc: mode bmc
 tx_bmc: mode bmc
-rx_bmc: depth 52
-tx_bmc: depth 52
+rx_bmc: depth 60
+tx_bmc: depth 60
 rx_cover: mode cover
-rx_cover: depth 52
+rx_cover: depth 60
 
 [engines]
 rx_bmc: abc bmc3

@@ -101,7 +101,7 @@ Weaknesses found by tests, proofs or reasoning:
 11. After a port reset, first cells that arrive at the output buffer within 32 cycles of the release are
     discarded and counted, because they may have been granted while the port was held.
 12. A receive time stamp record is not produced while the port's replica is not locked.
-13. The formal proofs of the output buffer space and the asynchronous FIFO are bounded (12 and 52 steps).
+13. The formal proofs of the output buffer space and the asynchronous FIFO are bounded (12 and 60 steps).
     The whole output buffer and the input buffer are not proved.
 14. Bypassing a synchronizer (for example on `pfc_req`) is invisible to simulation, and no clock-crossing check
     is run.
