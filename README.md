@@ -36,7 +36,7 @@ clock.
 | Command | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the 16-port and 4-port builds |
-| `make test` | every unit and top-level test on fixed seeds, assertions on |
+| `make test` | every unit and top-level test on fixed seeds with assertions on, and one top-level test built with Verilator |
 | `make elab` | structural check of the whole design for latches, loops, undriven and multiply driven nets |
 | `make mutants` | the mutant table against its tests |
 | `make formal` | proofs at small sizes (`doc/formal.rst`) |
@@ -50,14 +50,14 @@ targets and their versions are listed in `tools/README.rst`.
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | Verilog-2005 sources, one folder per unit, `rtl/alk_switch.f` for the whole design |
-| `dv/` | testbenches, bound checkers, reference model, mutant table |
+| `dv/` | testbenches, bound checkers, reference model, mutant table, formal proofs |
 | `doc/` | specification (`doc/interface.rst`), unit behaviour (`doc/spec/`), design review, test plan |
 | `sw/alk_regs.h` | register header |
 | `tools/` | everything that names the simulator and synthesis tools |
 
 ## Measured results
 
-Every figure below was measured in simulation by the named test, which `make test` runs on its fixed seed.
+Every figure below was measured by the named make target, in simulation by the named test on its fixed seed.
 Nothing has been synthesized for timing sign-off or laid out yet.
 
 | Figure | Target | Measured | Make target (test) |
