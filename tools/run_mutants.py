@@ -13,6 +13,8 @@ import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
 
+from run_sim_tests import sim_command
+
 COPY = ["rtl", "dv", "tools", "Makefile"]
 
 
@@ -59,12 +61,7 @@ def run_mutant(row, root, work, timeout):
         built = subprocess.run(["poppy", "sim", "--lint-only", "-f", files, "--top", top], cwd=tree, stdout=log, stderr=subprocess.STDOUT)
     if built.returncode != 0:
         return row["id"], "does not build"
-    cmd = ["poppy", "sim", "-f", files, "--top", top, "--seed", seed] + args.split()
-    modules = random_init.split()
-    if modules:
-        cmd += ["--two-state=random:" + seed]
-        for module in modules:
-            cmd += ["--two-state-module", module]
+    cmd = sim_command(files, top, seed, args, random_init)
     try:
         with open(log_path, "a") as log:
             result = subprocess.run(cmd, cwd=tree, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)

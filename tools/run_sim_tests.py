@@ -24,17 +24,21 @@ def load_known(path):
     return known
 
 
-def run_one(test, out_dir, timeout):
-    name, files, top, seed, args, random_init = test
-    log_path = os.path.join(out_dir, name + ".log")
-    cmd = ["poppy", "sim", "-f", files, "--top", top, "--seed", seed]
-    cmd += [word for word in args.split() if word]
+def sim_command(files, top, seed, args, random_init):
+    cmd = ["poppy", "sim", "-f", files, "--top", top, "--seed", seed] + args.split()
     # random two-state start of the named design modules
     modules = random_init.split()
     if modules:
         cmd += ["--two-state=random:" + seed]
         for module in modules:
             cmd += ["--two-state-module", module]
+    return cmd
+
+
+def run_one(test, out_dir, timeout):
+    name, files, top, seed, args, random_init = test
+    log_path = os.path.join(out_dir, name + ".log")
+    cmd = sim_command(files, top, seed, args, random_init)
     start = time.time()
     try:
         with open(log_path, "w") as log:

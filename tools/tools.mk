@@ -1,7 +1,6 @@
 # simulator, synthesis lint and their options; every other file speaks of them by these names
 
 SIM          := poppy
-SIM_RUN       = $(SIM) sim
 SIM_VERSION   = $(SIM) --version
 SIM_RUNNER   := python3 tools/run_sim_tests.py
 
