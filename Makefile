@@ -4,7 +4,6 @@ include tools/tools.mk
 BUILD      := build
 TOP        := alk_switch
 DESIGN_F   := rtl/alk_switch.f
-CHECKERS_F := dv/checkers.f
 LINT_PORTS := 16 4
 VERILATOR  := verilator
 SLANG      := slang
