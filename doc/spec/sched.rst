@@ -4,12 +4,16 @@ Scheduler (alk_sched)
 
 The scheduler connects inputs to outputs of the cell crossbar once per slot. A slot is eight core cycles,
 the time one 64-byte cell takes to cross. In every slot the scheduler samples the eligibility of all
-virtual output queues (VOQs), runs three iterations of iSLIP with eight priority levels, grants at most one
-cell to each input and each output, and configures the crossbar for the slot in which the granted cells
-cross. It also drives ``slot_phase``, which every fabric unit follows.
+virtual output queues (VOQs), connects the reserved pairs of the window in force, runs three iterations of
+iSLIP with eight priority levels over the ports that are left, grants at most one cell to each input and
+each output, and configures the crossbar for the slot in which the granted cells cross. It also drives
+``slot_phase``, which every fabric unit follows.
 
-The reservation table, its walker and the pre-match of reserved pairs are not built yet. Every port is
-matched by iSLIP alone.
+The unit has four parts: the list timer (``alk_list_timer``, described with the library), which runs the
+802.1Qbv cycle timer and list config machines and hands over one cycle at a time; the reservation table
+(``alk_sched_table``), two banks of 1,024 windows with the table access; the walker (``alk_sched_walk``),
+which turns each cycle into timed window records and picks the window of every slot; and the matcher
+(``alk_sched_match``), which pre-matches and runs iSLIP.
 
 Ports
 =====
@@ -73,6 +77,44 @@ and class ``c`` at bit ``(i*N + o)*8 + c``. Port indices are ``ALK_PORT_W`` (4) 
      - out
      - N*4
      - Input that output ``o`` takes, valid with ``xbar_sel_valid``.
+   * - ``tbl_cmd_*``
+     - in
+     -
+     - Shared table bus. Commands for table 6 (``ALK_TBL_RESV``) are answered, all others are ignored.
+   * - ``tbl_done``, ``tbl_status``, ``tbl_index``, ``tbl_rdata``
+     - out
+     - 1, 2, 16, 128
+     - Answer, a one-cycle pulse. Status, index and data are zero outside the done cycle.
+   * - ``sched_now``, ``sched_epoch``
+     - in
+     - 64, 4
+     - Schedule time of the master and its epoch.
+   * - ``step_pending``, ``step_at``, ``step_offset``, ``step_epoch``
+     - in
+     - 1, 64, 64, 4
+     - The pending step, as the time unit gives it.
+   * - ``commit_valid``, ``commit_mask``, ``commit_time``
+     - in
+     - 1, N+2, 64
+     - Joint commit. Bit ``ALK_SCH_RESV`` of the mask selects this schedule.
+   * - ``adm_base``, ``adm_cycle``, ``adm_ext``, ``adm_len``, ``adm_ctrl``
+     - in
+     - 64, 32, 32, 11, 9
+     - Admin parameters of schedule block 0. Bit 8 of ``adm_ctrl`` enables the reservation table, bits 7
+       to 0 are not used.
+   * - ``calc_req_*``, ``calc_resp_*``
+     - out, in
+     -
+     - Client ``ALK_SCH_RESV`` of the cycle-start calculator.
+   * - ``sch_pending``, ``sch_change_time``, ``sch_oper_base``, ``sch_oper_cycle``, ``sch_oper_ext``,
+       ``sch_oper_len``, ``sch_oper_valid``
+     - out
+     - 1, 64, 64, 32, 32, 11, 1
+     - ConfigPending, ConfigChangeTime and the operational parameters, from the list timer.
+   * - ``evt_change_error``
+     - out
+     - 1
+     - ConfigChangeError pulse.
 
 Slot pipeline
 =============
@@ -83,16 +125,17 @@ Slot pipeline
    * - Phase
      - Work
    * - 0
-     - Sample the four vectors, correct the stale sample, apply the first-cell lock and register the
-       requests, already sorted per output and level. The match of the previous slot is cleared at the
-       end of this cycle.
+     - Sample the four vectors, correct the stale sample, pre-match the reserved pairs, apply the
+       first-cell lock and register the requests, already sorted per output and level. The match
+       registers are loaded with the pre-match at the end of this cycle.
    * - 1, 3, 5
      - Grant step of iterations 1, 2 and 3.
    * - 2, 4, 6
      - Accept step of iterations 1, 2 and 3. The pointers move at the end of phase 2 only.
    * - 7
      - ``grant_valid``, ``grant_out`` and ``grant_class`` are driven for the cells that cross in the next
-       slot. The first-cell lock and the crossbar delay line are loaded.
+       slot. The first-cell lock and the crossbar delay line are loaded, and the walker loads the window
+       of the next sample.
 
 A grant issued in cycle G names a cell that the ibuf delivers to the crossbar from cycle
 G + ``ALK_L_IBUF``. The scheduler therefore decides each slot one slot ahead of the cells.
@@ -108,6 +151,21 @@ VOQs are taken as presented. The corrected bits are written e and f below.
 A VOQ requests at level c when e is set, unless f is set and output o is locked. A request therefore never
 names a VOQ that is not eligible, and neither does a grant.
 
+Pre-match and lending
+---------------------
+
+The window of the slot is held in registers that the walker loads at phase 7: a valid flag, the class set
+and, per output, a one-hot reserved input. In phase 0 every output o whose reserved input r has a corrected
+e set for some class in the window's class set is connected to r, at the highest such class. These pairs
+are loaded into the match registers at the end of phase 0, so iSLIP sees their ports as matched and runs on
+the remaining ports only. A pre-matched pair moves no pointer.
+
+A reserved pair with no such cell is not connected. Its input and output take part in iSLIP for that slot
+like any other port, at every class, and the next slot is pre-matched again. This is lending.
+
+The reserved inputs of one window are distinct, which the table write checks, so the pre-match is
+one-to-one by construction and needs no arbitration.
+
 First-cell lock
 ---------------
 
@@ -121,6 +179,23 @@ Samples fall 1, 9, 17 ... cycles after a grant, so the lock covers ceil((L - 1)/
 definitions L is 14 cycles, the lock covers two samples, and an output accepts at most one first cell in
 every three slots. Continuing cells are never held back by the lock. The count is derived from the
 definitions at elaboration and is kept in a 4-bit counter per output.
+
+The lock applies to iSLIP requests only. The pre-match ignores it, so a reserved class on its reserved
+pair is never delayed by a first cell granted to its output in the slot before (a best-effort frame just
+ahead of the window). A pre-matched first cell still sets the lock, so the first cells that iSLIP grants
+keep the old spacing.
+
+The lock exists so that a first cell finds room for its whole frame in obuf. A reserved first cell gets
+that guarantee from its class's own space instead. Every class has a guaranteed part of at least 32 cells,
+one maximum frame, and obuf takes a frame's cells from its own class's guaranteed part before the shared
+pool. A first cell that is not reserved, whose frame may be in flight while the ready flags do not yet
+show it, takes only from its own class's guaranteed part and the shared pool. It can therefore never use
+the cells that the reserved class holds free. The argument needs the reserved class's guaranteed part to
+have room for the reserved frame at its first cell: software must give each reserved class a guaranteed
+minimum of 32 cells plus the cells its frames may occupy while they wait for their gate, plus one cell
+per one-cell reserved frame that can follow within two slots, and must not send that class from other
+inputs to the same output. Where this is not met the reserved frame may depend on the shared pool, and
+obuf's bound checker reports a first cell that finds no room.
 
 Matching
 ========
@@ -148,6 +223,93 @@ estimate before layout. That run traded spare time for area, and its estimate fo
 left about 0.9 ns. The longest path is the accept step, from the registered grants through the accept pick
 to the match registers.
 
+Reservation table
+=================
+
+The table has two banks of 1,024 windows, each a single-port RAM through the library wrapper, 40 + 5N
+bits wide. One bank is the admin bank and the other the operational bank. After reset the admin bank is
+bank 1, and every ``bank_swap`` of the list timer (the admin list became operational) exchanges the roles,
+so software writes the whole admin list before each commit. Reset clears both banks in 1,024 cycles, and
+table commands wait until that is done.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:0
+     - Duration in ns (``ALK_RSV_DURATION``)
+   * - 39:32
+     - Class set (``ALK_RSV_CLASSES``)
+   * - 40 + 5o + 4
+     - Output o has a reserved input
+   * - 40 + 5o + 3 : 40 + 5o
+     - Reserved input of output o
+
+Index bits 9:0 select the window, bit 15 selects the operational bank for a read, and bits 14:10 must be
+zero. A READ returns the window, zero-extended. A WRITE always goes to the admin bank. The answer is
+REFUSED, and nothing is written, for any other operation, nonzero bits 14:10, a write with bit 15 set, a
+write while the schedule is pending, a duration below ``ALK_RSV_MIN_NS`` (32 ns), a valid reserved input
+or output not below N, or two valid outputs with the same reserved input. A command takes 5 cycles
+(reads 6) from ``tbl_cmd_valid`` to ``tbl_done``. When it meets a walker read of the same bank, the table
+goes first and the walker waits one cycle.
+
+Walker
+======
+
+The list timer hands over one cycle at a time: its start, end, the time from which it is in force
+(``cycle_from``, later than the start after a late start or a step), its bank and length, or an idle cycle
+with no operational schedule. The walker reads the windows of the cycle in order and turns each into a
+record: the start time, the class set, the reserved pairs and the epoch of the cycle. Window k starts at
+the cycle start plus the durations of windows 0 to k-1. Windows that end at or before ``cycle_from`` are
+skipped, the window in force at ``cycle_from`` starts there, and windows that would start at or after the
+cycle end are not sent. A record is in force until the next one starts, so the last window of a list
+holds to the end of its cycle, which also covers an extended last cycle, and a cycle cut short by a change
+or a step (``cut_valid``, ``cut_end``) simply ends where the next cycle's first record starts. An idle
+cycle gives one record without a reservation.
+
+A window takes five cycles to walk, and a record is sent only when its start is within the list timer's
+view time (``sched_now`` plus 10,240 ns, ``ALK_SCHED_LOOKAHEAD_NS``), or belongs to the next epoch. After a
+late start or a step the walker skips at most 1,024 windows in 5,120 cycles (9.6 us), inside the
+lookahead. Records wait in an 8-entry FIFO.
+
+Slot time
+---------
+
+The cells granted at phase 7 of the slot sampled in cycle S reach the crossbar ``ALK_L_IBUF`` cycles
+later, so their first beat is at the crossbar inputs, with its select, in cycle S + 7 + ``ALK_L_IBUF``
+(S + 15). Every slot takes the window in force at the schedule time of that cycle. The walker cannot wait
+for it, so it takes ``sched_now`` in cycle S - 17 (phase 7, two slots before) and adds the 32 cycles to the
+beat as a constant:
+
+    T = ``sched_now``\ (S - 17) + 60 ns
+
+60 ns is exactly 32 core periods of 1.875 ns. T differs from ``sched_now`` in cycle S + 15 only by the rate
+offset over 32 cycles (12 ps at 200 ppm) and by the integer rounding of ``sched_now``, so by at most 1 ns.
+Because every slot's T is taken the same number of cycles before its beat, the slot times are spaced
+exactly by the true slot length, 15 ns times the rate, and rounding down to whole nanoseconds does not
+change which window a slot time falls in. A window of duration d therefore gets floor or ceil of d over
+the slot length in slots, and a window of 32 ns never fewer than two at plus or minus 200 ppm. The lead
+of 32 cycles requires ``ALK_L_IBUF`` to be a multiple of 8, which the bound checker asserts.
+
+If a step is pending when T is taken and T is at or after ``step_at``, T is moved by ``step_offset`` and
+carries the epoch after the step, so the slots after a step follow the stepped schedule from the first
+one. The pipeline spends phases 0 to 6 of the next slot on the 64-bit additions and the compare with
+``step_at``, each split into 32-bit halves with a registered carry.
+
+Window selection
+----------------
+
+During the slot before the sample the walker compares T with the start of the oldest record, one compare
+in each even phase and one decision in each odd phase, so it can pass up to four record starts in a slot.
+A record of T's epoch is taken once T has reached its start. A record of the next epoch waits, and a
+record of an older epoch is dropped. At phase 7 the record in force is loaded into the window registers,
+with its pairs decoded to one-hot, and the window is valid only if the record carries reservations and
+has T's epoch. Before the first record after reset there is no window.
+
+Windows shorter than 32 ns occur only where a cycle end cuts one. A slot passes at most four record starts,
+which covers a cut window followed by the next cycle's first window.
+
 Crossbar configuration
 ======================
 
@@ -160,7 +322,9 @@ definitions. ``ALK_L_IBUF`` must be at least 2.
 Reset
 =====
 
-Reset clears the slot phase, the match, the grants, every pointer, every lock and the crossbar select.
+Reset clears the slot phase, the match, the grants, every pointer, every lock, the crossbar select, the
+window registers, the record FIFO and both table banks (in 1,024 cycles), and returns the admin role to
+bank 1.
 In the first cycle after reset ``slot_phase`` is 0 and the scheduler samples the ibufs, so the first grants
 leave at phase 7 of that slot. Nothing in the request registers is used before it is written in a sample
 cycle.
@@ -193,13 +357,25 @@ A gap counts from the start of the measurement, so a VOQ that is never served fa
 Verification
 ============
 
-The testbench ``tb_sched`` holds a reference matcher written from this specification and an ibuf
-stand-in. The stand-in keeps the frames of every VOQ as cell counts, presents the four vectors with the
-two-cycle update latency of the ibuf, takes the cells named by the grants and sends them to the crossbar.
-Each slot the matcher runs on the sampled vectors, and every grant, the crossbar select of every cycle and
-every cell at the crossbar outputs are compared with it. The stand-in also checks that no grant names an
-empty VOQ, that the corrected ``head_first`` matches the real head cell, and that first cells to one output
-are spaced as the lock requires. ``tb_sched4`` runs the same bench with four ports.
+The testbench ``tb_sched`` drives the matcher (``alk_sched_match``) with a reference matcher written from
+this specification and an ibuf stand-in. The stand-in keeps the frames of every VOQ as cell counts,
+presents the four vectors with the two-cycle update latency of the ibuf, takes the cells named by the
+grants and sends them to the crossbar. The testbench also drives the window registers. Each slot the
+reference runs the pre-match and iSLIP on the sampled vectors, and every grant, the crossbar select of
+every cycle and every cell at the crossbar outputs are compared with it. The stand-in also checks that no
+grant names an empty VOQ, that the corrected ``head_first`` matches the real head cell, that first cells
+to one output are spaced as the lock requires unless they were pre-matched, and that every reserved pair
+with an eligible cell in the class set is connected at its highest class. ``tb_sched4`` runs the same
+bench with four ports.
+
+The testbench ``tb_sched_walk`` drives the reservation table and the walker. It writes random lists
+through the table bus and reads them back, hands over cycles built from its own model of the 802.1Qbv
+cycle timer (normal cycles, then the last old cycle extended or truncated to the change time, then the
+new list), and drives ``sched_now`` at a chosen rate. In every slot it computes T from its own record of
+``sched_now`` and checks the window registers against the window that its model puts at T. It also checks
+that T is within 1 ns of ``sched_now`` in the cycle of the first beat, and counts the slots of every whole
+window against floor and ceil of its duration over the slot length. The list timer itself is verified
+with the library.
 
 .. list-table::
    :header-rows: 1
@@ -220,13 +396,45 @@ are spaced as the lock requires. ``tb_sched4`` runs the same bench with four por
    * - ``sched_reset``
      - Random traffic with resets of 1 to 5 cycles at random points, eligible cells present in the first
        cycle after each reset.
+   * - ``sched_prematch``, ``sched_prematch_4``
+     - Random traffic with a random window in 85% of the slots (random class set, half of the outputs
+       reserved to distinct inputs). Pre-matched and lent pairs are counted and both must occur.
+   * - ``sched_prematch_pattern``
+     - Free random vectors and random windows.
+   * - ``sched_window``, ``sched_window_4``
+     - A best-effort single-cell frame is granted to an output in the slot before a two-slot window that
+       reserves the output for class 7, and a class 7 frame arrives for the reserved input one slot
+       before the window. The class 7 first cell must be granted in the first slot of the window, 100
+       times.
+   * - ``sched_walk_bounds``
+     - 40 windows of 32 to 160 ns, cycle time 70 ns longer than the list, six cycles, slots before the
+       schedule starts.
+   * - ``sched_walk_ppm_plus``, ``sched_walk_ppm_minus``
+     - 40 windows of 32 to 47 ns at plus and minus 200 ppm. Every window gets floor or ceil of its
+       duration in slots, and at least two.
+   * - ``sched_walk_past``
+     - A schedule whose base time lies 50 cycles in the past, joined in the middle of a cycle
+       (``cycle_from``).
+   * - ``sched_walk_extend``, ``sched_walk_truncate``
+     - A change with cycle time extension, where the last old cycle is extended or truncated (the latter
+       at minus 200 ppm), then the new list from the other bank.
+   * - ``sched_walk_one``
+     - A list of one 32 ns window in a 64 ns cycle.
+   * - ``sched_walk_1024``
+     - 1,024 windows of 32 to 64 ns, two cycles.
+   * - ``sched_table_refuse``, ``sched_table_refuse_4``
+     - Every refusal of the table write, reads of both banks across a swap, and no change by a refused
+       write.
 
-The bound checker ``alk_sched_chk`` asserts that the grants and the crossbar select are one-to-one in every
-cycle, that grants occur only at phase 7, that the phase steps by one and starts at 0 after reset, that the
-select changes only at its slot edge and is held for eight cycles, and that it repeats the grants
-``ALK_L_IBUF`` cycles later. The one-to-one and phase properties are also written as immediate assertions
-for the proof tools.
+The bound checker ``alk_sched_chk``, bound to ``alk_sched_match``, asserts that the grants and the
+crossbar select are one-to-one in every cycle, that grants occur only at phase 7, that every reserved
+pair whose input has an eligible cell in the window's class set is connected at its highest such class,
+that a window reserves no input or output twice, that the phase steps by one and starts at 0 after reset,
+that the select changes only at its slot edge and is held for eight cycles, and that it repeats the grants
+``ALK_L_IBUF`` cycles later. ``alk_sched_props`` asserts that every grant was requested and that first
+cells that were not pre-matched keep the lock spacing. The proof ``sched`` runs the same properties, as
+immediate assertions, on a 4-port matcher with the window as a free input (distinct inputs and outputs
+assumed).
 
-Run under Verilator with line coverage, the random, full, lock, reset, fair and pattern tests reach every
-line and branch of ``alk_sched`` and ``alk_xbar``. Random start state of the registers was run by hand only, because the test list has no way yet to ask the
-simulator for it.
+The unit as a whole, with the list timer, is checked by lint only. Random start state of the registers
+was run by hand only, because the test list has no way yet to ask the simulator for it.

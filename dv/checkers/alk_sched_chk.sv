@@ -6,6 +6,11 @@ module alk_sched_chk #(
     input logic                                    clk,
     input logic                                    rst,
     input logic [                 `ALK_SLOT_W-1:0] slot_phase,
+    input logic [NUM_PORTS*NUM_PORTS*`ALK_NUM_CLASSES-1:0] elig,
+    input logic [NUM_PORTS*NUM_PORTS*`ALK_NUM_CLASSES-1:0] elig_after,
+    input logic                                    resv_valid,
+    input logic [            `ALK_NUM_CLASSES-1:0] resv_classes,
+    input logic [         NUM_PORTS*NUM_PORTS-1:0] resv_map,
     input logic [               NUM_PORTS-1:0]     grant_valid,
     input logic [   NUM_PORTS*`ALK_PORT_W-1:0]     grant_out,
     input logic [  NUM_PORTS*`ALK_CLASS_W-1:0]     grant_class,
@@ -15,6 +20,8 @@ module alk_sched_chk #(
 
   localparam int N = NUM_PORTS;
   localparam int PW = `ALK_PORT_W;
+  localparam int CW = `ALK_CLASS_W;
+  localparam int NC = `ALK_NUM_CLASSES;
   localparam int SLOT = `ALK_CELL_BEATS;
   localparam int L_IBUF = `ALK_L_IBUF;
   localparam int SEL_START = (L_IBUF + SLOT - 1) % SLOT;
@@ -54,6 +61,76 @@ module alk_sched_chk #(
     end
   end
 
+  // last grant, as the scheduler sees it at the next sample
+  logic [   N-1:0] prev_valid;
+  logic [N*PW-1:0] prev_out;
+  logic [N*CW-1:0] prev_class;
+
+  always_ff @(posedge clk) begin
+    if (rst) prev_valid <= '0;
+    else prev_valid <= grant_valid;
+    prev_out   <= grant_out;
+    prev_class <= grant_class;
+  end
+
+  // reserved pairs that must be connected, from the sample at phase 0
+  logic [   N-1:0] want_valid;
+  logic [N*PW-1:0] want_in;
+  logic [N*CW-1:0] want_class;
+  logic [   N-1:0] held_valid;
+  logic [N*PW-1:0] held_in;
+  logic [N*CW-1:0] held_class;
+  logic            map_clash;
+
+  always_comb begin
+    want_valid = '0;
+    want_in    = '0;
+    want_class = '0;
+    map_clash  = 1'b0;
+    for (int o = 0; o < N; o++) begin
+      for (int i = 0; i < N; i++) begin
+        if (resv_map[o*N+i]) begin
+          want_in[o*PW+:PW] = PW'(i);
+          for (int c = 0; c < NC; c++) begin
+            automatic int b = (i * N + o) * NC + c;
+            automatic logic was_granted = prev_valid[i] && prev_out[i*PW+:PW] == PW'(o) &&
+                prev_class[i*CW+:CW] == CW'(c);
+            if (resv_valid && resv_classes[c] && (was_granted ? elig_after[b] : elig[b])) begin
+              want_valid[o] = 1'b1;
+              want_class[o*CW+:CW] = CW'(c);
+            end
+          end
+        end
+        for (int k = 0; k < N; k++) begin
+          if (resv_map[o*N+i] && resv_map[o*N+k] && k != i) map_clash = 1'b1;
+          if (resv_map[o*N+i] && resv_map[k*N+i] && k != o) map_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      held_valid <= '0;
+    end else if (slot_phase == 3'd0) begin
+      held_valid <= want_valid;
+      held_in    <= want_in;
+      held_class <= want_class;
+    end
+  end
+
+  logic resv_miss;
+
+  always_comb begin
+    resv_miss = 1'b0;
+    for (int o = 0; o < N; o++) begin
+      automatic int r = int'(held_in[o*PW+:PW]);
+      if (held_valid[o] && !(grant_valid[r] && grant_out[r*PW+:PW] == PW'(o) &&
+                             grant_class[r*CW+:CW] == held_class[o*CW+:CW]))
+        resv_miss = 1'b1;
+    end
+  end
+
   // cycles since reset, so that history checks skip the reset
   int unsigned since_reset;
 
@@ -74,6 +151,12 @@ module alk_sched_chk #(
       a_grant_phase_imm :
       assert (grant_valid == '0 || slot_phase == 3'd7)
       else $error("alk_sched: grant outside phase 7");
+      a_resv_connected_imm :
+      assert (slot_phase != 3'd7 || since_reset < SLOT || !resv_miss)
+      else $error("alk_sched: a reserved pair with an eligible cell is not connected");
+      a_resv_distinct_imm :
+      assert (slot_phase != 3'd0 || !resv_valid || !map_clash)
+      else $error("alk_sched: window reserves one input or output twice");
     end
   end
 
@@ -95,6 +178,10 @@ module alk_sched_chk #(
 
   a_grant_phase :
   assert property (@(posedge clk) disable iff (rst) (grant_valid != '0) |-> slot_phase == 3'd7);
+
+  a_resv_connected :
+  assert property (@(posedge clk) disable iff (rst)
+      (slot_phase == 3'd7 && since_reset >= SLOT) |-> !resv_miss);
 
   a_grant_range :
   assert property (@(posedge clk) disable iff (rst) grant_range && sel_range);
@@ -136,12 +223,17 @@ module alk_sched_chk #(
 
 endmodule
 
-bind alk_sched alk_sched_chk #(
+bind alk_sched_match alk_sched_chk #(
     .NUM_PORTS(NUM_PORTS)
 ) u_alk_sched_chk (
     .clk           (clk),
     .rst           (rst),
     .slot_phase    (slot_phase),
+    .elig          (elig),
+    .elig_after    (elig_after),
+    .resv_valid    (resv_valid),
+    .resv_classes  (resv_classes),
+    .resv_map      (resv_map),
     .grant_valid   (grant_valid),
     .grant_out     (grant_out),
     .grant_class   (grant_class),

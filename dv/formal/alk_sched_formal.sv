@@ -8,7 +8,10 @@ module alk_sched_formal #(
     input logic [NUM_PORTS*NUM_PORTS*`ALK_NUM_CLASSES-1:0] elig,
     input logic [NUM_PORTS*NUM_PORTS*`ALK_NUM_CLASSES-1:0] head_last,
     input logic [NUM_PORTS*NUM_PORTS*`ALK_NUM_CLASSES-1:0] elig_after,
-    input logic [NUM_PORTS*NUM_PORTS*`ALK_NUM_CLASSES-1:0] head_first
+    input logic [NUM_PORTS*NUM_PORTS*`ALK_NUM_CLASSES-1:0] head_first,
+    input logic                                            resv_valid,
+    input logic [                    `ALK_NUM_CLASSES-1:0] resv_classes,
+    input logic [                 NUM_PORTS*NUM_PORTS-1:0] resv_map
 );
 
   localparam int N = NUM_PORTS;
@@ -27,7 +30,7 @@ module alk_sched_formal #(
   logic [         N-1:0] xbar_sel_valid;
   logic [      N*PW-1:0] xbar_sel_in;
 
-  alk_sched #(
+  alk_sched_match #(
       .NUM_PORTS(N)
   ) dut (
       .clk           (clk),
@@ -37,6 +40,9 @@ module alk_sched_formal #(
       .head_last     (head_last),
       .elig_after    (elig_after),
       .head_first    (head_first),
+      .resv_valid    (resv_valid),
+      .resv_classes  (resv_classes),
+      .resv_map      (resv_map),
       .grant_valid   (grant_valid),
       .grant_out     (grant_out),
       .grant_class   (grant_class),
@@ -52,6 +58,24 @@ module alk_sched_formal #(
   always @* begin
     if (!started) assume (rst);
   end
+
+  // the window is free, but reserves each input and each output at most once, as the table
+  // write guarantees
+  logic map_clash;
+
+  always_comb begin
+    map_clash = 1'b0;
+    for (int o = 0; o < N; o++) begin
+      for (int i = 0; i < N; i++) begin
+        for (int k = 0; k < N; k++) begin
+          if (resv_map[o*N+i] && resv_map[o*N+k] && k != i) map_clash = 1'b1;
+          if (resv_map[o*N+i] && resv_map[k*N+i] && k != o) map_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @* assume (!map_clash);
 
   // one output is watched. The register has no reset and only holds itself, so the
   // solver picks its value once, at the start.
@@ -94,17 +118,62 @@ module alk_sched_formal #(
     end
   end
 
-  always @(posedge clk) begin
-    if (slot_phase == 3'd0) begin
-      snap_elig  <= want_elig;
-      snap_first <= want_first;
+  // reserved input of the watched output and the class it must get
+  logic          want_resv;
+  logic [  PW-1:0] want_in;
+  logic [  CW-1:0] want_class;
+  logic          snap_resv;
+  logic [  PW-1:0] snap_in;
+  logic [  CW-1:0] snap_class;
+  logic          snap_window;
+  logic [  NC-1:0] snap_classes;
+  logic [   N-1:0] snap_map;
+
+  logic [N-1:0] watch_map;
+
+  always_comb begin
+    watch_map = '0;
+    for (int o = 0; o < N; o++) begin
+      if (watch_out == PW'(o)) watch_map = resv_map[o*N+:N];
     end
   end
 
-  // grants to the watched output
+  always_comb begin
+    want_resv  = 1'b0;
+    want_in    = '0;
+    want_class = '0;
+    for (int i = 0; i < N; i++) begin
+      if (watch_map[i]) begin
+        want_in = PW'(i);
+        for (int c = 0; c < NC; c++) begin
+          if (resv_valid && resv_classes[c] && want_elig[i*NC+c]) begin
+            want_resv  = 1'b1;
+            want_class = CW'(c);
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slot_phase == 3'd0) begin
+      snap_elig    <= want_elig;
+      snap_first   <= want_first;
+      snap_resv    <= want_resv;
+      snap_in      <= want_in;
+      snap_class   <= want_class;
+      snap_window  <= resv_valid;
+      snap_classes <= resv_classes;
+      snap_map     <= watch_map;
+    end
+  end
+
+  // grants to the watched output; a reserved class on its reserved pair passes the lock
   logic [N-1:0] to_watch;
   logic [N-1:0] to_watch_requested;
   logic [N-1:0] to_watch_first;
+  logic [N-1:0] to_watch_free;
+  logic         resv_connected;
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
@@ -112,6 +181,13 @@ module alk_sched_formal #(
       to_watch[i] = grant_valid[i] && grant_out[i*PW+:PW] == watch_out;
       to_watch_requested[i] = snap_elig[i*NC+cls];
       to_watch_first[i] = to_watch[i] && snap_first[i*NC+cls];
+      to_watch_free[i] = to_watch_first[i] && !(snap_window && snap_map[i] && snap_classes[cls]);
+    end
+    resv_connected = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      if (snap_in == PW'(i) && grant_valid[i] && grant_out[i*PW+:PW] == watch_out &&
+          grant_class[i*CW+:CW] == snap_class)
+        resv_connected = 1'b1;
     end
   end
 
@@ -201,7 +277,8 @@ module alk_sched_formal #(
       a_in_range : assert (!out_of_range);
       a_grant_phase : assert (grant_valid == '0 || slot_phase == 3'd7);
       a_grant_requested : assert ((to_watch & ~to_watch_requested) == '0);
-      a_first_lock : assert (to_watch_first == '0 || since_first >= 6'(FIRST_GAP));
+      a_first_lock : assert (to_watch_free == '0 || since_first >= 6'(FIRST_GAP));
+      a_resv_connected : assert (slot_phase != 3'd7 || !snap_resv || resv_connected);
       a_sel_follows_grant : assert (slot_phase != SEL_PHASE || sel_mismatch == 1'b0);
       a_sel_held : assert (prev_rst || slot_phase == SEL_PHASE ||
           (xbar_sel_valid == prev_sel_valid && xbar_sel_in == prev_sel_in));
@@ -213,6 +290,8 @@ module alk_sched_formal #(
     if (started && !rst) begin
       c_full_match : cover (grant_valid == '1);
       c_first_cell : cover (to_watch_first != '0);
+      c_resv_first : cover (slot_phase == 3'd7 && snap_resv && to_watch_first != '0);
+      c_lent : cover (slot_phase == 3'd7 && snap_window && snap_map != '0 && !snap_resv && to_watch != '0);
     end
   end
 

@@ -10,6 +10,9 @@ module alk_sched_props #(
     input logic [NUM_PORTS*NUM_PORTS*`ALK_NUM_CLASSES-1:0] head_last,
     input logic [NUM_PORTS*NUM_PORTS*`ALK_NUM_CLASSES-1:0] elig_after,
     input logic [NUM_PORTS*NUM_PORTS*`ALK_NUM_CLASSES-1:0] head_first,
+    input logic                                            resv_valid,
+    input logic [                    `ALK_NUM_CLASSES-1:0] resv_classes,
+    input logic [                 NUM_PORTS*NUM_PORTS-1:0] resv_map,
     input logic [                           NUM_PORTS-1:0] grant_valid,
     input logic [               NUM_PORTS*`ALK_PORT_W-1:0] grant_out,
     input logic [              NUM_PORTS*`ALK_CLASS_W-1:0] grant_class
@@ -56,24 +59,38 @@ module alk_sched_props #(
     end
   end
 
+  logic          snap_resv;
+  logic [  NC-1:0] snap_classes;
+  logic [ N*N-1:0] snap_map;
+
   always_ff @(posedge clk) begin
     if (slot_phase == '0) begin
-      snap_elig  <= want_elig;
-      snap_first <= want_first;
+      snap_elig    <= want_elig;
+      snap_first   <= want_first;
+      snap_resv    <= resv_valid;
+      snap_classes <= resv_classes;
+      snap_map     <= resv_map;
     end
   end
 
-  // granted VOQ of every input, and first cells per output
+  // granted VOQ of every input, and first cells per output; a reserved class on its reserved pair
+  // passes the lock but still sets it
   logic [N-1:0] requested;
   logic [N-1:0] first_to;
+  logic [N-1:0] first_free;
 
   always_comb begin
-    first_to = '0;
+    first_to   = '0;
+    first_free = '0;
     for (int i = 0; i < N; i++) begin
       automatic int b = (i * N + int'(grant_out[i*PW+:PW])) * NC + int'(grant_class[i*CW+:CW]);
       requested[i] = (b < VW) && snap_elig[b];
       for (int o = 0; o < N; o++) begin
-        if (grant_valid[i] && grant_out[i*PW+:PW] == PW'(o) && b < VW && snap_first[b]) first_to[o] = 1'b1;
+        if (grant_valid[i] && grant_out[i*PW+:PW] == PW'(o) && b < VW && snap_first[b]) begin
+          first_to[o] = 1'b1;
+          if (!(snap_resv && snap_map[o*N+i] && snap_classes[grant_class[i*CW+:CW]]))
+            first_free[o] = 1'b1;
+        end
       end
     end
   end
@@ -94,12 +111,12 @@ module alk_sched_props #(
     assert property (@(posedge clk) disable iff (rst) grant_valid[g] |-> requested[g]);
 
     a_first_lock :
-    assert property (@(posedge clk) disable iff (rst) first_to[g] |-> since_first[g] >= FIRST_GAP);
+    assert property (@(posedge clk) disable iff (rst) first_free[g] |-> since_first[g] >= FIRST_GAP);
   end
 
 endmodule
 
-bind alk_sched alk_sched_props #(
+bind alk_sched_match alk_sched_props #(
     .NUM_PORTS(NUM_PORTS)
 ) u_alk_sched_props (
     .clk        (clk),
@@ -109,6 +126,9 @@ bind alk_sched alk_sched_props #(
     .head_last  (head_last),
     .elig_after (elig_after),
     .head_first (head_first),
+    .resv_valid (resv_valid),
+    .resv_classes(resv_classes),
+    .resv_map   (resv_map),
     .grant_valid(grant_valid),
     .grant_out  (grant_out),
     .grant_class(grant_class)

@@ -18,12 +18,12 @@ step: smtbmc --induction yices
 cover: smtbmc boolector
 
 [script]
-read_slang alk_sched_rr_pick.v alk_sched_level_arb.v alk_sched.v alk_sched_formal.sv --top alk_sched_formal
+read_slang alk_sched_rr_pick.v alk_sched_level_arb.v alk_sched_match.v alk_sched_formal.sv --top alk_sched_formal
 prep -top alk_sched_formal
 
 [files]
 rtl/include/alk_defs.vh
 rtl/sched/alk_sched_rr_pick.v
 rtl/sched/alk_sched_level_arb.v
-rtl/sched/alk_sched.v
+rtl/sched/alk_sched_match.v
 dv/formal/alk_sched_formal.sv

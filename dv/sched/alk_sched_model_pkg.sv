@@ -20,6 +20,7 @@ package alk_sched_model_pkg;
     int     prev_class    [N];
 
     bit     req           [N][N][NC];
+    bit     elig_corr     [N][N][NC];
     bit     first         [N][N][NC];
     bit     locked        [N];
 
@@ -49,9 +50,11 @@ package alk_sched_model_pkg;
     endfunction
 
     // sample taken in cycle sample_cycle, grants leave GRANT_OFFSET later
+    // resv_in[o] is the reserved input of output o, or -1
     function void run_slot(input bit [N*N*NC-1:0] elig, input bit [N*N*NC-1:0] head_first,
                            input bit [N*N*NC-1:0] head_last, input bit [N*N*NC-1:0] elig_after,
-                           input longint sample_cycle);
+                           input longint sample_cycle, input bit resv_valid = 0,
+                           input bit [NC-1:0] resv_classes = '0, input int resv_in[N] = '{default: -1});
       bit in_busy [N];
       bit out_busy[N];
       int granted_in   [N];
@@ -69,6 +72,7 @@ package alk_sched_model_pkg;
             bit e = was_granted ? elig_after[bit_index] : elig[bit_index];
             bit f = was_granted ? head_last[bit_index] : head_first[bit_index];
             first[i][o][c] = f;
+            elig_corr[i][o][c] = e;
             req[i][o][c]   = e && !(f && locked[o]);
           end
         end
@@ -79,6 +83,26 @@ package alk_sched_model_pkg;
         out_busy[p]    = 0;
         match_valid[p] = 0;
         match_first[p] = 0;
+      end
+
+      // pre-match: a reserved pair with an eligible cell in the class set, highest class, no lock
+      if (resv_valid) begin
+        for (int o = 0; o < N; o++) begin
+          int r = resv_in[o];
+          if (r < 0) continue;
+          for (int c = NC - 1; c >= 0; c--) begin
+            if (resv_classes[c] && elig_corr[r][o][c]) begin
+              in_busy[r]     = 1;
+              out_busy[o]    = 1;
+              match_valid[r] = 1;
+              match_out[r]   = o;
+              match_class[r] = c;
+              match_first[r] = first[r][o][c];
+              match_iter[r]  = -1;
+              break;
+            end
+          end
+        end
       end
 
       for (int it = 0; it < ITERATIONS; it++) begin

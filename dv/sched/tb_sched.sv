@@ -47,7 +47,11 @@ module tb_sched #(
   logic [N*DW-1:0] ocell_data;
   logic [N*HW-1:0] ocell_hdr;
 
-  alk_sched #(
+  logic resv_valid_q;
+  logic [NCL-1:0] resv_classes_q;
+  logic [N*N-1:0] resv_map_q;
+
+  alk_sched_match #(
       .NUM_PORTS(N)
   ) u_sched (
       .clk           (clk),
@@ -57,6 +61,9 @@ module tb_sched #(
       .head_last     (head_last_q),
       .elig_after    (elig_after_q),
       .head_first    (head_first_q),
+      .resv_valid    (resv_valid_q),
+      .resv_classes  (resv_classes_q),
+      .resv_map      (resv_map_q),
       .grant_valid   (grant_valid),
       .grant_out     (grant_out),
       .grant_class   (grant_class),
@@ -102,6 +109,22 @@ module tb_sched #(
   bit     pattern_mode;
   int     density;
   logic   [VW-1:0] pattern[4];
+
+  // reservation window of the next sample
+  bit     window_mode;
+  bit     lock_mode;
+  int     resv_in_now[N];
+  bit     resv_valid_now;
+  logic   [NCL-1:0] resv_classes_now;
+  longint reserved_pairs;
+  longint prematched;
+  longint lent;
+  int     scen_out;
+  int     scen_be;
+  int     scen_sched;
+  longint scen_runs;
+  longint scen_on_time;
+  longint scen_be_first;
 
   // cells promised to the crossbar, ring indexed by cycle
   bit     cell_at      [N][RING];
@@ -244,8 +267,69 @@ module tb_sched #(
     pattern[3] = random_vector(density);
   endtask
 
+  // a best-effort first cell to an output in the slot before a window that reserves it
+  task automatic lock_scenario();
+    case (slot_count % 8)
+      1: begin
+        int perm[N];
+        foreach (perm[p]) perm[p] = p;
+        perm.shuffle();
+        scen_out = $urandom_range(N - 1);
+        scen_be = perm[0];
+        scen_sched = perm[1];
+        add_frame(scen_be, scen_out, 0, 1);
+      end
+      2: add_frame(scen_sched, scen_out, NCL - 1, $urandom_range(3, 1));
+      default: ;
+    endcase
+  endtask
+
+  task automatic next_window();
+    int perm[N];
+    resv_valid_now = 0;
+    resv_classes_now = '0;
+    foreach (resv_in_now[o]) resv_in_now[o] = -1;
+    if (lock_mode && !rst) begin
+      if (slot_count % 8 == 3 || slot_count % 8 == 4) begin
+        resv_valid_now = 1;
+        resv_classes_now = 8'h80;
+        resv_in_now[scen_out] = scen_sched;
+      end
+    end else if (window_mode && !rst && $urandom_range(99) < 85) begin
+      foreach (perm[p]) perm[p] = p;
+      perm.shuffle();
+      resv_valid_now = 1;
+      do resv_classes_now = NCL'($urandom()); while (resv_classes_now == '0);
+      foreach (resv_in_now[o]) resv_in_now[o] = ($urandom_range(99) < 50) ? perm[o] : -1;
+    end
+    resv_valid_q   <= resv_valid_now;
+    resv_classes_q <= resv_classes_now;
+    for (int o = 0; o < N; o++)
+    for (int i = 0; i < N; i++) resv_map_q[o*N+i] <= resv_valid_now && resv_in_now[o] == i;
+  endtask
+
+  // the scheduled frame leaves in the first slot of its window, after the best-effort first cell
+  task automatic check_lock_scenario();
+    if (slot_count % 8 == 2) begin
+      if (grant_valid[scen_be] && int'(grant_out[scen_be*PW+:PW]) == scen_out) scen_be_first++;
+    end
+    if (slot_count % 8 == 3) begin
+      scen_runs++;
+      checks++;
+      if (grant_valid[scen_sched] && int'(grant_out[scen_sched*PW+:PW]) == scen_out &&
+          int'(grant_class[scen_sched*CW+:CW]) == NCL - 1)
+        scen_on_time++;
+      else fail($sformatf("scheduled frame (%0d,%0d) not granted in the first slot of its window",
+                          scen_sched, scen_out));
+    end
+  endtask
+
   // arrivals and ready changes, once a slot
   task automatic traffic();
+    if (lock_mode) begin
+      lock_scenario();
+      return;
+    end
     if (pattern_mode) begin
       new_pattern();
       return;
@@ -276,9 +360,38 @@ module tb_sched #(
     $error("cycle %0d: %s", cyc, what);
   endtask
 
+  // every reserved pair with an eligible cell in the class set is connected at its highest class
+  task automatic check_reserved();
+    bit in_used[N];
+    bit out_used[N];
+    for (int p = 0; p < N; p++) begin
+      in_used[p]  = grant_valid[p];
+      out_used[p] = 0;
+    end
+    for (int i = 0; i < N; i++) if (grant_valid[i]) out_used[int'(grant_out[i*PW+:PW])] = 1;
+    if (!resv_valid_now) return;
+    for (int o = 0; o < N; o++) begin
+      int r = resv_in_now[o];
+      int want = -1;
+      if (r < 0) continue;
+      reserved_pairs++;
+      for (int c = NCL - 1; c >= 0 && want < 0; c--)
+      if (resv_classes_now[c] && model.elig_corr[r][o][c]) want = c;
+      checks++;
+      if (want >= 0) begin
+        prematched++;
+        if (!grant_valid[r] || int'(grant_out[r*PW+:PW]) != o || int'(grant_class[r*CW+:CW]) != want)
+          fail($sformatf("reserved pair (%0d,%0d) class %0d not connected", r, o, want));
+      end else if (in_used[r] || out_used[o]) begin
+        lent++;
+      end
+    end
+  endtask
+
   // grants against the model and the stand-in
   task automatic check_grants();
     bit out_used[N];
+    check_reserved();
     for (int o = 0; o < N; o++) out_used[o] = 0;
     for (int i = 0; i < N; i++) begin
       int o = int'(grant_out[i*PW+:PW]);
@@ -297,7 +410,8 @@ module tb_sched #(
       end
       if (out_used[o]) fail($sformatf("output %0d granted twice", o));
       out_used[o] = 1;
-      if (!model.req[i][o][c]) fail($sformatf("grant (%0d,%0d,%0d) not requested", i, o, c));
+      if (model.match_iter[i] < 0 ? !model.elig_corr[i][o][c] : !model.req[i][o][c])
+        fail($sformatf("grant (%0d,%0d,%0d) not requested", i, o, c));
       if (pattern_mode) continue;
       if (frames[i][o][c].size() == 0) begin
         fail($sformatf("grant (%0d,%0d,%0d) names an empty VOQ", i, o, c));
@@ -330,7 +444,9 @@ module tb_sched #(
       if (frames[i][o][c].size() == 0) continue;
       if (head_cell[i][o][c] == 0) begin
         first_grants++;
-        if (first_granted[o] && (cyc - (SLOT - 1)) - last_first_grant[o] < LOCK_CYCLES)
+        // a reserved class on its reserved pair passes the lock
+        if (first_granted[o] && model.match_iter[i] >= 0 &&
+            (cyc - (SLOT - 1)) - last_first_grant[o] < LOCK_CYCLES)
           fail($sformatf("first cell to output %0d %0d cycles after the last one", o,
                          cyc - last_first_grant[o]));
         first_granted[o] = 1;
@@ -464,7 +580,8 @@ module tb_sched #(
       if (slot_phase !== 3'(phase)) fail($sformatf("slot phase %0d, expected %0d", slot_phase, phase));
 
       if (phase == 0) begin
-        model.run_slot(elig_q, head_first_q, head_last_q, elig_after_q, cyc);
+        model.run_slot(elig_q, head_first_q, head_last_q, elig_after_q, cyc, resv_valid_now,
+                       resv_classes_now, resv_in_now);
         for (int o = 0; o < N; o++) begin
           if (model.locked[o]) begin
             for (int i = 0; i < N; i++)
@@ -480,6 +597,7 @@ module tb_sched #(
         end
       end else begin
         check_grants();
+        if (lock_mode) check_lock_scenario();
         for (int i = 0; i < N; i++) if (model.match_valid[i] && model.match_iter[i] > 0) late_grants++;
         expect_fabric();
         measure();
@@ -499,6 +617,7 @@ module tb_sched #(
       slot_count++;
       total_slots++;
       traffic();
+      next_window();
     end
 
     if (!rst) cyc++;
@@ -556,6 +675,20 @@ module tb_sched #(
     measure_level = 0;
     single_cell_frames = 0;
     pattern_mode = 0;
+    window_mode = 0;
+    lock_mode = 0;
+    reserved_pairs = 0;
+    prematched = 0;
+    lent = 0;
+    scen_runs = 0;
+    scen_on_time = 0;
+    scen_be_first = 0;
+    resv_valid_now = 0;
+    resv_classes_now = '0;
+    foreach (resv_in_now[o]) resv_in_now[o] = -1;
+    resv_valid_q = 1'b0;
+    resv_classes_q = '0;
+    resv_map_q = '0;
     hot_outputs = 0;
     full_from_class = 0;
     full_to_class = -1;
@@ -585,6 +718,12 @@ module tb_sched #(
         load_pct = 90;
       end
       "pattern": pattern_mode = 1;
+      "prematch": window_mode = 1;
+      "prematch_pattern": begin
+        window_mode  = 1;
+        pattern_mode = 1;
+      end
+      "window": lock_mode = 1;
       "random", "reset", "fair": ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -620,6 +759,12 @@ module tb_sched #(
     if (measured_slots > 0)
       $display("matched pairs per slot %0.3f of %0d", real'(measured_pairs) / measured_slots, N);
 
+    if (window_mode || lock_mode)
+      $display("reserved pairs %0d, pre-matched %0d, lent %0d, scenarios %0d on time %0d after a first cell %0d",
+               reserved_pairs, prematched, lent, scen_runs, scen_on_time, scen_be_first);
+    if (window_mode && (prematched == 0 || lent == 0)) fail("no pre-match or no lending seen");
+    if (lock_mode && (scen_runs < 10 || scen_be_first < scen_runs))
+      fail("the best-effort first cell did not go out in the slot before each window");
     if (grants_total == 0) fail("no grant seen");
     if (test_name == "lock" && lock_blocks == 0) fail("the lock never held a request back");
     if (test_name == "full") begin

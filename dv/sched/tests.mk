@@ -72,3 +72,95 @@ sched_pick_FILES := dv/sched/tb_sched_pick.f
 sched_pick_TOP   := tb_sched_pick
 sched_pick_SEED  := 32
 sched_pick_ARGS  :=
+
+WALK_TB_FILES := dv/sched/tb_sched_walk.f
+
+TESTS += sched_prematch
+sched_prematch_FILES := $(SCHED_TB_FILES)
+sched_prematch_TOP   := tb_sched
+sched_prematch_SEED  := 33
+sched_prematch_ARGS  := +test=prematch +slots=1500
+
+TESTS += sched_prematch_4
+sched_prematch_4_FILES := $(SCHED_TB_FILES)
+sched_prematch_4_TOP   := tb_sched4
+sched_prematch_4_SEED  := 34
+sched_prematch_4_ARGS  := +test=prematch +slots=3000
+
+TESTS += sched_prematch_pattern
+sched_prematch_pattern_FILES := $(SCHED_TB_FILES)
+sched_prematch_pattern_TOP   := tb_sched
+sched_prematch_pattern_SEED  := 35
+sched_prematch_pattern_ARGS  := +test=prematch_pattern +slots=1500
+
+TESTS += sched_window
+sched_window_FILES := $(SCHED_TB_FILES)
+sched_window_TOP   := tb_sched
+sched_window_SEED  := 36
+sched_window_ARGS  := +test=window +slots=800
+
+TESTS += sched_window_4
+sched_window_4_FILES := $(SCHED_TB_FILES)
+sched_window_4_TOP   := tb_sched4
+sched_window_4_SEED  := 37
+sched_window_4_ARGS  := +test=window +slots=800
+
+TESTS += sched_walk_bounds
+sched_walk_bounds_FILES := $(WALK_TB_FILES)
+sched_walk_bounds_TOP   := tb_sched_walk
+sched_walk_bounds_SEED  := 38
+sched_walk_bounds_ARGS  := +test=bounds
+
+TESTS += sched_walk_ppm_plus
+sched_walk_ppm_plus_FILES := $(WALK_TB_FILES)
+sched_walk_ppm_plus_TOP   := tb_sched_walk
+sched_walk_ppm_plus_SEED  := 39
+sched_walk_ppm_plus_ARGS  := +test=ppm +ppm=200
+
+TESTS += sched_walk_ppm_minus
+sched_walk_ppm_minus_FILES := $(WALK_TB_FILES)
+sched_walk_ppm_minus_TOP   := tb_sched_walk
+sched_walk_ppm_minus_SEED  := 40
+sched_walk_ppm_minus_ARGS  := +test=ppm +ppm=-200
+
+TESTS += sched_walk_past
+sched_walk_past_FILES := $(WALK_TB_FILES)
+sched_walk_past_TOP   := tb_sched_walk
+sched_walk_past_SEED  := 41
+sched_walk_past_ARGS  := +test=past
+
+TESTS += sched_walk_extend
+sched_walk_extend_FILES := $(WALK_TB_FILES)
+sched_walk_extend_TOP   := tb_sched_walk
+sched_walk_extend_SEED  := 42
+sched_walk_extend_ARGS  := +test=extend
+
+TESTS += sched_walk_truncate
+sched_walk_truncate_FILES := $(WALK_TB_FILES)
+sched_walk_truncate_TOP   := tb_sched_walk
+sched_walk_truncate_SEED  := 43
+sched_walk_truncate_ARGS  := +test=truncate +ppm=-200
+
+TESTS += sched_walk_one
+sched_walk_one_FILES := $(WALK_TB_FILES)
+sched_walk_one_TOP   := tb_sched_walk
+sched_walk_one_SEED  := 44
+sched_walk_one_ARGS  := +test=one
+
+TESTS += sched_walk_1024
+sched_walk_1024_FILES := $(WALK_TB_FILES)
+sched_walk_1024_TOP   := tb_sched_walk
+sched_walk_1024_SEED  := 45
+sched_walk_1024_ARGS  := +test=full
+
+TESTS += sched_table_refuse
+sched_table_refuse_FILES := $(WALK_TB_FILES)
+sched_table_refuse_TOP   := tb_sched_walk
+sched_table_refuse_SEED  := 46
+sched_table_refuse_ARGS  := +test=refuse
+
+TESTS += sched_table_refuse_4
+sched_table_refuse_4_FILES := $(WALK_TB_FILES)
+sched_table_refuse_4_TOP   := tb_sched_walk4
+sched_table_refuse_4_SEED  := 47
+sched_table_refuse_4_ARGS  := +test=refuse

@@ -1,4 +1,5 @@
 `include "alk_defs.vh"
+`include "alk_sched.vh"
 
 module alk_sched #(
     parameter NUM_PORTS = 16
@@ -14,363 +15,219 @@ module alk_sched #(
     output wire [               NUM_PORTS*`ALK_PORT_W-1:0] grant_out,
     output wire [              NUM_PORTS*`ALK_CLASS_W-1:0] grant_class,
     output wire [                           NUM_PORTS-1:0] xbar_sel_valid,
-    output wire [               NUM_PORTS*`ALK_PORT_W-1:0] xbar_sel_in
+    output wire [               NUM_PORTS*`ALK_PORT_W-1:0] xbar_sel_in,
+    input  wire                                            tbl_cmd_valid,
+    input  wire [                       `ALK_TBL_ID_W-1:0] tbl_cmd_table,
+    input  wire [                       `ALK_TBL_OP_W-1:0] tbl_cmd_op,
+    input  wire [                    `ALK_TBL_INDEX_W-1:0] tbl_cmd_index,
+    input  wire [                     `ALK_TBL_DATA_W-1:0] tbl_cmd_data,
+    output wire                                            tbl_done,
+    output wire [                       `ALK_TBL_ST_W-1:0] tbl_status,
+    output wire [                    `ALK_TBL_INDEX_W-1:0] tbl_index,
+    output wire [                     `ALK_TBL_DATA_W-1:0] tbl_rdata,
+    input  wire [                        `ALK_STIME_W-1:0] sched_now,
+    input  wire [                        `ALK_EPOCH_W-1:0] sched_epoch,
+    input  wire                                            step_pending,
+    input  wire [                        `ALK_STIME_W-1:0] step_at,
+    input  wire [                        `ALK_STIME_W-1:0] step_offset,
+    input  wire [                        `ALK_EPOCH_W-1:0] step_epoch,
+    input  wire                                            commit_valid,
+    input  wire [                           NUM_PORTS+1:0] commit_mask,
+    input  wire [                        `ALK_STIME_W-1:0] commit_time,
+    input  wire [                        `ALK_STIME_W-1:0] adm_base,
+    input  wire [                        `ALK_CYCLE_W-1:0] adm_cycle,
+    input  wire [                        `ALK_CYCLE_W-1:0] adm_ext,
+    input  wire [                          `ALK_LEN_W-1:0] adm_len,
+    input  wire [                  `ALK_SCH_ADMCTRL_W-1:0] adm_ctrl,
+    output wire                                            calc_req_valid,
+    input  wire                                            calc_req_ready,
+    output wire [                        `ALK_STIME_W-1:0] calc_req_base,
+    output wire [                        `ALK_CYCLE_W-1:0] calc_req_cycle,
+    output wire [                        `ALK_STIME_W-1:0] calc_req_now,
+    input  wire                                            calc_resp_valid,
+    input  wire                                            calc_resp_future,
+    input  wire [                        `ALK_STIME_W-1:0] calc_resp_start,
+    output wire                                            sch_pending,
+    output wire [                        `ALK_STIME_W-1:0] sch_change_time,
+    output wire [                        `ALK_STIME_W-1:0] sch_oper_base,
+    output wire [                        `ALK_CYCLE_W-1:0] sch_oper_cycle,
+    output wire [                        `ALK_CYCLE_W-1:0] sch_oper_ext,
+    output wire [                          `ALK_LEN_W-1:0] sch_oper_len,
+    output wire                                            sch_oper_valid,
+    output wire                                            evt_change_error
 );
 
   localparam N = NUM_PORTS;
-  localparam NC = `ALK_NUM_CLASSES;
-  localparam PW = `ALK_PORT_W;
-  localparam CW = `ALK_CLASS_W;
-  localparam SW = `ALK_SLOT_W;
-  localparam VW = N * N * NC;
-  localparam SLOT = `ALK_CELL_BEATS;
+  localparam EW = `ALK_RSV_PAIR_LSB + N * `ALK_RSV_PAIR_W;
+  localparam TW = `ALK_STIME_W;
+  localparam [`ALK_CYCLE_W-1:0] LOOKAHEAD = `ALK_SCHED_LOOKAHEAD_NS;
 
-  localparam [SW-1:0] PHASE_SAMPLE = 3'd0;
-  localparam [SW-1:0] PHASE_GRANT1 = 3'd1;
-  localparam [SW-1:0] PHASE_ACCEPT1 = 3'd2;
-  localparam [SW-1:0] PHASE_GRANT2 = 3'd3;
-  localparam [SW-1:0] PHASE_ACCEPT2 = 3'd4;
-  localparam [SW-1:0] PHASE_GRANT3 = 3'd5;
-  localparam [SW-1:0] PHASE_ACCEPT3 = 3'd6;
-  localparam [SW-1:0] PHASE_ISSUE = 3'd7;
+  // list timer
+  wire                    cycle_valid;
+  wire                    cycle_ready;
+  wire [          TW-1:0] cycle_start;
+  wire [          TW-1:0] cycle_end;
+  wire [          TW-1:0] cycle_from;
+  wire                    cycle_bank;
+  wire [  `ALK_LEN_W-1:0] cycle_len;
+  wire                    cycle_idle;
+  wire [`ALK_EPOCH_W-1:0] cycle_epoch;
+  wire                    cut_valid;
+  wire [          TW-1:0] cut_end;
+  wire                    restart;
+  wire                    bank_swap;
+  wire [          TW-1:0] view_time;
+  wire [`ALK_EPOCH_W-1:0] view_epoch;
+  wire                    unused_mask = &{1'b0, commit_mask};
+  wire                    unused_states = &{1'b0, adm_ctrl[`ALK_SCH_GATE_STATES]};
 
-  // a first cell shows in elig at most LOCK_CYCLES after its grant. Samples
-  // fall 1, 1+SLOT, 1+2*SLOT ... cycles after the grant, so every sample
-  // nearer than that stays locked.
-  localparam LOCK_CYCLES = `ALK_L_IBUF + `ALK_L_XBAR + `ALK_L_OBUF_READY + `ALK_L_ELIG;
-  localparam LOCK_SLOTS = (LOCK_CYCLES + SLOT - 2) / SLOT;
-  localparam LOCK_W = 4;
+  alk_list_timer #(
+      .LEN_W(`ALK_LEN_W)
+  ) u_timer (
+      .clk             (clk),
+      .rst             (rst),
+      .sched_now       (sched_now),
+      .sched_epoch     (sched_epoch),
+      .step_pending    (step_pending),
+      .step_at         (step_at),
+      .step_offset     (step_offset),
+      .step_epoch      (step_epoch),
+      .lookahead       (LOOKAHEAD),
+      .view_time       (view_time),
+      .view_epoch      (view_epoch),
+      .commit_valid    (commit_valid && commit_mask[`ALK_SCH_RESV]),
+      .commit_time     (commit_time),
+      .adm_base        (adm_base),
+      .adm_cycle       (adm_cycle),
+      .adm_ext         (adm_ext),
+      .adm_len         (adm_len),
+      .adm_enable      (adm_ctrl[`ALK_SCH_ENABLE]),
+      .calc_req_valid  (calc_req_valid),
+      .calc_req_ready  (calc_req_ready),
+      .calc_req_base   (calc_req_base),
+      .calc_req_cycle  (calc_req_cycle),
+      .calc_req_now    (calc_req_now),
+      .calc_resp_valid (calc_resp_valid),
+      .calc_resp_future(calc_resp_future),
+      .calc_resp_start (calc_resp_start),
+      .cycle_valid     (cycle_valid),
+      .cycle_ready     (cycle_ready),
+      .cycle_start     (cycle_start),
+      .cycle_end       (cycle_end),
+      .cycle_from      (cycle_from),
+      .cycle_bank      (cycle_bank),
+      .cycle_len       (cycle_len),
+      .cycle_idle      (cycle_idle),
+      .cycle_epoch     (cycle_epoch),
+      .cut_valid       (cut_valid),
+      .cut_end         (cut_end),
+      .restart         (restart),
+      .pending         (sch_pending),
+      .change_time     (sch_change_time),
+      .oper_base       (sch_oper_base),
+      .oper_cycle      (sch_oper_cycle),
+      .oper_ext        (sch_oper_ext),
+      .oper_len        (sch_oper_len),
+      .oper_valid      (sch_oper_valid),
+      .evt_change_error(evt_change_error),
+      .bank_swap       (bank_swap)
+  );
 
-  // the select register loads one cycle before G+ALK_L_IBUF, from the slot
-  // stage that still holds the grant of cycle G
-  localparam SEL_STAGES = (`ALK_L_IBUF - 2) / SLOT + 1;
-  localparam SEL_LOAD = (`ALK_L_IBUF + SLOT - 2) % SLOT;
-  localparam [SW-1:0] SEL_LOAD_PHASE = SEL_LOAD[SW-1:0];
-  localparam LAST = N - 1;
-  localparam [PW-1:0] LAST_PORT = LAST[PW-1:0];
+  // reservation table
+  wire                          walk_req;
+  wire                          walk_bank;
+  wire [`ALK_SCHED_INDEX_W-1:0] walk_index;
+  wire                          walk_grant;
+  wire [                EW-1:0] walk_rdata;
+  wire                          admin_bank;
+  wire                          init_done;
+  wire                          unused_table = &{1'b0, admin_bank, init_done};
 
-  // slot phase
-  reg [SW-1:0] phase_reg;
+  alk_sched_table #(
+      .NUM_PORTS(N)
+  ) u_table (
+      .clk          (clk),
+      .rst          (rst),
+      .tbl_cmd_valid(tbl_cmd_valid),
+      .tbl_cmd_table(tbl_cmd_table),
+      .tbl_cmd_op   (tbl_cmd_op),
+      .tbl_cmd_index(tbl_cmd_index),
+      .tbl_cmd_data (tbl_cmd_data),
+      .tbl_done     (tbl_done),
+      .tbl_status   (tbl_status),
+      .tbl_index    (tbl_index),
+      .tbl_rdata    (tbl_rdata),
+      .pending      (sch_pending),
+      .bank_swap    (bank_swap),
+      .walk_req     (walk_req),
+      .walk_bank    (walk_bank),
+      .walk_index   (walk_index),
+      .walk_grant   (walk_grant),
+      .walk_rdata   (walk_rdata),
+      .admin_bank   (admin_bank),
+      .init_done    (init_done)
+  );
 
-  always @(posedge clk) begin
-    if (rst) begin
-      phase_reg <= PHASE_SAMPLE;
-    end else begin
-      phase_reg <= phase_reg + 1'b1;
-    end
-  end
+  // window of each slot
+  wire                        resv_valid;
+  wire [`ALK_NUM_CLASSES-1:0] resv_classes;
+  wire [             N*N-1:0] resv_map;
 
-  assign slot_phase = phase_reg;
+  alk_sched_walk #(
+      .NUM_PORTS(N)
+  ) u_walk (
+      .clk         (clk),
+      .rst         (rst),
+      .slot_phase  (slot_phase),
+      .sched_now   (sched_now),
+      .sched_epoch (sched_epoch),
+      .step_pending(step_pending),
+      .step_at     (step_at),
+      .step_offset (step_offset),
+      .step_epoch  (step_epoch),
+      .view_time   (view_time),
+      .view_epoch  (view_epoch),
+      .cycle_valid (cycle_valid),
+      .cycle_ready (cycle_ready),
+      .cycle_start (cycle_start),
+      .cycle_end   (cycle_end),
+      .cycle_from  (cycle_from),
+      .cycle_bank  (cycle_bank),
+      .cycle_len   (cycle_len),
+      .cycle_idle  (cycle_idle),
+      .cycle_epoch (cycle_epoch),
+      .cut_valid   (cut_valid),
+      .cut_end     (cut_end),
+      .restart     (restart),
+      .walk_req    (walk_req),
+      .walk_bank   (walk_bank),
+      .walk_index  (walk_index),
+      .walk_grant  (walk_grant),
+      .walk_rdata  (walk_rdata),
+      .resv_valid  (resv_valid),
+      .resv_classes(resv_classes),
+      .resv_map    (resv_map)
+  );
 
-  wire phase_sample = (phase_reg == PHASE_SAMPLE);
-  wire phase_grant = (phase_reg == PHASE_GRANT1) || (phase_reg == PHASE_GRANT2) ||
-      (phase_reg == PHASE_GRANT3);
-  wire phase_accept = (phase_reg == PHASE_ACCEPT1) || (phase_reg == PHASE_ACCEPT2) ||
-      (phase_reg == PHASE_ACCEPT3);
-  wire phase_issue = (phase_reg == PHASE_ISSUE);
-
-  // match state
-  reg [N-1:0] in_matched_reg;
-  reg [N*PW-1:0] in_out_reg;
-  reg [N*CW-1:0] in_class_reg;
-  reg [N-1:0] out_matched_reg;
-  reg [N*PW-1:0] out_in_reg;
-  reg [N*CW-1:0] out_class_reg;
-
-  // round robin pointers, [(port*NC+level)*PW]
-  reg [N*NC*PW-1:0] grant_ptr_reg;
-  reg [N*NC*PW-1:0] accept_ptr_reg;
-
-  reg [N*LOCK_W-1:0] lock_reg;
-  reg [N-1:0] grant_valid_reg;
-
-  // sample stage, [(out*NC+class)*N+in]
-  reg [VW-1:0] req_reg;
-  reg [VW-1:0] first_reg;
-  reg [VW-1:0] req_next;
-  reg [VW-1:0] first_next;
-
-  integer i;
-  integer o;
-  integer c;
-
-  // stale sample correction and first cell lock
-  reg hit;
-  reg corr_elig;
-  reg corr_first;
-  reg locked;
-
-  always @* begin
-    for (i = 0; i < N; i = i + 1) begin
-      for (o = 0; o < N; o = o + 1) begin
-        for (c = 0; c < NC; c = c + 1) begin
-          hit = in_matched_reg[i] && (in_out_reg[i*PW+:PW] == o[PW-1:0]) &&
-              (in_class_reg[i*CW+:CW] == c[CW-1:0]);
-          corr_elig = hit ? elig_after[(i*N+o)*NC+c] : elig[(i*N+o)*NC+c];
-          corr_first = hit ? head_last[(i*N+o)*NC+c] : head_first[(i*N+o)*NC+c];
-          locked = (lock_reg[o*LOCK_W+:LOCK_W] != {LOCK_W{1'b0}});
-          req_next[(o*NC+c)*N+i] = corr_elig & ~(corr_first & locked);
-          first_next[(o*NC+c)*N+i] = corr_first;
-        end
-      end
-    end
-  end
-
-  // pre-match of reserved pairs is to go in this cycle
-  always @(posedge clk) begin
-    if (phase_sample) begin
-      req_reg   <= req_next;
-      first_reg <= first_next;
-    end
-  end
-
-  // grant cycle: every unmatched output picks an unmatched input
-  wire [   N-1:0] out_grant_any;
-  wire [ N*N-1:0] out_grant_oh;
-  wire [N*PW-1:0] out_grant_in;
-  wire [N*CW-1:0] out_grant_level;
-
-  reg  [   N-1:0] grant_any_reg;
-  reg  [ N*N-1:0] grant_oh_reg;
-  reg  [N*PW-1:0] grant_in_reg;
-  reg  [N*CW-1:0] grant_level_reg;
-
-  genvar go;
-  genvar gi;
-  genvar gc;
-  generate
-    for (go = 0; go < N; go = go + 1) begin : g_out
-      wire [NC*N-1:0] level_req;
-
-      for (gc = 0; gc < NC; gc = gc + 1) begin : g_level
-        assign level_req[gc*N+:N] = req_reg[(go*NC+gc)*N+:N] & ~in_matched_reg &
-            {N{~out_matched_reg[go]}};
-      end
-
-      alk_sched_level_arb #(
-          .NUM_PORTS(N)
-      ) u_grant_arb (
-          .req        (level_req),
-          .ptr        (grant_ptr_reg[go*NC*PW+:NC*PW]),
-          .grant      (out_grant_oh[go*N+:N]),
-          .grant_idx  (out_grant_in[go*PW+:PW]),
-          .grant_level(out_grant_level[go*CW+:CW]),
-          .grant_any  (out_grant_any[go])
-      );
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (rst) begin
-      grant_any_reg <= {N{1'b0}};
-    end else if (phase_grant) begin
-      grant_any_reg <= out_grant_any;
-    end else begin
-      grant_any_reg <= {N{1'b0}};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (phase_grant) begin
-      grant_oh_reg    <= out_grant_oh;
-      grant_in_reg    <= out_grant_in;
-      grant_level_reg <= out_grant_level;
-    end
-  end
-
-  // accept cycle: every input takes its best grant
-  wire [   N-1:0] in_accept_any;
-  wire [ N*N-1:0] in_accept_oh;
-  wire [N*PW-1:0] in_accept_out;
-  wire [N*CW-1:0] in_accept_level;
-
-  generate
-    for (gi = 0; gi < N; gi = gi + 1) begin : g_in
-      wire [NC*N-1:0] level_req;
-
-      for (gc = 0; gc < NC; gc = gc + 1) begin : g_level
-        for (go = 0; go < N; go = go + 1) begin : g_from
-          assign level_req[gc*N+go] = grant_any_reg[go] & grant_oh_reg[go*N+gi] &
-              (grant_level_reg[go*CW+:CW] == gc);
-        end
-      end
-
-      alk_sched_level_arb #(
-          .NUM_PORTS(N)
-      ) u_accept_arb (
-          .req        (level_req),
-          .ptr        (accept_ptr_reg[gi*NC*PW+:NC*PW]),
-          .grant      (in_accept_oh[gi*N+:N]),
-          .grant_idx  (in_accept_out[gi*PW+:PW]),
-          .grant_level(in_accept_level[gi*CW+:CW]),
-          .grant_any  (in_accept_any[gi])
-      );
-    end
-  endgenerate
-
-  reg [N-1:0] out_accepted;
-
-  always @* begin
-    out_accepted = {N{1'b0}};
-    for (i = 0; i < N; i = i + 1) begin
-      out_accepted = out_accepted | in_accept_oh[i*N+:N];
-    end
-  end
-
-  // match registers, cleared by the sample cycle after the correction used them
-  always @(posedge clk) begin
-    if (rst) begin
-      in_matched_reg  <= {N{1'b0}};
-      out_matched_reg <= {N{1'b0}};
-      in_out_reg      <= {(N * PW) {1'b0}};
-      in_class_reg    <= {(N * CW) {1'b0}};
-      out_in_reg      <= {(N * PW) {1'b0}};
-      out_class_reg   <= {(N * CW) {1'b0}};
-    end else if (phase_sample) begin
-      in_matched_reg  <= {N{1'b0}};
-      out_matched_reg <= {N{1'b0}};
-    end else if (phase_accept) begin
-      for (i = 0; i < N; i = i + 1) begin
-        if (in_accept_any[i]) begin
-          in_matched_reg[i]      <= 1'b1;
-          in_out_reg[i*PW+:PW]   <= in_accept_out[i*PW+:PW];
-          in_class_reg[i*CW+:CW] <= in_accept_level[i*CW+:CW];
-        end
-      end
-      for (o = 0; o < N; o = o + 1) begin
-        if (out_accepted[o]) begin
-          out_matched_reg[o]      <= 1'b1;
-          out_in_reg[o*PW+:PW]    <= grant_in_reg[o*PW+:PW];
-          out_class_reg[o*CW+:CW] <= grant_level_reg[o*CW+:CW];
-        end
-      end
-    end
-  end
-
-  // pointers move on first iteration accepts only
-  always @(posedge clk) begin
-    if (rst) begin
-      grant_ptr_reg  <= {(N * NC * PW) {1'b0}};
-      accept_ptr_reg <= {(N * NC * PW) {1'b0}};
-    end else if (phase_reg == PHASE_ACCEPT1) begin
-      for (i = 0; i < N; i = i + 1) begin
-        for (c = 0; c < NC; c = c + 1) begin
-          if (in_accept_any[i] && (in_accept_level[i*CW+:CW] == c[CW-1:0])) begin
-            accept_ptr_reg[(i*NC+c)*PW+:PW] <= next_port(in_accept_out[i*PW+:PW]);
-          end
-        end
-      end
-      for (o = 0; o < N; o = o + 1) begin
-        for (c = 0; c < NC; c = c + 1) begin
-          if (out_accepted[o] && (grant_level_reg[o*CW+:CW] == c[CW-1:0])) begin
-            grant_ptr_reg[(o*NC+c)*PW+:PW] <= next_port(grant_in_reg[o*PW+:PW]);
-          end
-        end
-      end
-    end
-  end
-
-  function [PW-1:0] next_port;
-    input [PW-1:0] port;
-    begin
-      if (port == LAST_PORT) begin
-        next_port = {PW{1'b0}};
-      end else begin
-        next_port = port + 1'b1;
-      end
-    end
-  endfunction
-
-  // grants go out for one cycle at phase 7
-  always @(posedge clk) begin
-    if (rst) begin
-      grant_valid_reg <= {N{1'b0}};
-    end else if (phase_reg == PHASE_ACCEPT3) begin
-      for (i = 0; i < N; i = i + 1) begin
-        grant_valid_reg[i] <= in_matched_reg[i] | in_accept_any[i];
-      end
-    end else begin
-      grant_valid_reg <= {N{1'b0}};
-    end
-  end
-
-  assign grant_valid = grant_valid_reg;
-  assign grant_out   = in_out_reg;
-  assign grant_class = in_class_reg;
-
-  // first cell lock
-  reg [N-1:0] out_first;
-
-  always @* begin
-    out_first = {N{1'b0}};
-    for (o = 0; o < N; o = o + 1) begin
-      for (c = 0; c < NC; c = c + 1) begin
-        for (i = 0; i < N; i = i + 1) begin
-          if (out_matched_reg[o] && (out_class_reg[o*CW+:CW] == c[CW-1:0]) &&
-              (out_in_reg[o*PW+:PW] == i[PW-1:0]) && first_reg[(o*NC+c)*N+i]) begin
-            out_first[o] = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      lock_reg <= {(N * LOCK_W) {1'b0}};
-    end else begin
-      for (o = 0; o < N; o = o + 1) begin
-        if (phase_issue && out_first[o]) begin
-          lock_reg[o*LOCK_W+:LOCK_W] <= LOCK_SLOTS[LOCK_W-1:0];
-        end else if (phase_sample && (lock_reg[o*LOCK_W+:LOCK_W] != {LOCK_W{1'b0}})) begin
-          lock_reg[o*LOCK_W+:LOCK_W] <= lock_reg[o*LOCK_W+:LOCK_W] - 1'b1;
-        end
-      end
-    end
-  end
-
-  // crossbar select delay line, one stage per slot
-  reg [   SEL_STAGES*N-1:0] stage_valid_reg;
-  reg [SEL_STAGES*N*PW-1:0] stage_in_reg;
-  reg [              N-1:0] sel_valid_reg;
-  reg [           N*PW-1:0] sel_in_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      stage_valid_reg[0+:N] <= {N{1'b0}};
-      stage_in_reg[0+:N*PW] <= {(N * PW) {1'b0}};
-    end else if (phase_issue) begin
-      stage_valid_reg[0+:N] <= out_matched_reg;
-      stage_in_reg[0+:N*PW] <= out_in_reg;
-    end
-  end
-
-  genvar gs;
-  generate
-    for (gs = 1; gs < SEL_STAGES; gs = gs + 1) begin : g_stage
-      always @(posedge clk) begin
-        if (rst) begin
-          stage_valid_reg[gs*N+:N]    <= {N{1'b0}};
-          stage_in_reg[gs*N*PW+:N*PW] <= {(N * PW) {1'b0}};
-        end else if (phase_issue) begin
-          stage_valid_reg[gs*N+:N]    <= stage_valid_reg[(gs-1)*N+:N];
-          stage_in_reg[gs*N*PW+:N*PW] <= stage_in_reg[(gs-1)*N*PW+:N*PW];
-        end
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (rst) begin
-      sel_valid_reg <= {N{1'b0}};
-      sel_in_reg    <= {(N * PW) {1'b0}};
-    end else if (phase_reg == SEL_LOAD_PHASE) begin
-      sel_valid_reg <= stage_valid_reg[(SEL_STAGES-1)*N+:N];
-      sel_in_reg    <= stage_in_reg[(SEL_STAGES-1)*N*PW+:N*PW];
-    end
-  end
-
-  assign xbar_sel_valid = sel_valid_reg;
-  assign xbar_sel_in    = sel_in_reg;
+  // pre-match and iSLIP
+  alk_sched_match #(
+      .NUM_PORTS(N)
+  ) u_match (
+      .clk           (clk),
+      .rst           (rst),
+      .slot_phase    (slot_phase),
+      .elig          (elig),
+      .head_last     (head_last),
+      .elig_after    (elig_after),
+      .head_first    (head_first),
+      .resv_valid    (resv_valid),
+      .resv_classes  (resv_classes),
+      .resv_map      (resv_map),
+      .grant_valid   (grant_valid),
+      .grant_out     (grant_out),
+      .grant_class   (grant_class),
+      .xbar_sel_valid(xbar_sel_valid),
+      .xbar_sel_in   (xbar_sel_in)
+  );
 
 endmodule

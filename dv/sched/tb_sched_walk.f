@@ -1,0 +1,7 @@
++incdir+rtl/include
++incdir+rtl/sched
+-f rtl/lib/lib.f
+rtl/sched/alk_sched_table.v
+rtl/sched/alk_sched_walk.v
+dv/sched/tb_sched_walk.sv
+dv/sched/tb_sched_walk4.sv
