@@ -13,3 +13,4 @@ dv/checkers/alk_xbar_chk.sv
 dv/formal/alk_lib_props.sv
 dv/formal/alk_sched_props.sv
 dv/formal/alk_obuf_props.sv
+dv/checkers/alk_tsel_walker_chk.sv
