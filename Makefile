@@ -1,4 +1,6 @@
 include tools/tools.mk
+include syn/config.mk
+include tools/synth.mk
 .DEFAULT_GOAL := all
 
 BUILD      := build
@@ -27,7 +29,7 @@ define end_checks
 	@if [ -s $(BUILD)/checks/failed ]; then echo "failed: $$(cat $(BUILD)/checks/failed | tr '\n' ' ')"; rm -f $(BUILD)/checks/failed; exit 1; fi
 endef
 
-.PHONY: all lint test elab ci clean manifest versions
+.PHONY: all lint test elab ci clean manifest versions synth
 
 all: lint test elab
 
@@ -79,3 +81,17 @@ clean:
 .PHONY: mutants
 mutants:
 	@$(MUTANT_RUNNER) --table dv/mutants/table.csv
+
+# synthesis of every build, then the summary of their reports
+SYN_CHECKS := $(foreach n,$(SYN_BUILDS),synth/ports-$(n))
+
+synth/ports-%:
+	@mkdir -p $(BUILD)/synth/$*
+	@rm -f $(BUILD)/synth/$*/summary.txt $(BUILD)/synth/$*/paths.txt $(BUILD)/synth/$*/netlist.v
+	$(call run_check,$@,$(call SYN_RUN,$(BUILD)/synth/$*,$*))
+
+synth:
+	@rm -f $(BUILD)/checks/failed
+	@$(MAKE) --no-print-directory -k $(SYN_CHECKS)
+	@python3 syn/report.py $(foreach n,$(SYN_BUILDS),$(BUILD)/synth/$(n)) || echo synth/report >> $(BUILD)/checks/failed
+	$(end_checks)
