@@ -3,9 +3,8 @@ Registers
 
 Software reaches the block through the AXI4-Lite slave at byte addresses 0x0000 to 0xFFFF. Every register is
 32 bits wide and word aligned, and the two low address bits are ignored. Byte strobes are honoured on every
-writable register. A read or a write of an address that no register or reserved range below names is
-answered with SLVERR, and a read returns zero with it. Reserved ranges are answered the same way. Writes to
-read-only registers are answered with OKAY and change nothing. Bits not named in a table read as zero and
+writable register. A read or a write of an address that no register below names is answered with SLVERR,
+and a read returns zero with it. Writes to read-only registers are answered with OKAY and change nothing. Bits not named in a table read as zero and
 ignore writes. The C header ``sw/alk_regs.h`` carries the same offsets, masks and shifts.
 
 The access codes are:
@@ -85,7 +84,7 @@ Global registers
      - ``COUNTER_CTRL``
      - WO
      - 0x00000000
-     - [0] ``CLEAR``, sets every counter to zero.
+     - [0] ``CLEAR``, starts the sweep that sets every counter to zero (see Counters).
 
 Interrupts
 ----------
@@ -108,12 +107,18 @@ the status one cycle later.
      - [0] ``TS_PENDING`` (RO), some time stamp FIFO enabled in ``TS_PENDING_EN`` holds an entry. [1]
        ``TS_OVERFLOW`` (RO), some overflow bit enabled in ``TS_OVERFLOW_EN`` is set. [2] ``TBL_DONE`` (W1C), a
        table command completed. [3] ``TBL_REFUSED`` (W1C), a table command was written while the engine was
-       busy.
+       busy. [4] ``COMMIT_DONE`` (W1C), every schedule of the last accepted commit has left pending. [5]
+       ``COMMIT_REFUSED`` (W1C), a commit was refused. [6] ``CHANGE_ERROR`` (W1C), a schedule engine reported
+       a config change error, the same flag as ``COMMIT_STATUS.CHANGE_ERROR``. [7] ``STEP_APPLIED`` (W1C), a
+       time step took effect. [8] ``STEP_REFUSED`` (W1C), a step request was refused. [9]
+       ``REPLICA_UNLOCKED`` (RO), some bit of ``REPLICA_UNLOCK`` enabled in ``REPLICA_UNLOCK_EN`` is set. [10]
+       ``STREAM_BLOCKED`` (W1C), a stream filter became blocked. [11] ``LEARN_DROPPED`` (W1C), the MAC table
+       dropped a learn request. [12] ``PPS`` (W1C), a rising edge of the pulse per second.
    * - 0x0024
      - ``IRQ_ENABLE``
      - RW
      - 0x00000000
-     - [3:0] one enable per ``IRQ_STATUS`` bit.
+     - [12:0] one enable per ``IRQ_STATUS`` bit.
    * - 0x0028
      - ``TS_PENDING``
      - RO
@@ -358,8 +363,9 @@ Table access
      - ``TBL_CMD``
      - RW
      - 0x00000000
-     - [3:0] ``TABLE``: 0 MAC, 1 VLAN, 2 stream identification, 3 stream filter, 4 to 7 reserved, 8 to 15
-       unused. [6:4] ``OP``:
+     - [3:0] ``TABLE``: 0 MAC, 1 VLAN, 2 stream identification, 3 stream filter, 4 stream gate list pool, 5
+       meters, 6 reservation table, 7 gate control lists, 8 stream gate parameters, 9 to 15 unused. [6:4]
+       ``OP``:
        0 READ, 1 WRITE, 2 LOOKUP, 3 INSERT, 4 DELETE. A write with byte 0 enabled starts the command. The
        register reads back the last command started.
    * - 0x0418
@@ -370,11 +376,231 @@ Table access
        refused. [4] ``REFUSED_CMD``, a copy of ``IRQ_STATUS.TBL_REFUSED``. [5] ``TIMEOUT``, the owner of the
        table did not answer. [31:16] ``RESULT_INDEX``, index returned by the command.
 
+Schedule control
+----------------
+
+Schedule s is 0 for the reservation table, 1 for the stream gates and 2+p for the gate control list of
+port p. Schedule times are 64-bit counts of nanoseconds since the PTP epoch, split into two words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0500
+     - ``COMMIT_MASK``
+     - RW
+     - 0x00000000
+     - [0] ``RESV``, the reservation table. [1] ``SGATE``, the stream gates. [16+p] ``GCL``, the gate
+       control list of port p.
+   * - 0x0504
+     - ``COMMIT_CTRL``
+     - WO
+     - 0x00000000
+     - [0] ``COMMIT``, commits the schedules of ``COMMIT_MASK`` together (see below).
+   * - 0x0508
+     - ``COMMIT_STATUS``
+     - RO, W1C
+     - 0x00000000
+     - [0] ``PENDING`` (RO), some schedule is pending. [1] ``REFUSED`` (RO), the last commit was refused,
+       until the next accepted commit. [2] ``CHANGE_ERROR`` (W1C), the flag of ``IRQ_STATUS.CHANGE_ERROR``.
+   * - 0x050C
+     - ``COMMIT_TIME_LO``
+     - RO
+     - 0x00000000
+     - [31:0] CurrentTime of the last accepted commit, low word.
+   * - 0x0510
+     - ``COMMIT_TIME_HI``
+     - RO
+     - 0x00000000
+     - [31:0] CurrentTime of the last accepted commit, high word.
+   * - 0x0520
+     - ``STEP_OFFSET_LO``
+     - RW
+     - 0x00000000
+     - [31:0] low word of the signed 64-bit step in ns.
+   * - 0x0524
+     - ``STEP_OFFSET_HI``
+     - RW
+     - 0x00000000
+     - [31:0] high word of the step.
+   * - 0x0528
+     - ``STEP_CTRL``
+     - WO
+     - 0x00000000
+     - [0] ``STEP``, requests a step by ``STEP_OFFSET`` (``step_req``).
+   * - 0x052C
+     - ``STEP_STATUS``
+     - RO
+     - 0x00000000
+     - [0] ``PENDING``, a step is pending. [7:4] ``EPOCH``, the current time epoch. [8] ``REFUSED``, the last
+       request was refused. It is cleared by the next request.
+   * - 0x0530
+     - ``STEP_TIME_LO``
+     - RO
+     - 0x00000000
+     - [31:0] schedule time at which the pending or last step applies, in pre-step time, low word.
+   * - 0x0534
+     - ``STEP_TIME_HI``
+     - RO
+     - 0x00000000
+     - [31:0] the same, high word.
+   * - 0x0540
+     - ``SCHED_TIME_LO``
+     - RO
+     - time
+     - [31:0] schedule time of the master, low word. The read copies the high word of the same cycle into
+       ``SCHED_TIME_HI``.
+   * - 0x0544
+     - ``SCHED_TIME_HI``
+     - RO
+     - 0x00000000
+     - [31:0] high word copied by the last read of ``SCHED_TIME_LO``.
+   * - 0x0548
+     - ``REPLICA_UNLOCK``
+     - W1C
+     - 0x00000000
+     - Bit p is set when the time replica of port p leaves lock.
+   * - 0x054C
+     - ``REPLICA_UNLOCK_EN``
+     - RW
+     - 0x00000000
+     - One enable per ``REPLICA_UNLOCK`` bit.
+   * - 0x0550
+     - ``REPLICA_LOCKED``
+     - RO
+     - status
+     - Bit p is set while the time replica of port p is locked.
+
+A write of one to ``COMMIT_CTRL.COMMIT`` with an empty ``COMMIT_MASK`` does nothing. Otherwise the commit is
+refused while any schedule is pending, which sets ``REFUSED`` and ``IRQ_STATUS.COMMIT_REFUSED`` and sends
+nothing. An accepted commit clears ``REFUSED`` and, two cycles after the write takes effect, sends one
+``sch_commit_valid`` pulse with the mask and a CurrentTime of the schedule time in the cycle the write took
+effect plus 32,768 ns. A schedule counts as pending from its accepted commit until its engine's pending flag
+has risen and fallen again. An engine must raise its flag within 14 cycles of the pulse, because a schedule
+whose flag has not risen 16 cycles after the write counts as done. ``COMMIT_DONE`` is set in the cycle after
+the last schedule of the commit stops counting as pending.
+
+Schedule blocks
+---------------
+
+Schedule s has 16 words at 0x4000 + 0x40·s, for s from 0 to ``NUM_PORTS``\ +1. The admin words are carried
+to the engines (``adm_base``, ``adm_cycle``, ``adm_ext``, ``adm_len``, ``adm_ctrl``), which take them when a
+commit names their schedule. The operational words show the engine's outputs. Block 1, the stream gates,
+has only ``SCHED_STATUS``, whose ``OPERATIONAL`` bit reads zero. The per-gate values are in table 8. Offsets
+0x18 and 0x1C, and every offset of block 1 but 0x3C, answer SLVERR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - +0x00
+     - ``ADMIN_BASE_LO``
+     - RW
+     - 0x00000000
+     - [31:0] AdminBaseTime, low word.
+   * - +0x04
+     - ``ADMIN_BASE_HI``
+     - RW
+     - 0x00000000
+     - [31:0] AdminBaseTime, high word.
+   * - +0x08
+     - ``ADMIN_CYCLE``
+     - RW
+     - 0x00000000
+     - [31:0] AdminCycleTime in ns.
+   * - +0x0C
+     - ``ADMIN_CYCLE_EXT``
+     - RW
+     - 0x00000000
+     - [31:0] AdminCycleTimeExtension in ns.
+   * - +0x10
+     - ``ADMIN_LEN``
+     - RW
+     - 0x00000000
+     - [10:0] AdminControlListLength.
+   * - +0x14
+     - ``ADMIN_CTRL``
+     - RW
+     - 0x00000000
+     - [7:0] ``GATE_STATES``, AdminGateStates of a gate control list. [8] ``ENABLE``, GateEnabled of a gate
+       control list, or the enable of the reservation table.
+   * - +0x20
+     - ``OPER_BASE_LO``
+     - RO
+     - engine
+     - [31:0] OperBaseTime, low word.
+   * - +0x24
+     - ``OPER_BASE_HI``
+     - RO
+     - engine
+     - [31:0] OperBaseTime, high word.
+   * - +0x28
+     - ``OPER_CYCLE``
+     - RO
+     - engine
+     - [31:0] OperCycleTime in ns.
+   * - +0x2C
+     - ``OPER_CYCLE_EXT``
+     - RO
+     - engine
+     - [31:0] OperCycleTimeExtension in ns.
+   * - +0x30
+     - ``OPER_LEN``
+     - RO
+     - engine
+     - [10:0] OperControlListLength.
+   * - +0x34
+     - ``CHANGE_TIME_LO``
+     - RO
+     - engine
+     - [31:0] ConfigChangeTime of the pending or last change, low word.
+   * - +0x38
+     - ``CHANGE_TIME_HI``
+     - RO
+     - engine
+     - [31:0] the same, high word.
+   * - +0x3C
+     - ``SCHED_STATUS``
+     - RO
+     - engine
+     - [0] ``PENDING``, ConfigPending (for block 1, some stream gate is pending). [1] ``OPERATIONAL``, an
+       operational schedule is running.
+
+Transmission selection
+----------------------
+
+Port p has twelve RW words at 0x4800 + 0x40·p + 4·w, w from 0 to 11, and ``TSEL_STATUS`` at +0x30. The block
+stores the words as written, resets them to zero and carries them to the port's transmission selection as
+``cfg_tsel`` word p·12+w. ``TSEL_STATUS`` shows ``tsel_status`` word p. The fields of both are those of the
+transmission selection registers in the transmission selection specification. Offsets +0x34 to +0x3C answer
+SLVERR.
+
 Counters
 --------
 
-Counters are 32 bits wide, count up by one per event and wrap. A read does not clear them, and
-``COUNTER_CTRL.CLEAR`` clears all of them. Port p has its counters at 0x1000 + 0x80·p.
+Every counter is 64 bits wide, counts up and never wraps in practice. Counters live in RAM and are updated by
+the pipelines described in the specification of alk_csr. A read of a low word returns bits [31:0] and copies
+bits [63:32] of the same value into ``CNT_HI``, so reading the low word and then ``CNT_HI`` gives one
+consistent value. A read does not clear a counter. An update reaches a counter's RAM word within 700 core
+cycles of its event.
+
+``COUNTER_CTRL.CLEAR`` starts a sweep that clears each counter in turn. A counter is cleared at the cycle the
+sweep reaches it. Events it counted before that cycle are lost with the old value, and later events count.
+``CNT_STATUS.CLEARING`` is set until every counter has been cleared, which takes at least 1,024 cycles, and
+reads of a counter during the sweep can return its value from before the clear. A core reset runs the same
+sweep, and the AXI4-Lite slave accepts its first request once the sweep has ended and ``init_done`` is high.
+
+Port p has a window of 32 words at 0x1000 + 0x80·p, word k holding the low word of per-port counter k. Words
+10 to 15 answer SLVERR. The fdb counters at 0x1800 are 32-bit registers that wrap, and ``CLEAR`` zeroes them
+at once.
 
 .. list-table::
    :header-rows: 1
@@ -388,7 +614,7 @@ Counters are 32 bits wide, count up by one per event and wrap. A read does not c
      - ``CNT_RX_FRAMES``
      - RO
      - 0x00000000
-     - Verdicts for frames received on the port, whatever their outcome.
+     - Frames received on the port, whatever their outcome. Every verdict and every runt counts.
    * - +0x04
      - ``CNT_TX_FRAMES``
      - RO
@@ -404,13 +630,45 @@ Counters are 32 bits wide, count up by one per event and wrap. A read does not c
      - RO
      - 0x00000000
      - Frames for the port discarded by its obuf (``obuf_evt_discard``).
+   * - +0x10
+     - ``CNT_RX_OCTETS``
+     - RO
+     - 0x00000000
+     - Sum of the frame lengths of the received verdicts (``ALK_VER_LEN``). The length of a runt is not
+       reported, so runts add nothing.
+   * - +0x14
+     - ``CNT_TX_OCTETS``
+     - RO
+     - 0x00000000
+     - Sum of the lengths of the transmitted frames (``commit_len``).
+   * - +0x18
+     - ``CNT_DROP_FRAMES``
+     - RO
+     - 0x00000000
+     - Verdicts of the port with the drop flag set, and runts.
+   * - +0x1C
+     - ``CNT_DROP_OCTETS``
+     - RO
+     - 0x00000000
+     - Sum of the frame lengths of those verdicts. Runts add nothing.
+   * - +0x20
+     - ``CNT_PFC``
+     - RO
+     - 0x00000000
+     - PFC requests raised by the ibuf of the port (``ibuf_evt_pfc``).
+   * - +0x24
+     - ``CNT_PAUSE``
+     - RO
+     - 0x00000000
+     - PAUSE requests raised by the ibuf of the port (``ibuf_evt_pause``).
    * - +0x40 + 4·r
      - ``CNT_DROP[r]``
      - RO
      - 0x00000000
      - Verdicts of the port with the drop flag set and reason r, for r from 0 to 15: 1 receive error, 2 runt,
        3 too long, 4 unknown VLAN, 5 not a member, 6 empty mask, 7 maximum SDU, 8 stream blocked, 9 stream gate
-       closed, 10 red. The others count nothing in this build.
+       closed, 10 red. The others count nothing in this build. A runt counts under 1 when the MAC flagged
+       an error or a port reset cut it, and under 2 otherwise.
    * - 0x1800
      - ``CNT_LEARN``
      - RO
@@ -427,28 +685,57 @@ Counters are 32 bits wide, count up by one per event and wrap. A read does not c
      - 0x00000000
      - Entries removed by aging.
 
-Reserved ranges
----------------
-
-The following ranges are kept for features that are not built yet. They answer SLVERR like unmapped
-addresses.
+Every counter is also reached through a window. ``CNT_SEL`` names a group, an index and a counter.
 
 .. list-table::
    :header-rows: 1
 
-   * - Range
-     - Kept for
-   * - 0x0500 to 0x05FF
-     - Schedule commit, base times, cycle times and cycle time extensions of the gate control lists, the
-       reservation table and the stream gates.
-   * - 0x0600 to 0x06FF
-     - Credit-based shapers, per port and class.
-   * - 0x0700 to 0x07FF
-     - Hold advance, guard band and timed time steps.
-   * - 0x0800 to 0x0FFF
-     - Meters and stream gate status.
-   * - 0x2000 to 0x3FFF
-     - Per-stream counters and the 64-bit counter window.
-   * - Tables 4 to 7
-     - Stream gate lists, meters, reservation table and gate control lists, through the table access
-       registers. Commands to them, and to tables 8 to 15, are refused.
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x2000
+     - ``CNT_SEL``
+     - RW
+     - 0x00000000
+     - [9:0] ``INDEX``. [20:16] ``COUNTER``. [26:24] ``GROUP``.
+   * - 0x2004
+     - ``CNT_LO``
+     - RO
+     - counter
+     - [31:0] low word of the selected counter, with the high word copied into ``CNT_HI``. A selection that
+       names no counter answers SLVERR.
+   * - 0x2008
+     - ``CNT_HI``
+     - RO
+     - 0x00000000
+     - [31:0] high word copied by the last read of a counter's low word, through this window or a per-port
+       window. Zero after a read of an fdb counter.
+   * - 0x200C
+     - ``CNT_STATUS``
+     - RO
+     - 0x00000000
+     - [0] ``CLEARING``, the clear sweep is running.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Index
+     - Counters
+   * - 0, per port
+     - port, 0 to ``NUM_PORTS``-1
+     - 0 to 9 and 16 to 31, as in the per-port window above.
+   * - 1, per port and class
+     - 8·port + class
+     - 0 transmitted frames (``commit_class``), 1 ibuf drops (``ibuf_evt_class``), 2 obuf discards
+       (``obuf_evt_class``), 3 frames held by a closed gate or the guard band (``tsel_evt_hold``).
+   * - 2, per stream filter
+     - filter, 0 to 1,023
+     - 0 matching frames, 1 passing the stream gate, 2 not passing it, 3 passing the maximum SDU, 4 not
+       passing it, 5 red frames. One record of ``pst_data`` counts in counter 0 and in one of 1 and 2 and of
+       3 and 4 by its ``PASS`` and ``SDU_PASS`` bits, and in 5 if ``RED`` is set.
+   * - 3, per meter
+     - meter, 0 to 255
+     - 0 green, 1 yellow, 2 red frames, by the ``COLOR`` of records with ``METER_EN`` set.

@@ -4,9 +4,35 @@ alk_csr
 
 The management unit holds the registers of the block behind an AXI4-Lite slave, drives the configuration
 inputs of the other units, carries each port's MAC configuration into its MAC domain, runs the shadowed table
-access engine, counts events and raises the interrupt. Everything but the MAC-side half of the configuration
+access engine, commits schedules, requests time steps, counts events in 64-bit counters and raises the
+interrupt. Everything but the MAC-side half of the configuration
 crossings runs on ``clk_core``. The register map is given in the register chapter of the interface
 specification.
+
+The unit is built from the modules below, all listed in ``rtl/csr/csr.f``. ``alk_csr`` itself only
+assembles the register image that reads and partial writes use and connects the others.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``alk_csr_axil``
+     - AXI4-Lite slave, address decode, read sequencing of counters and time stamp pops, counter window
+       selection
+   * - ``alk_csr_regs``
+     - Global registers, table shadow and status registers, interrupt status and enable
+   * - ``alk_csr_time``
+     - Time increment and set registers, time and time stamp copies, time stamp enables and overflow flags
+   * - ``alk_csr_cfg``
+     - Port and class configuration, MAC configuration bundles
+   * - ``alk_csr_sched``
+     - Commit, steps, schedule time, replica lock, schedule blocks and transmission selection words
+   * - ``alk_csr_tbl``
+     - Table access engine
+   * - ``alk_csr_counters``
+     - Event registers and the four counter groups, built from ``alk_csr_cnt_walk`` and
+       ``alk_csr_cnt_ram``
 
 AXI4-Lite slave
 ===============
@@ -30,8 +56,11 @@ while the other half of the write is awaited, while the response is not yet take
      - The cycle after the address handshake.
    * - ``rvalid``, registers
      - Three cycles after the address handshake.
-   * - ``rvalid``, counters and time stamp pops
+   * - ``rvalid``, time stamp pops and fdb counters
      - Four cycles after the address handshake.
+   * - ``rvalid``, counters in RAM
+     - Nine cycles after the address handshake, plus one cycle for each cycle in which the counter's group
+       has an update to make when the read is due. The walked groups always have one.
 
 A write of an unmapped or reserved address is answered with SLVERR and has no effect. A read of one is
 answered with SLVERR and zero data.
@@ -80,8 +109,9 @@ first cycle after the port leaves reset is sent after the resend and wins.
 Table access
 ============
 
-The tables of fdb (MAC, VLAN) and psfp (stream identification, stream filters) are read and written through
-shadow registers. Software writes the entry or key to ``TBL_DATA0`` to ``TBL_DATA3`` and the index to
+The tables of fdb (0 MAC, 1 VLAN), psfp (2 stream identification, 3 stream filters, 4 stream gate list pool,
+5 meters, 8 stream gate parameters), sched (6 reservation table) and tsel (7 gate control lists, the sixteen
+instances ORed into one answer at the top) are read and written through shadow registers. Software writes the entry or key to ``TBL_DATA0`` to ``TBL_DATA3`` and the index to
 ``TBL_INDEX``, then writes the table and operation to ``TBL_CMD``. The engine copies them and sends one
 ``tbl_cmd_valid`` pulse in the next cycle. The owner of the table answers with its done pulse, status, index
 and data. The engine ignores done pulses of the unit that does not own the table of the command.
@@ -101,7 +131,7 @@ and data. The engine ignores done pulses of the unit that does not own the table
    * - ``TBL_CMD`` written while ``BUSY``
      - Ignored. ``IRQ_STATUS.TBL_REFUSED`` set, which ``TBL_STATUS.REFUSED_CMD`` mirrors. The running command
        is not disturbed.
-   * - Table 4 to 15
+   * - Table 9 to 15
      - Completed by the engine with ``CODE`` refused and no command sent, within two cycles.
    * - No answer within 4,095 cycles
      - Completed with ``CODE`` refused and ``TIMEOUT`` set.
@@ -110,24 +140,149 @@ The shadow registers may be written while a command runs. The engine copied them
 READ or LOOKUP overwrites them when it completes. Software therefore polls ``TBL_STATUS`` until ``BUSY`` is
 clear, or waits for the interrupt, before it reads results or writes the next entry.
 
+Schedules and steps
+===================
+
+Commit
+------
+
+A write of one to ``COMMIT_CTRL.COMMIT`` with a nonempty ``COMMIT_MASK`` is accepted only while no schedule
+is pending, which is the rule for a commit that names a pending schedule and for one that does not. A
+schedule is pending while its ``sch_pending`` input is high, and also from its accepted commit until that
+input has risen and fallen. A schedule whose input has not risen 16 cycles after the write is taken to have
+left pending, so an engine must raise it within 14 cycles of ``sch_commit_valid``. This covers the cycles in
+which the engines have not yet seen the commit, so a second commit written right after the first is refused.
+
+The accepted write adds the commit lead (``ALK_COMMIT_LEAD_NS``, 32,768 ns) to ``sched_now`` of the cycle in
+which the write takes effect. The low word is added in that cycle and the high word with its registered carry
+in the next, and ``sch_commit_valid`` is a one-cycle pulse in the cycle after that, with ``sch_commit_mask``
+(bit s for schedule s) and ``sch_commit_time``. Both hold until the next accepted commit. The engines take
+``adm_*`` of their schedule at the pulse, so software writes the admin words before the commit.
+
+``IRQ_STATUS.COMMIT_DONE`` is set in the cycle after the last schedule of an accepted commit leaves pending.
+A pulse of ``evt_change_error[s]`` from any engine sets the change error flag.
+
+Steps
+-----
+
+A write of one to ``STEP_CTRL.STEP`` sends a one-cycle ``step_req`` in the next cycle with
+``step_req_offset``, the two ``STEP_OFFSET`` words, and clears ``STEP_STATUS.REFUSED``. The time unit decides
+whether the step is taken. ``evt_step_refused`` sets ``REFUSED`` and its interrupt bit, and
+``evt_step_applied`` sets its interrupt bit. ``STEP_TIME`` follows ``step_at`` while ``step_pending`` is high
+and keeps the last value after it. ``STEP_STATUS`` shows ``step_pending`` and ``sched_epoch`` directly.
+
+A read of ``SCHED_TIME_LO`` returns ``sched_now[31:0]`` of its sampling cycle and copies ``sched_now[63:32]``
+of the same cycle for ``SCHED_TIME_HI``.
+
+A bit of ``REPLICA_UNLOCK`` is set in the cycle after ``replica_locked[p]`` falls. It is reset low, so a
+replica that has never locked sets nothing.
+
+Schedule blocks and transmission selection
+------------------------------------------
+
+The admin words of the schedule blocks are registers whose values go straight to ``adm_base``,
+``adm_cycle``, ``adm_ext``, ``adm_len`` and ``adm_ctrl``, field s of each for block s. Block 1 has none and
+drives zero. The operational words and ``SCHED_STATUS`` show the ``sch_*`` inputs of the read's sampling
+cycle. The twelve transmission selection words of port p are registers driven onto ``cfg_tsel`` as written,
+and ``TSEL_STATUS`` shows ``tsel_status``.
+
 Counters
 ========
 
-Each counter is a 32-bit register that adds one per event and wraps. Events are registered once before the
-adders, so a read reflects the events up to two cycles before its sampling cycle. Every verdict of port p
-counts in ``CNT_RX_FRAMES[p]``, and a verdict with its drop flag counts in ``CNT_DROP[p][reason]`` too. The
-other counters count the one-cycle event pulses of ibuf, obuf, port_tx and fdb. Counters are cleared by a
-core reset and by ``COUNTER_CTRL.CLEAR``.
+Counters are 64-bit values in four groups, each in one RAM behind ``alk_ram_1r1w``.
 
-The 64-bit counters of the architecture, kept in RAM and updated by increment pipelines, are not part of
-this build. Their address window is reserved.
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - RAM
+     - Counters
+     - Updated by
+   * - per port
+     - 32·``NUM_PORTS`` x 64
+     - 32 slots per port, 26 used
+     - walk over pending-increment registers
+   * - per port and class
+     - 32·``NUM_PORTS`` x 64
+     - 4 per class
+     - walk over pending-increment registers
+   * - per stream filter
+     - 1,024 x 384
+     - 6 per filter, one 64-bit lane each
+     - increment pipeline, one ``pst_data`` record per cycle
+   * - per meter
+     - 256 x 192
+     - 3 per meter
+     - increment pipeline, one ``pst_data`` record per cycle
+
+Every event input is registered once. A group RAM is changed only by its increment pipeline, which takes
+at most one update per cycle and reads, adds and writes back the whole word.
+
+Increment pipeline
+------------------
+
+An update enters at stage 0, where the RAM read of its address is issued. Stage 1 registers the read data.
+Stage 2 adds the increment to the low 32 bits of each lane, stage 3 adds the registered carry to the high 32
+bits and writes the word, and stage 4 keeps the written word for one more cycle. A read issued at stage 0
+misses the writes of the three updates ahead of it, so stage 2 takes its base from the youngest of them with
+the same address: the low word of the update in stage 3 (its high word is taken one cycle later from stage
+4), the word in stage 4, or the word written in the cycle of the read. The address compares are made in stage
+1. An update with the clear flag takes zero as its base. The pipeline never stalls, so an update is never
+lost and back-to-back updates of one counter each see the result of the one before.
+
+Walked groups
+-------------
+
+The per-port and per-class groups see up to 26 and 4 updates per port in one cycle, from all ports at once.
+Every counter of these groups has a pending-increment register. A walk visits one counter per cycle in
+address order. In the visit the register's value goes into the pipeline as that counter's update and the
+register restarts with the event of the same cycle, so no event is missed between the two.
+
+A runt ends in ``alk_port_rx`` without a verdict and is reported by a pulse of ``rx_runt`` with
+``rx_runt_error``. It counts as one received frame and one dropped frame, and under the drop reason
+``RX_ERR`` when ``rx_runt_error`` is set, else under ``RUNT``. Its length is not reported, so it adds no
+octets. A runt and a verdict of the same port can arrive in the same cycle, and both count. The received
+frames, dropped frames and the two reason counters therefore take an increment of up to two per cycle.
+
+The walk skips a cycle when a register read of its group waits for the RAM read port. A read holds the port
+for one cycle and the next read of the slave starts at least four cycles later, so a counter is visited at
+least once every 32·``NUM_PORTS``·4/3 + 1 cycles, 684 at 16 ports. With an event in every cycle, a frame
+counter gathers at most 684 between visits and its 10-bit register holds 1,023. The four counters that take
+two events per cycle gather at most 1,368 and have 11-bit registers, which hold 2,047. An octet counter
+(received, transmitted and dropped octets) gathers at most 684·2,047 = 1,400,148 and its 21-bit register
+holds 2,097,151. No event is lost at any event rate. An event reaches the RAM word within 684 + 5 cycles.
+
+Register reads
+--------------
+
+A read of a counter in RAM sends the group, address and lane to the counters, which issue the RAM read in
+the first cycle with no update at stage 0. In the walked groups the walk leaves the next cycle free. The
+stream and meter pipelines have a free cycle whenever psfp sends no record, which is at least every other
+cycle in normal traffic. The read returns the RAM word as it was, so updates still in the pipeline are not
+in it. The low and high words come from the same RAM read, and the high word is copied into ``CNT_HI``.
+
+Clear
+-----
+
+A clear, and a core reset, starts a sweep. In the walked groups the next 32·``NUM_PORTS`` visits write zero
+and drop the pending value. In the stream and meter groups a zeroing update goes into the pipeline in every
+cycle that has neither a record nor a waiting read, 1,024 and 256 updates in all. A counter is cleared at the
+cycle its zeroing update enters the pipeline, and the clear is ordered with the counter's other updates
+there. ``CNT_STATUS.CLEARING`` stays set until the last zeroing update is written. The fdb counters are
+registers that a clear zeroes at once, and a clear wins over an event of the same cycle.
+
+After a core reset the RAMs hold unknown values until the sweep, so the AXI4-Lite slave waits for the sweep
+as well as for ``init_done``. With no events the sweep ends about 1,030 cycles after the reset is released.
 
 Interrupts
 ==========
 
 ``irq`` is a registered OR of the ``IRQ_STATUS`` bits enabled in ``IRQ_ENABLE``. The time stamp pending bit
-follows the FIFOs and clears when the enabled FIFOs are read empty. The overflow bits are set by the
-overflow pulses of the time unit and cleared by a write of one.
+follows the FIFOs and clears when the enabled FIFOs are read empty. The overflow bits are set by the overflow
+pulses of the time unit and cleared by a write of one. The write-one-to-clear bits of ``IRQ_STATUS`` are set
+by one-cycle pulses (``evt_step_applied``, ``evt_step_refused``, ``psfp_evt_blocked``,
+``fdb_evt_learn_drop``, any bit of ``evt_change_error``), by the commit and table events of this unit, and by
+a rising edge of ``pps``. A pulse in the same cycle as the write of one leaves the bit set.
 
 Time stamp and clock reads
 ==========================
@@ -143,11 +298,151 @@ and fraction of the same cycle, so the three words always describe one instant.
 Reset
 =====
 
-``rst_core`` returns every register to its reset value, clears the counters, the interrupt status and a
-running table command, and marks every MAC bundle pending. The slave answers no request until
-``init_done`` is high. A request presented while ``init_done`` is low is taken in the first cycle in which
+``rst_core`` returns every register to its reset value, starts the counter sweep, clears the interrupt
+status and a running table command, and marks every MAC bundle pending. The slave answers no request until
+``init_done`` is high and the counter sweep has ended. A request presented while ``init_done`` is low is taken in the first cycle in which
 ``init_done`` is high and then completes normally.
 
 A port reset (``port_rst_core[p]`` with ``port_rst_mac[p]``) leaves every register, counter and the AXI4-Lite
 slave untouched. It only clears the MAC side of the configuration crossing of port p and causes the resend
 described above.
+
+Ports for schedules and counters
+================================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``ibuf_evt_class``, ``obuf_evt_class``, ``commit_class``, ``tsel_evt_hold_class``
+     - in
+     - 3·N
+     - Class of the drop, discard, transmitted frame or held frame of the same cycle's pulse.
+   * - ``ibuf_evt_pfc``, ``ibuf_evt_pause``, ``tsel_evt_hold``
+     - in
+     - N
+     - One-cycle pulses counted per port or per port and class.
+   * - ``rx_runt``
+     - in
+     - N
+     - One-cycle pulse per runt ended in ``alk_port_rx`` (its ``evt_runt``).
+   * - ``rx_runt_error``
+     - in
+     - N
+     - Qualifies ``rx_runt``: the MAC flagged an error or a port reset cut the runt. Ignored without
+       ``rx_runt``.
+   * - ``commit_len``
+     - in
+     - 11·N
+     - Length of the frame of ``commit_valid``.
+   * - ``pst_valid``, ``pst_data``
+     - in
+     - 1, ``ALK_PST_W``
+     - Per-stream record of a frame that matched a filter.
+   * - ``psfp_evt_blocked``, ``pps``
+     - in
+     - 1
+     - Interrupt sources.
+   * - ``sched_tbl_*``, ``tsel_tbl_*``
+     - in
+     - as ``fdb_tbl_*``
+     - Table answers of sched (table 6) and tsel (table 7).
+   * - ``sched_now``, ``sched_epoch``, ``step_pending``, ``step_at``
+     - in
+     - 64, 4, 1, 64
+     - Schedule time and step state of the time unit.
+   * - ``evt_step_applied``, ``evt_step_refused``
+     - in
+     - 1
+     - Step outcome pulses.
+   * - ``replica_locked``
+     - in
+     - N
+     - Lock of each time replica, core domain.
+   * - ``step_req``, ``step_req_offset``
+     - out
+     - 1, 64
+     - Step request pulse and signed offset.
+   * - ``sch_commit_valid``, ``sch_commit_mask``, ``sch_commit_time``
+     - out
+     - 1, N+2, 64
+     - Joint commit.
+   * - ``sch_pending``, ``sch_oper_valid``, ``evt_change_error``
+     - in
+     - N+2
+     - Per schedule s. Bit 1 of ``sch_oper_valid`` is not used.
+   * - ``sch_change_time``, ``sch_oper_base``
+     - in
+     - 64·(N+2)
+     - Per schedule s. Field 1 of ``sch_oper_base`` is not used.
+   * - ``sch_oper_cycle``, ``sch_oper_ext``
+     - in
+     - 32·(N+2)
+     - Per schedule s. Field 1 is not used.
+   * - ``sch_oper_len``
+     - in
+     - 11·(N+2)
+     - Per schedule s. Field 1 is not used.
+   * - ``adm_base``, ``adm_cycle``, ``adm_ext``, ``adm_len``, ``adm_ctrl``
+     - out
+     - 64, 32, 32, 11 and 9 per schedule
+     - Admin parameters of schedule s. Field 1 is zero.
+   * - ``cfg_tsel``
+     - out
+     - 12·32·N
+     - Transmission selection words, word w of port p at bits (12·p + w)·32.
+   * - ``tsel_status``
+     - in
+     - 32·N
+     - Transmission selection status of each port.
+
+Verification
+============
+
+The unit testbench ``dv/csr/tb_csr.sv`` drives every input from its own models: table owners for the four
+owning units, schedule engines that raise and drop pending after random delays, a time unit that takes or
+refuses steps, and event sources. Expected counter values come from a count of the events the testbench
+drove, expected registers from a register model written from the register map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``csr_regs``, ``csr_regs_16``
+     - Reset values, SLVERR of unmapped addresses, same-cycle access order, random writes and reads of every
+       RW register against the model, configuration outputs including ``adm_*`` and ``cfg_tsel``.
+   * - ``csr_table``
+     - Dispatch of tables 0 to 8 to their owners, stray answers ignored, tables 9 to 15 refused, busy
+       refusal, done interrupt, time-out.
+   * - ``csr_counters``, ``csr_counters_16``
+     - Every counter of every group against the model after random traffic, runts included, and after
+       every event in every cycle on every port, with one stream filter and one meter hit in every cycle.
+       Refused selections.
+       Clear with and without traffic. Carries of the low word in the stream and meter pipelines, in bursts
+       of 1 to 5 updates with the carry at every position and in two updates 2 to 5 cycles apart. A 64-bit
+       read of a walked counter taken while its low word carries.
+   * - ``csr_runt``, ``csr_runt_16``
+     - Runts with and without the error flag, alone and in the same cycle as a verdict that passes or is
+       dropped for a receive error, as a runt or for another reason, each checked against its expected
+       change of the receive counters. The same cases back to back on every port. A runt and a verdict on
+       every port in every cycle while counter reads stretch the walk, which overflows a 10-bit pending
+       register at 16 ports.
+   * - ``csr_commit``
+     - Empty mask ignored, accepted commit with its mask and time across a carry of the low word, refusal
+       while a schedule of the mask or another one is pending and right after a commit, done, a schedule that
+       never raises pending, change error cleared from either register.
+   * - ``csr_step``
+     - Step request and offset, refusal while pending, applied step and epoch, step time, atomic schedule
+       time read across a carry, replica unlock bits with their enable and interrupt.
+   * - ``csr_sched``
+     - Operational words and status of every schedule block, block 1, transmission selection status.
+   * - ``csr_irq``
+     - Every write-one-to-clear interrupt source set, masked, enabled, kept by a write to the other bits and
+       cleared. The pulse per second counts its rising edge only.
+   * - ``csr_mac``, ``csr_time``, ``csr_reset``, ``csr_status``, ``csr_all``
+     - MAC configuration crossing, time registers and time stamp pops, core reset with an access in the first
+       cycle, status after reset, everything in one run.

@@ -23,7 +23,11 @@ module alk_csr_chk (
     input logic [ 1:0] s_axil_rresp,
     input logic        tbl_cmd_valid,
     input logic        tbl_busy,
-    input logic        time_set_valid
+    input logic        time_set_valid,
+    input logic        sch_commit_valid,
+    input logic [17:0] sch_commit_mask,
+    input logic [17:0] sch_pending,
+    input logic        step_req
 );
 
   logic read_open;
@@ -128,6 +132,80 @@ module alk_csr_chk (
   assert property (@(posedge clk_core) disable iff (rst_core) time_set_valid |=> !time_set_valid)
   else $error("time_set_valid longer than one cycle");
 
+  // a commit goes out only with a schedule in its mask and none pending when it was written
+  a_commit_pulse :
+  assert property (@(posedge clk_core) disable iff (rst_core) sch_commit_valid |=> !sch_commit_valid)
+  else $error("sch_commit_valid longer than one cycle");
+
+  a_commit_mask :
+  assert property (@(posedge clk_core) disable iff (rst_core) sch_commit_valid |-> sch_commit_mask != 0)
+  else $error("commit with an empty mask");
+
+  a_commit_idle :
+  assert property (@(posedge clk_core) disable iff (rst_core)
+      sch_commit_valid |-> $past(sch_pending == 0, 2))
+  else $error("commit accepted while a schedule was pending");
+
+  a_step_pulse :
+  assert property (@(posedge clk_core) disable iff (rst_core) step_req |=> !step_req)
+  else $error("step_req longer than one cycle");
+
+endmodule
+
+// counter walk: a register read costs the walk one cycle, at most once in four
+module alk_csr_cnt_walk_chk #(
+    parameter COUNT  = 512,
+    parameter ADDR_W = 9
+) (
+    input logic              clk,
+    input logic              rst,
+    input logic              pause,
+    input logic              op_valid,
+    input logic [ADDR_W-1:0] op_addr
+);
+
+  a_pause_spacing :
+  assert property (@(posedge clk) disable iff (rst) pause |=> !pause [* 3])
+  else $error("walk paused twice within four cycles");
+
+  a_walk_range :
+  assert property (@(posedge clk) disable iff (rst) op_valid |-> op_addr < COUNT)
+  else $error("walk beyond its counters");
+
+endmodule
+
+// counter pipeline: one read at a time, answered three cycles after it takes the port
+module alk_csr_cnt_ram_chk #(
+    parameter DEPTH  = 1024,
+    parameter ADDR_W = 10
+) (
+    input logic              clk,
+    input logic              rst,
+    input logic              rd_start,
+    input logic              rd_pending_reg,
+    input logic              rd_take,
+    input logic              rd_valid,
+    input logic              op_valid,
+    input logic              v3_reg,
+    input logic [ADDR_W-1:0] a3_reg
+);
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (rst) rd_start |-> !rd_pending_reg)
+  else $error("counter read started while another waits");
+
+  a_read_answer :
+  assert property (@(posedge clk) disable iff (rst) rd_take |-> ##3 rd_valid)
+  else $error("counter read not answered three cycles after it took the port");
+
+  a_read_after_ops :
+  assert property (@(posedge clk) disable iff (rst) rd_take |-> !op_valid)
+  else $error("counter read took the port from an update");
+
+  a_write_range :
+  assert property (@(posedge clk) disable iff (rst) v3_reg |-> a3_reg < DEPTH)
+  else $error("counter write beyond the group");
+
 endmodule
 
 bind alk_csr alk_csr_chk u_alk_csr_chk (
@@ -153,5 +231,35 @@ bind alk_csr alk_csr_chk u_alk_csr_chk (
     .s_axil_rresp  (s_axil_rresp),
     .tbl_cmd_valid (tbl_cmd_valid),
     .tbl_busy      (tbl_busy),
-    .time_set_valid(time_set_valid)
+    .time_set_valid(time_set_valid),
+    .sch_commit_valid(sch_commit_valid),
+    .sch_commit_mask(18'(sch_commit_mask)),
+    .sch_pending(18'(sch_pending)),
+    .step_req(step_req)
+);
+
+bind alk_csr_cnt_walk alk_csr_cnt_walk_chk #(
+    .COUNT (COUNT),
+    .ADDR_W(ADDR_W)
+) u_alk_csr_cnt_walk_chk (
+    .clk     (clk),
+    .rst     (rst),
+    .pause   (pause),
+    .op_valid(op_valid),
+    .op_addr (op_addr)
+);
+
+bind alk_csr_cnt_ram alk_csr_cnt_ram_chk #(
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_alk_csr_cnt_ram_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .rd_start      (rd_start),
+    .rd_pending_reg(rd_pending_reg),
+    .rd_take       (rd_take),
+    .rd_valid      (rd_valid),
+    .op_valid      (op_valid),
+    .v3_reg        (v3_reg),
+    .a3_reg        (a3_reg)
 );

@@ -24,6 +24,16 @@ module tb_csr #(
   localparam bit [15:0] OBUF_MIN = 16'h0380, TBL_DATA0 = 16'h0400, TBL_INDEX = 16'h0410;
   localparam bit [15:0] TBL_CMD = 16'h0414, TBL_STATUS = 16'h0418;
   localparam bit [15:0] CNT_BASE = 16'h1000, CNT_GLOBAL = 16'h1800;
+  localparam bit [15:0] COMMIT_MASK = 16'h0500, COMMIT_CTRL = 16'h0504, COMMIT_STATUS = 16'h0508;
+  localparam bit [15:0] COMMIT_TIME_LO = 16'h050C, COMMIT_TIME_HI = 16'h0510;
+  localparam bit [15:0] STEP_OFFSET_LO = 16'h0520, STEP_OFFSET_HI = 16'h0524, STEP_CTRL = 16'h0528;
+  localparam bit [15:0] STEP_STATUS = 16'h052C, STEP_TIME_LO = 16'h0530, STEP_TIME_HI = 16'h0534;
+  localparam bit [15:0] SCHED_TIME_LO = 16'h0540, SCHED_TIME_HI = 16'h0544;
+  localparam bit [15:0] REPLICA_UNLOCK = 16'h0548, REPLICA_UNLOCK_EN = 16'h054C;
+  localparam bit [15:0] REPLICA_LOCKED = 16'h0550;
+  localparam bit [15:0] CNT_SEL = 16'h2000, CNT_LO = 16'h2004, CNT_HI = 16'h2008, CNT_STATUS = 16'h200C;
+  localparam bit [15:0] SCH_BASE = 16'h4000, TSEL_BASE = 16'h4800;
+  localparam int S = N + 2;
 
   // clocks and resets
   logic           clk_core = 1'b0;
@@ -100,8 +110,40 @@ module tb_csr #(
   logic [127:0] fdb_tbl_rdata, psfp_tbl_rdata;
   logic [           N-1:0] verdict_valid;
   logic [N*`ALK_VER_W-1:0] verdict_data;
+  logic [N-1:0] rx_runt, rx_runt_error;
   logic [N-1:0] ibuf_evt_drop, obuf_evt_discard, commit_valid;
   logic fdb_evt_learn, fdb_evt_learn_drop, fdb_evt_age;
+  logic [N*3-1:0] ibuf_evt_class, obuf_evt_class, commit_class, tsel_evt_hold_class;
+  logic [N-1:0] ibuf_evt_pfc, ibuf_evt_pause, tsel_evt_hold;
+  logic [N*11-1:0] commit_len;
+  logic pst_valid;
+  logic [`ALK_PST_W-1:0] pst_data;
+  logic psfp_evt_blocked, pps;
+  logic sched_tbl_done, tsel_tbl_done;
+  logic [1:0] sched_tbl_status, tsel_tbl_status;
+  logic [15:0] sched_tbl_index, tsel_tbl_index;
+  logic [127:0] sched_tbl_rdata, tsel_tbl_rdata;
+  logic [63:0] sched_now;
+  logic [3:0] sched_epoch;
+  logic step_pending;
+  logic [63:0] step_at;
+  logic evt_step_applied, evt_step_refused;
+  logic [N-1:0] replica_locked;
+  logic step_req;
+  logic [63:0] step_req_offset;
+  logic sch_commit_valid;
+  logic [S-1:0] sch_commit_mask;
+  logic [63:0] sch_commit_time;
+  logic [S-1:0] sch_pending, sch_oper_valid, evt_change_error;
+  logic [S*64-1:0] sch_change_time, sch_oper_base;
+  logic [S*32-1:0] sch_oper_cycle, sch_oper_ext;
+  logic [S*11-1:0] sch_oper_len;
+  logic [S*64-1:0] adm_base;
+  logic [S*32-1:0] adm_cycle, adm_ext;
+  logic [S*11-1:0] adm_len;
+  logic [S*9-1:0] adm_ctrl;
+  logic [N*12*32-1:0] cfg_tsel;
+  logic [N*32-1:0] tsel_status;
 
   alk_csr #(
       .NUM_PORTS(N)
@@ -179,12 +221,61 @@ module tb_csr #(
       .psfp_tbl_rdata    (psfp_tbl_rdata),
       .verdict_valid     (verdict_valid),
       .verdict_data      (verdict_data),
+      .rx_runt           (rx_runt),
+      .rx_runt_error     (rx_runt_error),
       .ibuf_evt_drop     (ibuf_evt_drop),
       .obuf_evt_discard  (obuf_evt_discard),
       .commit_valid      (commit_valid),
       .fdb_evt_learn     (fdb_evt_learn),
       .fdb_evt_learn_drop(fdb_evt_learn_drop),
-      .fdb_evt_age       (fdb_evt_age)
+      .fdb_evt_age       (fdb_evt_age),
+      .ibuf_evt_class    (ibuf_evt_class),
+      .ibuf_evt_pfc      (ibuf_evt_pfc),
+      .ibuf_evt_pause    (ibuf_evt_pause),
+      .obuf_evt_class    (obuf_evt_class),
+      .commit_class      (commit_class),
+      .commit_len        (commit_len),
+      .tsel_evt_hold     (tsel_evt_hold),
+      .tsel_evt_hold_class(tsel_evt_hold_class),
+      .pst_valid         (pst_valid),
+      .pst_data          (pst_data),
+      .psfp_evt_blocked  (psfp_evt_blocked),
+      .pps               (pps),
+      .sched_tbl_done    (sched_tbl_done),
+      .sched_tbl_status  (sched_tbl_status),
+      .sched_tbl_index   (sched_tbl_index),
+      .sched_tbl_rdata   (sched_tbl_rdata),
+      .tsel_tbl_done     (tsel_tbl_done),
+      .tsel_tbl_status   (tsel_tbl_status),
+      .tsel_tbl_index    (tsel_tbl_index),
+      .tsel_tbl_rdata    (tsel_tbl_rdata),
+      .sched_now         (sched_now),
+      .sched_epoch       (sched_epoch),
+      .step_pending      (step_pending),
+      .step_at           (step_at),
+      .evt_step_applied  (evt_step_applied),
+      .evt_step_refused  (evt_step_refused),
+      .replica_locked    (replica_locked),
+      .step_req          (step_req),
+      .step_req_offset   (step_req_offset),
+      .sch_commit_valid  (sch_commit_valid),
+      .sch_commit_mask   (sch_commit_mask),
+      .sch_commit_time   (sch_commit_time),
+      .sch_pending       (sch_pending),
+      .sch_change_time   (sch_change_time),
+      .sch_oper_base     (sch_oper_base),
+      .sch_oper_cycle    (sch_oper_cycle),
+      .sch_oper_ext      (sch_oper_ext),
+      .sch_oper_len      (sch_oper_len),
+      .sch_oper_valid    (sch_oper_valid),
+      .evt_change_error  (evt_change_error),
+      .adm_base          (adm_base),
+      .adm_cycle         (adm_cycle),
+      .adm_ext           (adm_ext),
+      .adm_len           (adm_len),
+      .adm_ctrl          (adm_ctrl),
+      .cfg_tsel          (cfg_tsel),
+      .tsel_status       (tsel_status)
   );
 
   int errors;

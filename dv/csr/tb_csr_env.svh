@@ -41,7 +41,7 @@
     end
   end
 
-  // table owners
+  // table owners: 0 fdb, 1 psfp, 2 sched, 3 tsel
   typedef struct {
     bit [3:0]   table_id;
     bit [2:0]   op;
@@ -49,11 +49,45 @@
     bit [127:0] data;
   } tbl_cmd_t;
 
-  bit [127:0] table_mem[4][int];
+  bit [127:0] table_mem[16][int];
   tbl_cmd_t   seen_cmds[$];
   int         answer_delay_max = 20;
   bit         owners_silent;
   bit         stray_done;
+  logic       owner_done[4];
+  logic [1:0] owner_status[4];
+  logic [15:0] owner_index[4];
+  logic [127:0] owner_rdata[4];
+
+  // tables 0 and 1 to fdb, 2 to 5 and 8 to psfp, 6 to sched, 7 to tsel, the rest to nobody
+  function automatic int owner_of(input bit [3:0] table_id);
+    case (table_id)
+      0, 1: return 0;
+      2, 3, 4, 5, 8: return 1;
+      6: return 2;
+      7: return 3;
+      default: return -1;
+    endcase
+  endfunction
+
+  always_comb begin
+    fdb_tbl_done     = owner_done[0];
+    fdb_tbl_status   = owner_status[0];
+    fdb_tbl_index    = owner_index[0];
+    fdb_tbl_rdata    = owner_rdata[0];
+    psfp_tbl_done    = owner_done[1];
+    psfp_tbl_status  = owner_status[1];
+    psfp_tbl_index   = owner_index[1];
+    psfp_tbl_rdata   = owner_rdata[1];
+    sched_tbl_done   = owner_done[2];
+    sched_tbl_status = owner_status[2];
+    sched_tbl_index  = owner_index[2];
+    sched_tbl_rdata  = owner_rdata[2];
+    tsel_tbl_done    = owner_done[3];
+    tsel_tbl_status  = owner_status[3];
+    tsel_tbl_index   = owner_index[3];
+    tsel_tbl_rdata   = owner_rdata[3];
+  end
 
   function automatic void table_answer(input tbl_cmd_t cmd, output bit [1:0] status,
                                        output bit [15:0] index, output bit [127:0] rdata);
@@ -105,11 +139,10 @@
     endcase
   endfunction
 
-  // each owner answers its own tables after a random delay; the other one may pulse done
-  // at random, which the engine must ignore
+  // each owner answers its own tables after a random delay; the others may pulse done at random,
+  // which the engine must ignore
   initial begin
-    fdb_tbl_done  = 1'b0;
-    psfp_tbl_done = 1'b0;
+    foreach (owner_done[o]) owner_done[o] = 1'b0;
     forever begin
       @(posedge clk_core);
       if (tbl_cmd_valid && !rst_core) begin
@@ -117,109 +150,257 @@
         bit [1:0]   status;
         bit [15:0]  index;
         bit [127:0] data;
-        bit         to_fdb;
+        int         owner;
         cmd.table_id = tbl_cmd_table;
         cmd.op       = tbl_cmd_op;
         cmd.index    = tbl_cmd_index;
         cmd.data     = tbl_cmd_data;
         seen_cmds.push_back(cmd);
-        if (cmd.table_id > 3) begin
+        owner = owner_of(cmd.table_id);
+        if (owner < 0) begin
           errors++;
           $error("table command for table %0d, which no unit owns", cmd.table_id);
         end else if (!owners_silent) begin
           table_answer(cmd, status, index, data);
-          to_fdb = (cmd.table_id <= 1);
           repeat ($urandom_range(0, answer_delay_max)) begin
             @(negedge clk_core);
             if (stray_done && $urandom_range(0, 3) == 0) begin
-              if (to_fdb) begin
-                psfp_tbl_done   = 1'b1;
-                psfp_tbl_status = 2'd3;
-                psfp_tbl_rdata  = {4{$urandom}};
-              end else begin
-                fdb_tbl_done   = 1'b1;
-                fdb_tbl_status = 2'd3;
-                fdb_tbl_rdata  = {4{$urandom}};
-              end
+              automatic int other = (owner + $urandom_range(1, 3)) % 4;
+              owner_done[other]   = 1'b1;
+              owner_status[other] = 2'd3;
+              owner_index[other]  = $urandom;
+              owner_rdata[other]  = {4{$urandom}};
             end
             @(posedge clk_core);
             @(negedge clk_core);
-            fdb_tbl_done  = 1'b0;
-            psfp_tbl_done = 1'b0;
+            foreach (owner_done[o]) owner_done[o] = 1'b0;
           end
           @(negedge clk_core);
-          if (to_fdb) begin
-            fdb_tbl_done   = 1'b1;
-            fdb_tbl_status = status;
-            fdb_tbl_index  = index;
-            fdb_tbl_rdata  = data;
-          end else begin
-            psfp_tbl_done   = 1'b1;
-            psfp_tbl_status = status;
-            psfp_tbl_index  = index;
-            psfp_tbl_rdata  = data;
-          end
+          owner_done[owner]   = 1'b1;
+          owner_status[owner] = status;
+          owner_index[owner]  = index;
+          owner_rdata[owner]  = data;
           @(negedge clk_core);
-          fdb_tbl_done  = 1'b0;
-          psfp_tbl_done = 1'b0;
+          foreach (owner_done[o]) owner_done[o] = 1'b0;
         end
       end
     end
   end
 
-  // counted events
-  bit          events_on;
-  int unsigned count_rx[N];
-  int unsigned count_tx[N];
-  int unsigned count_ibuf[N];
-  int unsigned count_obuf[N];
-  int unsigned count_reason[N][16];
-  int unsigned count_learn;
-  int unsigned count_learn_drop;
-  int unsigned count_age;
+  // counted events; a mode of 2 raises every event in every cycle, and a mode of 3 leaves the
+  // event inputs to a directed test
+  int          event_mode;
+  bit          force_learn_drop;
+  int          hot_filter;
+  int          hot_meter;
+  longint unsigned count_port[N][32];
+  longint unsigned count_class[N][8][4];
+  longint unsigned count_stream[1024][6];
+  longint unsigned count_meter[256][3];
+  longint unsigned count_global[3];
+  bit          stream_used[int];
+  bit          meter_used[int];
 
   task automatic clear_counts();
-    foreach (count_rx[p]) begin
-      count_rx[p]   = 0;
-      count_tx[p]   = 0;
-      count_ibuf[p] = 0;
-      count_obuf[p] = 0;
-      for (int r = 0; r < 16; r++) count_reason[p][r] = 0;
-    end
-    count_learn      = 0;
-    count_learn_drop = 0;
-    count_age        = 0;
+    foreach (count_port[p, k]) count_port[p][k] = 0;
+    foreach (count_class[p, c, k]) count_class[p][c][k] = 0;
+    foreach (count_stream[f, k]) count_stream[f][k] = 0;
+    foreach (count_meter[m, k]) count_meter[m][k] = 0;
+    foreach (count_global[k]) count_global[k] = 0;
+    stream_used.delete();
+    meter_used.delete();
   endtask
 
+  function automatic bit chance(input int one_in);
+    if (event_mode == 2) return 1'b1;
+    return event_mode == 1 && $urandom_range(0, one_in - 1) == 0;
+  endfunction
+
   always @(negedge clk_core) begin
-    for (int p = 0; p < N; p++) begin
-      verdict_valid[p]    = events_on && $urandom_range(0, 2) == 0;
-      verdict_data[p*`ALK_VER_W+:`ALK_VER_W] = {$urandom, $urandom};
-      ibuf_evt_drop[p]    = events_on && $urandom_range(0, 4) == 0;
-      obuf_evt_discard[p] = events_on && $urandom_range(0, 6) == 0;
-      commit_valid[p]     = events_on && $urandom_range(0, 1) == 0;
-    end
-    fdb_evt_learn      = events_on && $urandom_range(0, 3) == 0;
-    fdb_evt_learn_drop = events_on && $urandom_range(0, 9) == 0;
-    fdb_evt_age        = events_on && $urandom_range(0, 5) == 0;
+    if (event_mode != 3) drive_events();
   end
+
+  function automatic void drive_events();
+    for (int p = 0; p < N; p++) begin
+      bit [`ALK_VER_W-1:0] verdict;
+      verdict = {$urandom, $urandom};
+      if (event_mode == 2) begin
+        verdict[`ALK_VER_DROP] = 1'b1;
+        verdict[`ALK_VER_REASON] = 4'd3;
+        verdict[`ALK_VER_LEN] = 11'd2000;
+      end
+      verdict_valid[p]    = chance(3);
+      verdict_data[p*`ALK_VER_W+:`ALK_VER_W] = verdict;
+      // the error flag of a runt is held between runts, so it is random in the other cycles
+      rx_runt[p]          = chance(4);
+      rx_runt_error[p]    = $urandom_range(0, 1);
+      ibuf_evt_drop[p]    = chance(5);
+      ibuf_evt_class[p*3+:3] = event_mode == 2 ? 3'd7 : 3'($urandom);
+      ibuf_evt_pfc[p]     = chance(9);
+      ibuf_evt_pause[p]   = chance(11);
+      obuf_evt_discard[p] = chance(7);
+      obuf_evt_class[p*3+:3] = event_mode == 2 ? 3'd7 : 3'($urandom);
+      commit_valid[p]     = chance(2);
+      commit_class[p*3+:3] = event_mode == 2 ? 3'd7 : 3'($urandom);
+      commit_len[p*11+:11] = event_mode == 2 ? 11'd2047 : 11'($urandom_range(64, 2000));
+      tsel_evt_hold[p]    = chance(6);
+      tsel_evt_hold_class[p*3+:3] = event_mode == 2 ? 3'd7 : 3'($urandom);
+    end
+    fdb_evt_learn      = chance(4);
+    fdb_evt_learn_drop = chance(10) || force_learn_drop;
+    fdb_evt_age        = chance(6);
+    pst_valid          = chance(2);
+    pst_data           = $urandom;
+    pst_data[`ALK_PST_FILTER] = event_mode == 2 ? 10'(hot_filter) : 10'($urandom_range(0, 15) * 61);
+    pst_data[`ALK_PST_METER] = event_mode == 2 ? 8'(hot_meter) : 8'($urandom_range(0, 7) * 31);
+    if (event_mode == 2) begin
+      pst_data[`ALK_PST_METER_EN] = 1'b1;
+      pst_data[`ALK_PST_COLOR] = 2'd2;
+    end
+  endfunction
 
   always @(posedge clk_core) begin
     if (!rst_core) begin
       for (int p = 0; p < N; p++) begin
+        bit [`ALK_VER_W-1:0] verdict;
+        verdict = verdict_data[p*`ALK_VER_W+:`ALK_VER_W];
         if (verdict_valid[p]) begin
-          count_rx[p]++;
-          if (verdict_data[p*`ALK_VER_W+`ALK_VER_DROP]) begin
-            count_reason[p][verdict_data[p*`ALK_VER_W+1+:4]]++;
+          count_port[p][0] += 1;
+          count_port[p][4] += verdict[`ALK_VER_LEN];
+          if (verdict[`ALK_VER_DROP]) begin
+            count_port[p][6] += 1;
+            count_port[p][7] += verdict[`ALK_VER_LEN];
+            count_port[p][16+verdict[`ALK_VER_REASON]] += 1;
           end
         end
-        if (commit_valid[p]) count_tx[p]++;
-        if (ibuf_evt_drop[p]) count_ibuf[p]++;
-        if (obuf_evt_discard[p]) count_obuf[p]++;
+        // a runt is a received frame dropped for a receive error or as a runt, with no octets
+        if (rx_runt[p]) begin
+          count_port[p][0] += 1;
+          count_port[p][6] += 1;
+          count_port[p][16+(rx_runt_error[p] ? 1 : 2)] += 1;
+        end
+        if (commit_valid[p]) begin
+          count_port[p][1] += 1;
+          count_port[p][5] += commit_len[p*11+:11];
+          count_class[p][commit_class[p*3+:3]][0] += 1;
+        end
+        if (ibuf_evt_drop[p]) begin
+          count_port[p][2] += 1;
+          count_class[p][ibuf_evt_class[p*3+:3]][1] += 1;
+        end
+        if (obuf_evt_discard[p]) begin
+          count_port[p][3] += 1;
+          count_class[p][obuf_evt_class[p*3+:3]][2] += 1;
+        end
+        if (ibuf_evt_pfc[p]) count_port[p][8] += 1;
+        if (ibuf_evt_pause[p]) count_port[p][9] += 1;
+        if (tsel_evt_hold[p]) count_class[p][tsel_evt_hold_class[p*3+:3]][3] += 1;
       end
-      if (fdb_evt_learn) count_learn++;
-      if (fdb_evt_learn_drop) count_learn_drop++;
-      if (fdb_evt_age) count_age++;
+      if (fdb_evt_learn) count_global[0] += 1;
+      if (fdb_evt_learn_drop) count_global[1] += 1;
+      if (fdb_evt_age) count_global[2] += 1;
+      if (pst_valid) begin
+        int f;
+        f = pst_data[`ALK_PST_FILTER];
+        stream_used[f] = 1;
+        count_stream[f][0] += 1;
+        if (pst_data[`ALK_PST_PASS]) count_stream[f][1] += 1;
+        else count_stream[f][2] += 1;
+        if (pst_data[`ALK_PST_SDU_PASS]) count_stream[f][3] += 1;
+        else count_stream[f][4] += 1;
+        if (pst_data[`ALK_PST_RED]) count_stream[f][5] += 1;
+        if (pst_data[`ALK_PST_METER_EN]) begin
+          int m;
+          m = pst_data[`ALK_PST_METER];
+          meter_used[m] = 1;
+          if (pst_data[`ALK_PST_COLOR] < 3) count_meter[m][pst_data[`ALK_PST_COLOR]] += 1;
+        end
+      end
+    end
+  end
+
+  // schedule engines: each committed schedule raises pending after a few cycles and drops it later;
+  // a schedule listed in mute_engines never raises it
+  int        pending_hold_min = 40;
+  int        pending_hold_max = 200;
+  bit [S-1:0] mute_engines;
+  bit [S-1:0] busy_engines;
+  int        commit_pulses;
+  bit [S-1:0] last_commit_mask;
+  bit [63:0] last_commit_time;
+
+  initial begin
+    sch_pending      = '0;
+    evt_change_error = '0;
+    busy_engines     = '0;
+    forever begin
+      @(posedge clk_core);
+      if (sch_commit_valid && !rst_core) begin
+        commit_pulses++;
+        last_commit_mask = sch_commit_mask;
+        last_commit_time = sch_commit_time;
+        for (int k = 0; k < S; k++) begin
+          if (sch_commit_mask[k] && !mute_engines[k]) begin
+            fork
+              automatic int s = k;
+              begin
+                busy_engines[s] = 1'b1;
+                repeat ($urandom_range(1, 6)) @(negedge clk_core);
+                sch_pending[s] = 1'b1;
+                repeat ($urandom_range(pending_hold_min, pending_hold_max)) @(negedge clk_core);
+                sch_pending[s] = 1'b0;
+                busy_engines[s] = 1'b0;
+              end
+            join_none
+          end
+        end
+      end
+    end
+  end
+
+  // schedule time and the step unit
+  longint unsigned sched_hist[longint];
+  int        step_delay = 300;
+  int        step_requests;
+  bit [63:0] step_offsets[$];
+
+  always @(posedge clk_core) begin
+    sched_hist[cycle] = sched_now;
+    sched_now <= sched_now + 64'd7;
+  end
+
+  initial begin
+    step_pending     = 1'b0;
+    step_at          = '0;
+    sched_epoch      = '0;
+    evt_step_applied = 1'b0;
+    evt_step_refused = 1'b0;
+    forever begin
+      @(posedge clk_core);
+      if (step_req && !rst_core) begin
+        step_requests++;
+        step_offsets.push_back(step_req_offset);
+        if (step_pending) begin
+          @(negedge clk_core);
+          evt_step_refused = 1'b1;
+          @(negedge clk_core);
+          evt_step_refused = 1'b0;
+        end else begin
+          @(negedge clk_core);
+          step_pending = 1'b1;
+          step_at      = sched_now + 64'd32768;
+          fork
+            begin
+              repeat (step_delay) @(negedge clk_core);
+              step_pending     = 1'b0;
+              sched_epoch      = sched_epoch + 1;
+              evt_step_applied = 1'b1;
+              @(negedge clk_core);
+              evt_step_applied = 1'b0;
+            end
+          join_none
+        end
+      end
     end
   end
 
@@ -257,7 +438,7 @@
     add(MGMT_MASK, K_RW, 0, 32'hFFFF);
     add(LOSSLESS_MASK, K_RW, 0, 32'hFF);
     add(IBUF_SHARED, K_RW, (1 << 16) | 768, 32'h000F_07FF);
-    add(IRQ_ENABLE, K_RW, 0, 32'hF);
+    add(IRQ_ENABLE, K_RW, 0, 32'h1FFF);
     add(TS_PENDING_EN, K_RW, 0, (64'd1 << (2 * N)) - 1);
     add(TS_OVERFLOW_EN, K_RW, 0, (64'd1 << (2 * N)) - 1);
     add(TIME_INCR_FRAC, K_RW, 32'hE000_0000, '1);
@@ -268,6 +449,23 @@
     add(TIME_SET_SEC_HI, K_RW, 0, 32'hFFFF);
     for (int k = 0; k < 4; k++) add(TBL_DATA0 + 4 * k, K_RW, 0, '1);
     add(TBL_INDEX, K_RW, 0, 32'hFFFF);
+    add(COMMIT_MASK, K_RW, 0, ((64'd1 << N) - 1) << 16 | 32'h3);
+    add(STEP_OFFSET_LO, K_RW, 0, '1);
+    add(STEP_OFFSET_HI, K_RW, 0, '1);
+    add(REPLICA_UNLOCK_EN, K_RW, 0, (64'd1 << N) - 1);
+    add(CNT_SEL, K_RW, 0, 32'h071F_03FF);
+    for (int b = 0; b < S; b++) begin
+      if (b == 1) continue;
+      add(SCH_BASE + 64 * b + 16'h00, K_RW, 0, '1);
+      add(SCH_BASE + 64 * b + 16'h04, K_RW, 0, '1);
+      add(SCH_BASE + 64 * b + 16'h08, K_RW, 0, '1);
+      add(SCH_BASE + 64 * b + 16'h0C, K_RW, 0, '1);
+      add(SCH_BASE + 64 * b + 16'h10, K_RW, 0, 32'h7FF);
+      add(SCH_BASE + 64 * b + 16'h14, K_RW, 0, 32'h1FF);
+    end
+    for (int p = 0; p < N; p++) begin
+      for (int w = 0; w < 12; w++) add(TSEL_BASE + 64 * p + 4 * w, K_RW, 0, '1);
+    end
     for (int p = 0; p < N; p++) begin
       add(PORT_BASE + 32 * p + 0, K_RW, 1, 32'h7FFF);
       add(PORT_BASE + 32 * p + 4, K_RW, 2000, 32'h7FF);
@@ -297,9 +495,12 @@
 
   // addresses that no register answers, for this build
   function automatic void unmapped_list(ref bit [15:0] list[$]);
-    list = '{16'h003C, 16'h005C, 16'h007C, 16'h0114, 16'h011C, 16'h03A0, 16'h041C, 16'h0500,
-             16'h0600, 16'h0700, 16'h0800, 16'h0FFC, 16'h1010, 16'h1030, 16'h180C, 16'h2000,
-             16'h4000, 16'h8000, 16'hFFFC};
+    list = '{16'h003C, 16'h005C, 16'h007C, 16'h0114, 16'h011C, 16'h03A0, 16'h041C, 16'h0514,
+             16'h051C, 16'h0538, 16'h0554, 16'h05FC, 16'h0600, 16'h0700, 16'h0800, 16'h0FFC,
+             16'h1028, 16'h1030, 16'h103C, 16'h180C, 16'h2010, 16'h3FFC, 16'h4018, 16'h401C,
+             16'h4040, 16'h4054, 16'h4078, 16'h4834, 16'h483C, 16'h8000, 16'hFFFC};
+    list.push_back(SCH_BASE + 64 * S);
+    list.push_back(TSEL_BASE + 64 * N);
     if (N < 16) begin
       list.push_back(PORT_BASE + 32 * N);
       list.push_back(TS_POP + 8 * N);
@@ -345,4 +546,30 @@
     check(cfg_voq_alpha == model_value[IBUF_SHARED][19:16], {when, ": voq alpha"});
     check(cfg_time_incr == {model_value[TIME_INCR_NS][7:0], model_value[TIME_INCR_FRAC]},
           {when, ": time increment"});
+    for (int b = 0; b < S; b++) begin
+      bit [63:0] base;
+      bit [31:0] cyc, ext, len, ctl;
+      if (b == 1) begin
+        base = 0;
+        cyc = 0;
+        ext = 0;
+        len = 0;
+        ctl = 0;
+      end else begin
+        base = {model_value[SCH_BASE+64*b+4], model_value[SCH_BASE+64*b]};
+        cyc  = model_value[SCH_BASE+64*b+8];
+        ext  = model_value[SCH_BASE+64*b+12];
+        len  = model_value[SCH_BASE+64*b+16];
+        ctl  = model_value[SCH_BASE+64*b+20];
+      end
+      check(adm_base[b*64+:64] == base && adm_cycle[b*32+:32] == cyc && adm_ext[b*32+:32] == ext &&
+            adm_len[b*11+:11] == len[10:0] && adm_ctrl[b*9+:9] == ctl[8:0],
+            $sformatf("%s: admin parameters of schedule %0d", when, b));
+    end
+    for (int p = 0; p < N; p++) begin
+      for (int w = 0; w < 12; w++) begin
+        check(cfg_tsel[(p*12+w)*32+:32] == model_value[TSEL_BASE+64*p+4*w],
+              $sformatf("%s: port %0d transmission selection word %0d", when, p, w));
+      end
+    end
   endtask

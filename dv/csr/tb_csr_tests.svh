@@ -1,5 +1,6 @@
   // reset sequences
-  int init_delay = 20;
+  // longer than the counter sweep, so that init_done is the later of the two
+  int init_delay = 1200;
 
   // core reset with the init sweep held low for a while; the master presents a read and a
   // write seen_before init_done and expects both to be taken in its first cycle
@@ -33,9 +34,16 @@
         axi_read(ID, data, rresp_seen);
       end
     join
-    check(aw_cycle == init_cycle && w_cycle == init_cycle && ar_cycle == init_cycle,
-          $sformatf("first access taken at cycles %0d/%0d/%0d, init_done at %0d", aw_cycle, w_cycle,
-                    ar_cycle, init_cycle));
+    if (init_delay > 1100) begin
+      check(aw_cycle == init_cycle && w_cycle == init_cycle && ar_cycle == init_cycle,
+            $sformatf("first access taken at cycles %0d/%0d/%0d, init_done at %0d", aw_cycle,
+                      w_cycle, ar_cycle, init_cycle));
+    end else begin
+      // the 1,024-entry counter sweep ends later than init_done
+      check(aw_cycle == w_cycle && w_cycle == ar_cycle && aw_cycle >= init_cycle + 1024 - init_delay &&
+            aw_cycle <= init_cycle + 1100 - init_delay,
+            $sformatf("first access taken at cycle %0d, init_done at %0d", aw_cycle, init_cycle));
+    end
     check(bresp_seen == 2'b00 && rresp_seen == 2'b00 && data == 32'h414C_4B54,
           $sformatf("first access after reset: id %h", data));
     model_write(SCRATCH, 32'h5A5A_0001, 4'hF);
@@ -177,15 +185,12 @@
   bit [15:0]  last_index;
   bit [127:0] last_rdata;
   always @(posedge clk_core) begin
-    if (fdb_tbl_done && tbl_cmd_table_held <= 1) begin
-      last_status <= fdb_tbl_status;
-      last_index  <= fdb_tbl_index;
-      last_rdata  <= fdb_tbl_rdata;
-    end
-    if (psfp_tbl_done && tbl_cmd_table_held > 1 && tbl_cmd_table_held <= 3) begin
-      last_status <= psfp_tbl_status;
-      last_index  <= psfp_tbl_index;
-      last_rdata  <= psfp_tbl_rdata;
+    for (int o = 0; o < 4; o++) begin
+      if (owner_done[o] && owner_of(tbl_cmd_table_held) == o) begin
+        last_status <= owner_status[o];
+        last_index  <= owner_index[o];
+        last_rdata  <= owner_rdata[o];
+      end
     end
   end
 
@@ -214,7 +219,7 @@
       bit [15:0]  expect_index;
       bit [127:0] expect_data;
       bit [127:0] shadow;
-      cmd.table_id = $urandom_range(0, 3);
+      cmd.table_id = $urandom_range(0, 8);
       cmd.op       = $urandom_range(0, 5);
       cmd.index    = $urandom_range(0, 9);
       cmd.data     = {$urandom, $urandom, $urandom, 28'd0, 4'($urandom_range(0, 5))};
@@ -248,8 +253,13 @@
     end
     stray_done = 1'b0;
 
-    // tables without an owner are refused without a command
-    for (int t = 4; t < 16; t++) begin
+    // every owned table reaches its owner, checked above; the rest are refused without a command
+    for (int t = 0; t < 9; t++) begin
+      bit found = 0;
+      foreach (seen_cmds[k]) if (seen_cmds[k].table_id == t) found = 1;
+      check(found, $sformatf("no command for table %0d reached an owner", t));
+    end
+    for (int t = 9; t < 16; t++) begin
       seen_before = seen_cmds.size();
       table_command(t, `ALK_TBL_OP_READ, 1, 0, status);
       check(status[3:2] == `ALK_TBL_ST_REFUSED && status[1] && seen_cmds.size() == seen_before,
@@ -329,42 +339,405 @@
   endtask
 
   // counters
-  task automatic test_counters();
+  localparam bit [2:0] G_PORT = 0, G_CLASS = 1, G_STREAM = 2, G_METER = 3;
+
+  task automatic read_window(input bit [2:0] group, input int index, input int counter,
+                             output bit [63:0] value);
+    bit [31:0] lo, hi;
+    wr(CNT_SEL, {5'd0, group, 3'd0, 5'(counter), 6'd0, 10'(index)});
+    model_write(CNT_SEL, {5'd0, group, 3'd0, 5'(counter), 6'd0, 10'(index)}, 4'hF);
+    rd(CNT_LO, lo);
+    rd(CNT_HI, hi);
+    value = {hi, lo};
+  endtask
+
+  task automatic read_direct(input int p, input int k, output bit [63:0] value);
+    bit [31:0] lo, hi;
+    rd(CNT_BASE + 128 * p + 4 * k, lo);
+    rd(CNT_HI, hi);
+    value = {hi, lo};
+  endtask
+
+  task automatic wait_clear_done();
     bit [31:0] word;
-    wr(COUNTER_CTRL, 1);
-    @(posedge clk_core);
-    clear_counts();
-    events_on = 1'b1;
-    repeat (3000) @(posedge clk_core);
-    @(negedge clk_core);
-    events_on = 1'b0;
-    repeat (6) @(posedge clk_core);
+    int        polls = 0;
+    do begin
+      rd(CNT_STATUS, word);
+      polls++;
+    end while (word[0] && polls < 1000);
+    check(!word[0], "counter sweep did not end");
+  endtask
+
+  // every walked counter is visited within two passes once the events stop
+  task automatic wait_drain();
+    repeat (2 * 32 * N + 64) @(posedge clk_core);
+  endtask
+
+  function automatic bit port_slot(input int k);
+    return k < 10 || k >= 16;
+  endfunction
+
+  task automatic check_all_counters(input string when);
+    bit [63:0] value;
+    bit [31:0] word;
+    int        f;
+    int        m;
     for (int p = 0; p < N; p++) begin
-      rd_expect(CNT_BASE + 128 * p + 0, count_rx[p], $sformatf("port %0d rx frames", p));
-      rd_expect(CNT_BASE + 128 * p + 4, count_tx[p], $sformatf("port %0d tx frames", p));
-      rd_expect(CNT_BASE + 128 * p + 8, count_ibuf[p], $sformatf("port %0d ibuf drops", p));
-      rd_expect(CNT_BASE + 128 * p + 12, count_obuf[p], $sformatf("port %0d obuf discards", p));
-      for (int r = 0; r < 16; r++) begin
-        rd_expect(CNT_BASE + 128 * p + 64 + 4 * r, count_reason[p][r], $sformatf("port %0d reason %0d", p, r));
+      for (int k = 0; k < 32; k++) begin
+        if (!port_slot(k)) continue;
+        if ((k + p) % 2 == 0) read_direct(p, k, value);
+        else read_window(G_PORT, p, k, value);
+        check(value == count_port[p][k], $sformatf("%s: port %0d counter %0d is %0d, model %0d", when,
+                                                   p, k, value, count_port[p][k]));
+      end
+      for (int c = 0; c < 8; c++) begin
+        for (int k = 0; k < 4; k++) begin
+          read_window(G_CLASS, p * 8 + c, k, value);
+          check(value == count_class[p][c][k], $sformatf("%s: port %0d class %0d counter %0d is %0d, model %0d",
+                                                         when, p, c, k, value, count_class[p][c][k]));
+        end
       end
     end
-    rd_expect(CNT_GLOBAL + 0, count_learn, "learn events");
-    rd_expect(CNT_GLOBAL + 4, count_learn_drop, "learn drops");
-    rd_expect(CNT_GLOBAL + 8, count_age, "age events");
-    check(count_rx[0] > 100 && count_reason[0][3] > 0, "too few events to count");
+    stream_used[1023] = 1;
+    stream_used[5] = 1;
+    if (stream_used.first(f)) begin
+      do begin
+        for (int k = 0; k < 6; k++) begin
+          read_window(G_STREAM, f, k, value);
+          check(value == count_stream[f][k], $sformatf("%s: stream %0d counter %0d is %0d, model %0d",
+                                                       when, f, k, value, count_stream[f][k]));
+        end
+      end while (stream_used.next(f));
+    end
+    meter_used[255] = 1;
+    meter_used[3] = 1;
+    if (meter_used.first(m)) begin
+      do begin
+        for (int k = 0; k < 3; k++) begin
+          read_window(G_METER, m, k, value);
+          check(value == count_meter[m][k], $sformatf("%s: meter %0d counter %0d is %0d, model %0d", when,
+                                                      m, k, value, count_meter[m][k]));
+        end
+      end while (meter_used.next(m));
+    end
+    for (int k = 0; k < 3; k++) begin
+      rd(CNT_GLOBAL + 4 * k, word);
+      check(word == 32'(count_global[k]), $sformatf("%s: fdb counter %0d is %0d, model %0d", when, k,
+                                                    word, count_global[k]));
+    end
+  endtask
 
-    // counters keep counting while read, then clear together
-    events_on = 1'b1;
-    repeat (50) @(posedge clk_core);
-    rd(CNT_BASE, word);
-    check(word >= count_rx[0] - 60 && word <= count_rx[0], "rx counter not counting during reads");
-    @(negedge clk_core);
-    events_on = 1'b0;
+  task automatic test_counters();
+    bit [63:0] value;
+    bit [31:0] word;
+    bit [1:0]  resp;
+    event_mode = 0;
     wr(COUNTER_CTRL, 1);
-    repeat (3) @(posedge clk_core);
-    for (int p = 0; p < N; p++) rd_expect(CNT_BASE + 128 * p, 0, "rx frames after clear");
-    rd_expect(CNT_GLOBAL, 0, "learn events after clear");
-    rd_expect(COUNTER_CTRL, 0, "counter control");
+    wait_clear_done();
+    wait_drain();
+    clear_counts();
+
+    // random events, then every event in every cycle with one hot filter and meter, then random again
+    hot_filter = 517;
+    hot_meter  = 129;
+    event_mode = 1;
+    repeat (3000) @(posedge clk_core);
+    @(negedge clk_core);
+    event_mode = 2;
+    repeat (6 * 32 * N) @(posedge clk_core);
+    @(negedge clk_core);
+    event_mode = 1;
+    repeat (1000) @(posedge clk_core);
+    @(negedge clk_core);
+    event_mode = 0;
+    wait_drain();
+    check(count_port[0][0] > 1000 && count_stream[hot_filter][0] > 100 && count_port[0][19] > 0,
+          "too few events to count");
+    check_all_counters("after traffic");
+
+    // selections outside a group are refused
+    wr(CNT_SEL, {5'd0, 3'd0, 3'd0, 5'd12, 6'd0, 10'd0});
+    axi_read(CNT_LO, word, resp);
+    check(resp == 2'b10 && word == 0, "port counter 12 answered");
+    wr(CNT_SEL, {5'd0, 3'd2, 3'd0, 5'd6, 6'd0, 10'd0});
+    axi_read(CNT_LO, word, resp);
+    check(resp == 2'b10, "stream counter 6 answered");
+    wr(CNT_SEL, {5'd0, 3'd5, 3'd0, 5'd0, 6'd0, 10'd0});
+    axi_read(CNT_LO, word, resp);
+    check(resp == 2'b10, "group 5 answered");
+    wr(CNT_SEL, {5'd0, 3'd0, 3'd0, 5'd0, 6'd0, 10'(N)});
+    axi_read(CNT_LO, word, resp);
+    check(resp == 2'b10, "a port beyond the build answered");
+    model_value[CNT_SEL] = {5'd0, 3'd0, 3'd0, 5'd0, 6'd0, 10'(N)};
+
+    // a clear with no events leaves every counter at zero
+    wr(COUNTER_CTRL, 1);
+    rd(CNT_STATUS, word);
+    check(word[0], "no sweep running right after the clear");
+    wait_clear_done();
+    clear_counts();
+    check_all_counters("after a clear");
+
+    // a clear under traffic: each counter ends between the events since the clear and those since the
+    // sweep ended
+    begin
+      longint unsigned at_clear[N][32];
+      longint unsigned at_done[N][32];
+      longint unsigned stream_at_clear[1024][6];
+      longint unsigned stream_at_done[1024][6];
+      int              f;
+      event_mode = 1;
+      repeat (500) @(posedge clk_core);
+      @(negedge clk_core);
+      at_clear = count_port;
+      stream_at_clear = count_stream;
+      wr(COUNTER_CTRL, 1);
+      wait_clear_done();
+      @(negedge clk_core);
+      at_done = count_port;
+      stream_at_done = count_stream;
+      repeat (300) @(posedge clk_core);
+      @(negedge clk_core);
+      event_mode = 0;
+      wait_drain();
+      if (stream_used.first(f)) begin
+        do begin
+          for (int k = 0; k < 6; k++) begin
+            read_window(G_STREAM, f, k, value);
+            check(value <= count_stream[f][k] - stream_at_clear[f][k] &&
+                  value >= count_stream[f][k] - stream_at_done[f][k],
+                  $sformatf("stream %0d counter %0d is %0d after a clear under traffic", f, k, value));
+          end
+        end while (stream_used.next(f));
+      end
+      for (int p = 0; p < N; p++) begin
+        for (int k = 0; k < 32; k++) begin
+          if (!port_slot(k)) continue;
+          read_direct(p, k, value);
+          check(value <= count_port[p][k] - at_clear[p][k] && value >= count_port[p][k] - at_done[p][k],
+                $sformatf("port %0d counter %0d is %0d after a clear under traffic, bounds %0d to %0d", p,
+                          k, value, count_port[p][k] - at_done[p][k], count_port[p][k] - at_clear[p][k]));
+        end
+      end
+    end
+
+    test_counter_carry();
+  endtask
+
+  // a 64-bit read taken while the low word carries never mixes two values
+  task automatic test_counter_carry();
+    bit [63:0] value, earlier, after, preload;
+    int        addr;
+    int        reads;
+    int        walk_at;
+    bit [31:0] word;
+    event_mode = 0;
+    wr(COUNTER_CTRL, 1);
+    wait_clear_done();
+    wait_drain();
+    clear_counts();
+
+    // stream group: the hot filter hit in every cycle across its carry
+    hot_filter = 77;
+    hot_meter  = 200;
+    preload    = 64'h0000_0004_FFFF_FF80;
+    dut.u_counters.u_stream_ram.u_ram.g_flops.mem[hot_filter][63:0] = preload;
+    dut.u_counters.u_meter_ram.u_ram.g_flops.mem[hot_meter][191:128] = preload;
+    count_stream[hot_filter][0] = preload;
+    count_meter[hot_meter][2] = preload;
+    @(negedge clk_core);
+    event_mode = 2;
+    repeat (400) @(posedge clk_core);
+    @(negedge clk_core);
+    event_mode = 0;
+    repeat (20) @(posedge clk_core);
+    read_window(G_STREAM, hot_filter, 0, value);
+    check(value == count_stream[hot_filter][0] && value > 64'h0000_0005_0000_0000,
+          $sformatf("matching frames of filter %0d across the carry: %h, model %h", hot_filter, value,
+                    count_stream[hot_filter][0]));
+    read_window(G_METER, hot_meter, 2, value);
+    check(value == count_meter[hot_meter][2], $sformatf("red frames of meter %0d across the carry: %h, model %h",
+                                                        hot_meter, value, count_meter[hot_meter][2]));
+
+    // short bursts on one filter with the carry at every position of the burst
+    for (int length = 1; length <= 5; length++) begin
+      for (int at = 1; at <= length; at++) begin
+        hot_filter = 900 + length * 8 + at;
+        preload = {32'h0000_0009, 32'hFFFF_FFFF - 32'(at - 1)};
+        dut.u_counters.u_stream_ram.u_ram.g_flops.mem[hot_filter][63:0] = preload;
+        count_stream[hot_filter][0] = preload;
+        @(negedge clk_core);
+        event_mode = 2;
+        repeat (length) @(negedge clk_core);
+        event_mode = 0;
+        repeat (12) @(posedge clk_core);
+        read_window(G_STREAM, hot_filter, 0, value);
+        check(value == count_stream[hot_filter][0] && value == preload + length,
+              $sformatf("burst of %0d with the carry at %0d: %h, model %h", length, at, value,
+                        count_stream[hot_filter][0]));
+      end
+    end
+
+    // two updates of one filter with idle cycles between them, the first one carrying
+    for (int gap = 1; gap <= 4; gap++) begin
+      hot_filter = 960 + gap;
+      preload = {32'h0000_000A, 32'hFFFF_FFFF};
+      dut.u_counters.u_stream_ram.u_ram.g_flops.mem[hot_filter][63:0] = preload;
+      count_stream[hot_filter][0] = preload;
+      @(negedge clk_core);
+      event_mode = 2;
+      @(negedge clk_core);
+      event_mode = 0;
+      repeat (gap) @(negedge clk_core);
+      event_mode = 2;
+      @(negedge clk_core);
+      event_mode = 0;
+      repeat (12) @(posedge clk_core);
+      read_window(G_STREAM, hot_filter, 0, value);
+      check(value == preload + 2 && value == count_stream[hot_filter][0],
+            $sformatf("two updates %0d cycles apart across the carry: %h, expected %h", gap + 1, value,
+                      preload + 2));
+    end
+
+    // walked group: port 0 transmitted octets, preloaded while the walk is far from it
+    addr = `ALK_CNT_TX_OCTETS;
+    preload = 64'h0000_0002_FFF0_0000;
+    do begin
+      @(negedge clk_core);
+      walk_at = dut.u_counters.u_port_walk.walk_reg;
+    end while (walk_at != (addr + 16 * N) % (32 * N));
+    dut.u_counters.u_port_ram.u_ram.g_flops.mem[addr] = preload;
+    count_port[0][addr] = preload;
+    event_mode = 2;
+    reads = 0;
+    repeat (60) begin
+      earlier = count_port[0][addr];
+      read_direct(0, addr, value);
+      after = count_port[0][addr];
+      reads++;
+      check(value <= after && value + 64'd4_000_000 >= earlier,
+            $sformatf("tx octets read %h while the model went from %h to %h", value, earlier, after));
+    end
+    @(negedge clk_core);
+    event_mode = 0;
+    wait_drain();
+    read_direct(0, addr, value);
+    check(value == count_port[0][addr] && value > 64'h0000_0003_0000_0000,
+          $sformatf("tx octets after the carry %h, model %h", value, count_port[0][addr]));
+  endtask
+
+  // runts: one pulse of a runt, a verdict or both on port p in one cycle
+  task automatic pulse_rx(input int p, input bit runt, input bit error, input bit verdict,
+                          input bit drop, input bit [3:0] reason, input int length);
+    bit [`ALK_VER_W-1:0] word;
+    word = {$urandom, $urandom};
+    word[`ALK_VER_DROP] = drop;
+    word[`ALK_VER_REASON] = reason;
+    word[`ALK_VER_LEN] = 11'(length);
+    verdict_valid[p] = verdict;
+    verdict_data[p*`ALK_VER_W+:`ALK_VER_W] = word;
+    rx_runt[p] = runt;
+    rx_runt_error[p] = error;
+  endtask
+
+  task automatic quiet_rx(input int p);
+    verdict_valid[p] = 1'b0;
+    rx_runt[p] = 1'b0;
+    rx_runt_error[p] = $urandom_range(0, 1);
+  endtask
+
+  // receive counters of a port that a runt can touch: frames, octets, dropped frames and octets,
+  // and the reasons receive error, runt and too long
+  localparam int RX_SLOTS[7] = '{0, 4, 6, 7, 17, 18, 19};
+
+  task automatic check_rx_slots(input int p, input longint unsigned expected[7], input string when);
+    bit [63:0] value;
+    for (int k = 0; k < 7; k++) begin
+      read_direct(p, RX_SLOTS[k], value);
+      check(value == expected[k] && value == count_port[p][RX_SLOTS[k]],
+            $sformatf("%s: port %0d counter %0d is %0d, expected %0d, model %0d", when, p, RX_SLOTS[k],
+                      value, expected[k], count_port[p][RX_SLOTS[k]]));
+    end
+  endtask
+
+  task automatic test_runts();
+    // runt, error, verdict, drop, reason, length, then the expected change of each receive counter
+    typedef struct {
+      bit       runt;
+      bit       error;
+      bit       verdict;
+      bit       drop;
+      bit [3:0] reason;
+      int       length;
+      longint   delta[7];
+    } rx_case_t;
+    rx_case_t cases[$];
+    longint unsigned expected[N][7];
+    bit [63:0] value;
+
+    cases.push_back('{1, 0, 0, 0, 0, 0, '{1, 0, 1, 0, 0, 1, 0}});
+    cases.push_back('{1, 1, 0, 0, 0, 0, '{1, 0, 1, 0, 1, 0, 0}});
+    cases.push_back('{1, 0, 1, 0, 0, 100, '{2, 100, 1, 0, 0, 1, 0}});
+    cases.push_back('{1, 1, 1, 1, 1, 80, '{2, 80, 2, 80, 2, 0, 0}});
+    cases.push_back('{1, 0, 1, 1, 2, 70, '{2, 70, 2, 70, 0, 2, 0}});
+    cases.push_back('{1, 1, 1, 1, 3, 2000, '{2, 2000, 2, 2000, 1, 0, 1}});
+    cases.push_back('{1, 0, 1, 1, 3, 1500, '{2, 1500, 2, 1500, 0, 1, 1}});
+    cases.push_back('{0, 1, 1, 1, 1, 90, '{1, 90, 1, 90, 1, 0, 0}});
+    cases.push_back('{0, 1, 1, 0, 0, 64, '{1, 64, 0, 0, 0, 0, 0}});
+
+    event_mode = 0;
+    wr(COUNTER_CTRL, 1);
+    wait_clear_done();
+    wait_drain();
+    clear_counts();
+    foreach (expected[p, k]) expected[p][k] = 0;
+    @(negedge clk_core);
+    event_mode = 3;
+
+    // each case alone on port 0, checked against its own expected change
+    foreach (cases[c]) begin
+      @(negedge clk_core);
+      pulse_rx(0, cases[c].runt, cases[c].error, cases[c].verdict, cases[c].drop, cases[c].reason,
+               cases[c].length);
+      @(negedge clk_core);
+      quiet_rx(0);
+      for (int k = 0; k < 7; k++) expected[0][k] += cases[c].delta[k];
+      wait_drain();
+      check_rx_slots(0, expected[0], $sformatf("case %0d alone", c));
+    end
+
+    // every case back to back on every port at once, each port starting at another case
+    for (int round = 0; round < cases.size(); round++) begin
+      @(negedge clk_core);
+      for (int p = 0; p < N; p++) begin
+        int c;
+        c = (round + p) % cases.size();
+        pulse_rx(p, cases[c].runt, cases[c].error, cases[c].verdict, cases[c].drop, cases[c].reason,
+                 cases[c].length);
+        for (int k = 0; k < 7; k++) expected[p][k] += cases[c].delta[k];
+      end
+    end
+    @(negedge clk_core);
+    for (int p = 0; p < N; p++) quiet_rx(p);
+    wait_drain();
+    for (int p = 0; p < N; p++) check_rx_slots(p, expected[p], "cases back to back");
+    event_mode = 0;
+
+    // a runt and a verdict on every port in every cycle while reads stretch the walk
+    @(negedge clk_core);
+    event_mode = 2;
+    repeat (3 * 32 * N / 8) begin
+      read_direct(N - 1, 0, value);
+      read_window(G_PORT, 0, 6, value);
+    end
+    @(negedge clk_core);
+    event_mode = 1;
+    repeat (2000) @(posedge clk_core);
+    @(negedge clk_core);
+    event_mode = 0;
+    wait_drain();
+    check(count_port[0][17] + count_port[0][18] > 32 * N, "too few runts to count");
+    check_all_counters("after runts and verdicts in every cycle");
   endtask
 
   // mac configuration
@@ -463,7 +836,7 @@
             stall_pct = 30;
           end
           begin
-            while (!(dut.write_exec && dut.aw_addr_reg == PORT_BASE + 12)) @(posedge clk_core);
+            while (!(dut.wr_en && dut.wr_addr == PORT_BASE + 12)) @(posedge clk_core);
             exec_cycle = cycle;
           end
           begin
@@ -607,6 +980,360 @@
     model_write(IRQ_ENABLE, 0, 4'hF);
   endtask
 
+  // joint commit
+  function automatic bit [S-1:0] mask_vector(input bit [31:0] word);
+    bit [S-1:0] vector;
+    vector[1:0] = word[1:0];
+    for (int p = 0; p < N; p++) vector[2+p] = word[16+p];
+    return vector;
+  endfunction
+
+  task automatic commit(input bit [31:0] mask_word, output bit [63:0] expected_time);
+    bit [1:0] resp;
+    wr(COMMIT_MASK, mask_word);
+    model_write(COMMIT_MASK, mask_word, 4'hF);
+    axi_write(COMMIT_CTRL, 1, 4'hF, resp);
+    check(resp == 2'b00, "commit write refused");
+    // the write takes effect in the cycle after its later handshake
+    expected_time = sched_hist[(aw_cycle > w_cycle ? aw_cycle : w_cycle) + 1] + 64'd32768;
+    repeat (4) @(posedge clk_core);
+  endtask
+
+  task automatic wait_engines();
+    int waited = 0;
+    while (busy_engines != 0 && waited < 5000) begin
+      @(posedge clk_core);
+      waited++;
+    end
+    repeat (4) @(posedge clk_core);
+  endtask
+
+  task automatic test_commit();
+    bit [63:0] expected;
+    bit [31:0] word, mask_word;
+    int        earlier;
+    wr(IRQ_STATUS, 32'h1FFF);
+    pending_hold_min = 60;
+    pending_hold_max = 160;
+
+    // an empty mask is ignored
+    earlier = commit_pulses;
+    commit(0, expected);
+    check(commit_pulses == earlier, "a commit with an empty mask was sent");
+    rd_expect(COMMIT_STATUS, 0, "after an empty commit");
+
+    // accepted, with the lead carried into the high word
+    @(negedge clk_core);
+    sched_now = 64'h0000_0005_FFFF_C000 + $urandom_range(0, 16'h3FFF);
+    mask_word = 32'h1 | (32'h1 << (16 + N - 1));
+    earlier = commit_pulses;
+    commit(mask_word, expected);
+    check(commit_pulses == earlier + 1, $sformatf("%0d commit pulses for one commit", commit_pulses - earlier));
+    check(last_commit_mask == mask_vector(mask_word), $sformatf("commit mask %b", last_commit_mask));
+    check(last_commit_time == expected && expected[63:32] == 32'h6,
+          $sformatf("commit time %h, expected %h", last_commit_time, expected));
+    rd_expect(COMMIT_TIME_LO, expected[31:0], "commit time");
+    rd_expect(COMMIT_TIME_HI, expected[63:32], "commit time");
+    rd(COMMIT_STATUS, word);
+    check(word[0] && !word[1], $sformatf("status %h while the schedules are pending", word));
+
+    // refused while a schedule of the mask, or any other, is pending
+    earlier = commit_pulses;
+    commit(32'h1, expected);
+    commit(32'h2, expected);
+    check(commit_pulses == earlier, "a commit went out while a schedule was pending");
+    rd(COMMIT_STATUS, word);
+    check(word[1], "refusal not shown in the commit status");
+    rd(IRQ_STATUS, word);
+    check(word[5] && !word[4], $sformatf("interrupt status %h after a refusal", word));
+
+    // done once every committed schedule has left pending
+    wait_engines();
+    rd(IRQ_STATUS, word);
+    check(word[4], "no commit done after the schedules left pending");
+    rd(COMMIT_STATUS, word);
+    check(!word[0] && word[1], $sformatf("status %h after the change", word));
+    wr(IRQ_STATUS, 32'h30);
+    rd_expect(IRQ_STATUS, 0, "after clearing the commit bits");
+
+    // the next accepted commit clears the refusal
+    earlier = commit_pulses;
+    commit(32'h2 | (32'h1 << 16), expected);
+    check(commit_pulses == earlier + 1 && last_commit_mask == mask_vector(32'h2 | (32'h1 << 16)),
+          "second commit");
+    rd(COMMIT_STATUS, word);
+    check(!word[1] && word[0], $sformatf("status %h after an accepted commit", word));
+    wait_engines();
+
+    // a schedule that never raises pending counts as done after the limit, and is pending until then
+    mute_engines = '1;
+    stall_pct = 0;
+    earlier = commit_pulses;
+    wr(COMMIT_MASK, 1);
+    model_write(COMMIT_MASK, 1, 4'hF);
+    wr(COMMIT_CTRL, 1);
+    rd(COMMIT_STATUS, word);
+    check(word[0] && !word[1], $sformatf("status %h before a silent schedule reached the limit", word));
+    wr(COMMIT_MASK, 2);
+    model_write(COMMIT_MASK, 2, 4'hF);
+    wr(COMMIT_CTRL, 1);
+    rd(COMMIT_STATUS, word);
+    check(word[1], "a commit right after another was not refused");
+    check(commit_pulses == earlier + 1, "a commit right after another was sent");
+    stall_pct = 30;
+    mute_engines = 0;
+    repeat (30) @(posedge clk_core);
+    rd(IRQ_STATUS, word);
+    check(word[4], "no commit done for a schedule that never went pending");
+    rd_expect(COMMIT_STATUS, 2, "after a silent schedule");
+    wr(IRQ_STATUS, 32'h30);
+
+    // change error from any engine, cleared from either register
+    for (int round = 0; round < 2; round++) begin
+      @(negedge clk_core);
+      evt_change_error[$urandom_range(0, S-1)] = 1'b1;
+      @(negedge clk_core);
+      evt_change_error = '0;
+      rd(COMMIT_STATUS, word);
+      check(word[2], "change error not in the commit status");
+      rd(IRQ_STATUS, word);
+      check(word[6], "change error not in the interrupt status");
+      if (round == 0) wr(COMMIT_STATUS, 32'h4);
+      else wr(IRQ_STATUS, 32'h40);
+      rd_expect(COMMIT_STATUS, 2, "after clearing the change error");
+      rd_expect(IRQ_STATUS, 0, "after clearing the change error");
+    end
+  endtask
+
+  // steps, schedule time and replica lock
+  task automatic test_step();
+    bit [63:0] offset;
+    bit [31:0] word, lo, hi;
+    int        earlier;
+    bit        found;
+    bit [3:0]  epoch;
+    wr(IRQ_STATUS, 32'h1FFF);
+    epoch  = sched_epoch;
+    offset = {$urandom, $urandom};
+    wr(STEP_OFFSET_LO, offset[31:0]);
+    wr(STEP_OFFSET_HI, offset[63:32]);
+    model_write(STEP_OFFSET_LO, offset[31:0], 4'hF);
+    model_write(STEP_OFFSET_HI, offset[63:32], 4'hF);
+    earlier = step_requests;
+    wr(STEP_CTRL, 1);
+    repeat (3) @(posedge clk_core);
+    check(step_requests == earlier + 1 && step_offsets[$] == offset,
+          $sformatf("%0d step requests, offset %h", step_requests - earlier, step_offsets[$]));
+    rd(STEP_STATUS, word);
+    check(word[0] && word[7:4] == epoch && !word[8], $sformatf("step status %h while pending", word));
+    rd_expect(STEP_TIME_LO, step_at[31:0], "step time");
+    rd_expect(STEP_TIME_HI, step_at[63:32], "step time");
+    rd_expect(STEP_CTRL, 0, "step control reads zero");
+
+    // a second request while pending is refused
+    wr(STEP_CTRL, 1);
+    repeat (4) @(posedge clk_core);
+    rd(STEP_STATUS, word);
+    check(word[8] && word[0], $sformatf("step status %h after a refused request", word));
+    rd(IRQ_STATUS, word);
+    check(word[8] && !word[7], $sformatf("interrupt status %h after a refused step", word));
+
+    // applied: epoch moves, the step time stays readable
+    while (step_pending) @(posedge clk_core);
+    repeat (3) @(posedge clk_core);
+    rd(STEP_STATUS, word);
+    check(!word[0] && word[7:4] == 4'(epoch + 1), $sformatf("step status %h after the step", word));
+    rd(IRQ_STATUS, word);
+    check(word[7], "step applied not in the interrupt status");
+    rd_expect(STEP_TIME_LO, step_at[31:0], "step time after the step");
+    wr(STEP_CTRL, 1);
+    repeat (4) @(posedge clk_core);
+    rd(STEP_STATUS, word);
+    check(!word[8], "refusal not cleared by a later request");
+    while (step_pending) @(posedge clk_core);
+    wr(IRQ_STATUS, 32'h180);
+
+    // schedule time: the high word comes from the cycle of the low word
+    repeat (10) begin
+      // the low word is about to wrap, so a late copy of the high word would not match
+      @(negedge clk_core);
+      sched_now = {sched_now[63:32], 32'hFFFF_FFFF - 32'($urandom_range(0, 40))};
+      rd(SCHED_TIME_LO, lo);
+      rd(SCHED_TIME_HI, hi);
+      found = 0;
+      foreach (sched_hist[c]) if (sched_hist[c] == {hi, lo}) found = 1;
+      check(found, $sformatf("schedule time %h never existed", {hi, lo}));
+    end
+
+    // replica lock: a falling lock sets its bit, the interrupt needs the enable
+    rd_expect(REPLICA_LOCKED, (64'd1 << N) - 1, "all replicas locked");
+    rd_expect(REPLICA_UNLOCK, 0, "no replica has left lock");
+    wr(IRQ_ENABLE, 32'h200);
+    model_write(IRQ_ENABLE, 32'h200, 4'hF);
+    for (int p = 0; p < N; p++) begin
+      @(negedge clk_core);
+      replica_locked[p] = 1'b0;
+      repeat (3) @(posedge clk_core);
+      rd_expect(REPLICA_UNLOCK, 32'h1 << p, "unlock bit");
+      rd_expect(REPLICA_LOCKED, ((64'd1 << N) - 1) & ~(64'd1 << p), "locked bits");
+      check(!irq, "replica irq without its enable");
+      wr(REPLICA_UNLOCK_EN, 32'h1 << p);
+      model_write(REPLICA_UNLOCK_EN, 32'h1 << p, 4'hF);
+      repeat (3) @(posedge clk_core);
+      check(irq, "no irq for an enabled unlock");
+      rd(IRQ_STATUS, word);
+      check(word[9], "replica bit missing from the interrupt status");
+      replica_locked[p] = 1'b1;
+      wr(REPLICA_UNLOCK, 32'h1 << p);
+      repeat (3) @(posedge clk_core);
+      check(!irq, "irq after the unlock bit was cleared");
+      rd_expect(REPLICA_UNLOCK, 0, "after the write of one");
+    end
+    wr(IRQ_ENABLE, 0);
+    model_write(IRQ_ENABLE, 0, 4'hF);
+  endtask
+
+  // schedule blocks and transmission selection words
+  task automatic test_sched_blocks();
+    for (int b = 0; b < S; b++) begin
+      sch_change_time[b*64+:64] = {$urandom, $urandom};
+      sch_oper_base[b*64+:64]   = {$urandom, $urandom};
+      sch_oper_cycle[b*32+:32]  = $urandom;
+      sch_oper_ext[b*32+:32]    = $urandom;
+      sch_oper_len[b*11+:11]    = $urandom;
+    end
+    sch_pending    = {S{1'b0}};
+    sch_oper_valid = $urandom;
+    for (int p = 0; p < N; p++) tsel_status[p*32+:32] = $urandom;
+    for (int b = 0; b < S; b++) begin
+      bit [31:0] status;
+      status = {30'd0, sch_oper_valid[b] && b != 1, sch_pending[b]};
+      if (b != 1) begin
+        rd_expect(SCH_BASE + 64 * b + 16'h20, sch_oper_base[b*64+:32], "operational base");
+        rd_expect(SCH_BASE + 64 * b + 16'h24, sch_oper_base[b*64+32+:32], "operational base");
+        rd_expect(SCH_BASE + 64 * b + 16'h28, sch_oper_cycle[b*32+:32], "operational cycle");
+        rd_expect(SCH_BASE + 64 * b + 16'h2C, sch_oper_ext[b*32+:32], "operational extension");
+        rd_expect(SCH_BASE + 64 * b + 16'h30, sch_oper_len[b*11+:11], "operational length");
+        rd_expect(SCH_BASE + 64 * b + 16'h34, sch_change_time[b*64+:32], "change time");
+        rd_expect(SCH_BASE + 64 * b + 16'h38, sch_change_time[b*64+32+:32], "change time");
+      end
+      rd_expect(SCH_BASE + 64 * b + 16'h3C, status, $sformatf("status of block %0d", b));
+      @(negedge clk_core);
+      sch_pending[b] = 1'b1;
+      rd_expect(SCH_BASE + 64 * b + 16'h3C, status | 1, $sformatf("pending status of block %0d", b));
+      rd(COMMIT_STATUS, status);
+      check(status[0], "commit status not pending with a pending schedule");
+      sch_pending[b] = 1'b0;
+    end
+    for (int p = 0; p < N; p++) begin
+      rd_expect(TSEL_BASE + 64 * p + 16'h30, tsel_status[p*32+:32], "transmission selection status");
+    end
+    test_random_rw(300);
+  endtask
+
+  // every write-one-to-clear interrupt source: set, enable, clear
+  task automatic trigger_irq(input int bit_index);
+    bit [31:0] status;
+    bit [63:0] expected;
+    case (bit_index)
+      2: table_command(0, `ALK_TBL_OP_WRITE, 1, 0, status);
+      3: begin
+        answer_delay_max = 300;
+        wr(TBL_CMD, {25'd0, 3'(`ALK_TBL_OP_WRITE), 4'd1});
+        wr(TBL_CMD, {25'd0, 3'(`ALK_TBL_OP_WRITE), 4'd1});
+        do rd(TBL_STATUS, status); while (status[0]);
+        answer_delay_max = 20;
+        wr(IRQ_STATUS, 32'h4);
+      end
+      4: begin
+        commit(32'h1, expected);
+        wait_engines();
+      end
+      5: begin
+        commit(32'h1, expected);
+        commit(32'h1, expected);
+        wait_engines();
+        wr(IRQ_STATUS, 32'h10);
+      end
+      6: begin
+        @(negedge clk_core);
+        evt_change_error[0] = 1'b1;
+        @(negedge clk_core);
+        evt_change_error = '0;
+      end
+      7: begin
+        wr(STEP_CTRL, 1);
+        repeat (4) @(posedge clk_core);
+        while (step_pending) @(posedge clk_core);
+      end
+      8: begin
+        wr(STEP_CTRL, 1);
+        wr(STEP_CTRL, 1);
+        while (step_pending) @(posedge clk_core);
+        wr(IRQ_STATUS, 32'h80);
+      end
+      10: begin
+        @(negedge clk_core);
+        psfp_evt_blocked = 1'b1;
+        @(negedge clk_core);
+        psfp_evt_blocked = 1'b0;
+      end
+      11: begin
+        @(negedge clk_core);
+        force_learn_drop = 1'b1;
+        @(negedge clk_core);
+        force_learn_drop = 1'b0;
+      end
+      default: begin
+        @(negedge clk_core);
+        pps = 1'b1;
+        repeat (5) @(negedge clk_core);
+        pps = 1'b0;
+      end
+    endcase
+    repeat (3) @(posedge clk_core);
+  endtask
+
+  task automatic test_irq();
+    bit [31:0] word;
+    int        sources[$] = '{2, 3, 4, 5, 6, 7, 8, 10, 11, 12};
+    wr(IRQ_STATUS, 32'h1FFF);
+    wr(IRQ_ENABLE, 0);
+    rd_expect(IRQ_STATUS, 0, "before the sources");
+    foreach (sources[k]) begin
+      int b = sources[k];
+      trigger_irq(b);
+      rd(IRQ_STATUS, word);
+      check(word == (32'h1 << b), $sformatf("interrupt status %h after source %0d", word, b));
+      check(!irq, $sformatf("irq for source %0d without its enable", b));
+      wr(IRQ_ENABLE, 32'h1FFF & ~(32'h1 << b));
+      repeat (3) @(posedge clk_core);
+      check(!irq, $sformatf("irq for source %0d with the other enables", b));
+      wr(IRQ_ENABLE, 32'h1 << b);
+      repeat (3) @(posedge clk_core);
+      check(irq, $sformatf("no irq for source %0d", b));
+      wr(IRQ_STATUS, ~(32'h1 << b));
+      rd(IRQ_STATUS, word);
+      check(word[b], $sformatf("source %0d cleared by a write to the other bits", b));
+      wr(IRQ_STATUS, 32'h1 << b);
+      repeat (3) @(posedge clk_core);
+      rd_expect(IRQ_STATUS, 0, $sformatf("after clearing source %0d", b));
+      check(!irq, $sformatf("irq after clearing source %0d", b));
+      wr(IRQ_ENABLE, 0);
+    end
+    model_write(IRQ_ENABLE, 0, 4'hF);
+
+    // pps counts its rising edge only, so a cleared bit stays clear while pps is high
+    @(negedge clk_core);
+    pps = 1'b1;
+    repeat (3) @(posedge clk_core);
+    wr(IRQ_STATUS, 32'h1000);
+    repeat (3) @(posedge clk_core);
+    rd_expect(IRQ_STATUS, 0, "cleared while pps stays high");
+    @(negedge clk_core);
+    pps = 1'b0;
+  endtask
+
   // sequence
   initial begin
     string test;
@@ -619,11 +1346,26 @@
     rst_core     = 1'b1;
     mac_rst      = '1;
     init_done    = 1'b0;
-    events_on    = 1'b0;
     ts_overflow  = '0;
     owners_silent = 1'b0;
     stray_done   = 1'b0;
     verdict_valid = '0;
+    rx_runt      = '0;
+    rx_runt_error = '0;
+    event_mode   = 0;
+    mute_engines = '0;
+    force_learn_drop = 1'b0;
+    pps          = 1'b0;
+    psfp_evt_blocked = 1'b0;
+    replica_locked = '1;
+    sched_now    = 64'h0000_0001_0000_0000;
+    sch_oper_valid = '0;
+    sch_change_time = '0;
+    sch_oper_base = '0;
+    sch_oper_cycle = '0;
+    sch_oper_ext = '0;
+    sch_oper_len = '0;
+    tsel_status  = '0;
     clear_counts();
     repeat (10) @(posedge mac_clk[0]);
     mac_rst = '0;
@@ -637,13 +1379,21 @@
     end
     if (test == "all" || test == "table") test_table(150);
     if (test == "all" || test == "counters") test_counters();
+    if (test == "all" || test == "runt") test_runts();
     if (test == "all" || test == "mac") test_mac();
+    if (test == "all" || test == "commit") test_commit();
+    if (test == "all" || test == "step") test_step();
+    if (test == "all" || test == "sched") test_sched_blocks();
+    if (test == "all" || test == "irq") test_irq();
     if (test == "all" || test == "time") test_time();
     if (test == "status") test_status_reset();
     if (test == "all" || test == "reset") begin
       test_random_rw(100);
       core_reset_with_early_access();
       test_defaults();
+      init_delay = 20;
+      core_reset_with_early_access();
+      init_delay = 1200;
       for (int p = 0; p < N; p++) wait_mac_cfg(p, 32'h200, "after a core reset");
     end
 
@@ -661,6 +1411,6 @@
   end
 
   initial begin
-    #3000000;
+    #20000000;
     $fatal(1, "watchdog: %0d checks, %0d errors", checks, errors);
   end

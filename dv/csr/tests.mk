@@ -51,3 +51,45 @@ csr_status_FILES := dv/csr/tb_csr.f
 csr_status_TOP   := tb_csr
 csr_status_SEED  := 9
 csr_status_ARGS  := +test=status
+
+TESTS += csr_counters_16
+csr_counters_16_FILES := dv/csr/tb_csr.f
+csr_counters_16_TOP   := tb_csr
+csr_counters_16_SEED  := 10
+csr_counters_16_ARGS  := -G NUM_PORTS=16 +test=counters
+
+TESTS += csr_commit
+csr_commit_FILES := dv/csr/tb_csr.f
+csr_commit_TOP   := tb_csr
+csr_commit_SEED  := 11
+csr_commit_ARGS  := +test=commit
+
+TESTS += csr_step
+csr_step_FILES := dv/csr/tb_csr.f
+csr_step_TOP   := tb_csr
+csr_step_SEED  := 12
+csr_step_ARGS  := +test=step
+
+TESTS += csr_sched
+csr_sched_FILES := dv/csr/tb_csr.f
+csr_sched_TOP   := tb_csr
+csr_sched_SEED  := 13
+csr_sched_ARGS  := -G NUM_PORTS=16 +test=sched
+
+TESTS += csr_irq
+csr_irq_FILES := dv/csr/tb_csr.f
+csr_irq_TOP   := tb_csr
+csr_irq_SEED  := 14
+csr_irq_ARGS  := +test=irq
+
+TESTS += csr_runt
+csr_runt_FILES := dv/csr/tb_csr.f
+csr_runt_TOP   := tb_csr
+csr_runt_SEED  := 15
+csr_runt_ARGS  := +test=runt
+
+TESTS += csr_runt_16
+csr_runt_16_FILES := dv/csr/tb_csr.f
+csr_runt_16_TOP   := tb_csr
+csr_runt_16_SEED  := 16
+csr_runt_16_ARGS  := -G NUM_PORTS=16 +test=runt

@@ -63,21 +63,115 @@
 `define ALK_CSR_TBL_CMD         16'h0414
 `define ALK_CSR_TBL_STATUS      16'h0418
 
-// counters, per port 0x80 apart, then the global ones
+// schedule control
+`define ALK_CSR_COMMIT_MASK     16'h0500
+`define ALK_CSR_COMMIT_CTRL     16'h0504
+`define ALK_CSR_COMMIT_STATUS   16'h0508
+`define ALK_CSR_COMMIT_TIME_LO  16'h050C
+`define ALK_CSR_COMMIT_TIME_HI  16'h0510
+`define ALK_CSR_STEP_OFFSET_LO  16'h0520
+`define ALK_CSR_STEP_OFFSET_HI  16'h0524
+`define ALK_CSR_STEP_CTRL       16'h0528
+`define ALK_CSR_STEP_STATUS     16'h052C
+`define ALK_CSR_STEP_TIME_LO    16'h0530
+`define ALK_CSR_STEP_TIME_HI    16'h0534
+`define ALK_CSR_SCHED_TIME_LO   16'h0540
+`define ALK_CSR_SCHED_TIME_HI   16'h0544
+`define ALK_CSR_REPLICA_UNLOCK  16'h0548
+`define ALK_CSR_REPLICA_UNLOCK_EN 16'h054C
+`define ALK_CSR_REPLICA_LOCKED  16'h0550
+`define ALK_CSR_COMMIT_GCL_LSB  16
+
+// schedule blocks, 0x40 apart, block s = 0 reservation table, 1 stream gates, 2+p gate list of port p
+`define ALK_CSR_SCH_BASE        16'h4000
+`define ALK_CSR_SCH_STRIDE      16'h0040
+`define ALK_CSR_SCH_ADMIN_BASE_LO 6'h00
+`define ALK_CSR_SCH_ADMIN_BASE_HI 6'h04
+`define ALK_CSR_SCH_ADMIN_CYCLE 6'h08
+`define ALK_CSR_SCH_ADMIN_EXT   6'h0C
+`define ALK_CSR_SCH_ADMIN_LEN   6'h10
+`define ALK_CSR_SCH_ADMIN_CTRL  6'h14
+`define ALK_CSR_SCH_OPER_BASE_LO 6'h20
+`define ALK_CSR_SCH_OPER_BASE_HI 6'h24
+`define ALK_CSR_SCH_OPER_CYCLE  6'h28
+`define ALK_CSR_SCH_OPER_EXT    6'h2C
+`define ALK_CSR_SCH_OPER_LEN    6'h30
+`define ALK_CSR_SCH_CHANGE_LO   6'h34
+`define ALK_CSR_SCH_CHANGE_HI   6'h38
+`define ALK_CSR_SCH_STATUS      6'h3C
+
+// transmission selection words per port, 0x40 apart
+`define ALK_CSR_TSEL_BASE       16'h4800
+`define ALK_CSR_TSEL_STRIDE     16'h0040
+`define ALK_CSR_TSEL_WORDS      12
+`define ALK_CSR_TSEL_STATUS     6'h30
+
+// counters, per port 0x80 apart, then the fdb ones, then the window onto every counter
 `define ALK_CSR_CNT_BASE        16'h1000
 `define ALK_CSR_CNT_STRIDE      16'h0080
-`define ALK_CSR_CNT_RX          7'h00
-`define ALK_CSR_CNT_TX          7'h04
-`define ALK_CSR_CNT_IBUF_DROP   7'h08
-`define ALK_CSR_CNT_OBUF_DISC   7'h0C
-`define ALK_CSR_CNT_REASON      7'h40
 `define ALK_CSR_CNT_GLOBAL      16'h1800
+`define ALK_CSR_CNT_SEL         16'h2000
+`define ALK_CSR_CNT_LO          16'h2004
+`define ALK_CSR_CNT_HI          16'h2008
+`define ALK_CSR_CNT_STATUS      16'h200C
+`define ALK_CSR_CNT_SEL_INDEX   9:0
+`define ALK_CSR_CNT_SEL_COUNTER 20:16
+`define ALK_CSR_CNT_SEL_GROUP   26:24
+`define ALK_CSR_CNT_SEL_MASK    32'h071F_03FF
+
+// counter groups and the counters within them; a per-port slot is also its word in the direct window
+`define ALK_CNT_GROUP_PORT      3'd0
+`define ALK_CNT_GROUP_CLASS     3'd1
+`define ALK_CNT_GROUP_STREAM    3'd2
+`define ALK_CNT_GROUP_METER     3'd3
+`define ALK_CNT_GROUP_GLOBAL    3'd4
+`define ALK_CNT_RX_FRAMES       0
+`define ALK_CNT_TX_FRAMES       1
+`define ALK_CNT_IBUF_DROPS      2
+`define ALK_CNT_OBUF_DISCARDS   3
+`define ALK_CNT_RX_OCTETS       4
+`define ALK_CNT_TX_OCTETS       5
+`define ALK_CNT_DROP_FRAMES     6
+`define ALK_CNT_DROP_OCTETS     7
+`define ALK_CNT_PFC             8
+`define ALK_CNT_PAUSE           9
+`define ALK_CNT_PORT_NAMED      10
+`define ALK_CNT_REASON          16
+`define ALK_CNT_CLASS_TX        0
+`define ALK_CNT_CLASS_IBUF      1
+`define ALK_CNT_CLASS_OBUF      2
+`define ALK_CNT_CLASS_HOLD      3
+`define ALK_CNT_CLASS_COUNTERS  4
+`define ALK_CNT_STREAMS         1024
+`define ALK_CNT_STREAM_COUNTERS 6
+`define ALK_CNT_METERS          256
+`define ALK_CNT_METER_COUNTERS  3
+
+// register image: 32 global words, 8 per port, 40 per class block, 8 for the table engine, 4 for
+// the counter window, zero above
+`define ALK_CSR_IMG_GLOBAL      8'd0
+`define ALK_CSR_IMG_PORT        8'd32
+`define ALK_CSR_IMG_CLASS       8'd160
+`define ALK_CSR_IMG_TBL         8'd200
+`define ALK_CSR_IMG_CNT         8'd208
+`define ALK_CSR_IMG_ZERO        8'd212
+`define ALK_CSR_IMG_WORDS       256
 
 // interrupt status bits
 `define ALK_CSR_IRQ_TS_PENDING  0
 `define ALK_CSR_IRQ_TS_OVERFLOW 1
 `define ALK_CSR_IRQ_TBL_DONE    2
 `define ALK_CSR_IRQ_TBL_REFUSED 3
+`define ALK_CSR_IRQ_COMMIT_DONE 4
+`define ALK_CSR_IRQ_COMMIT_REFUSED 5
+`define ALK_CSR_IRQ_CHANGE_ERROR 6
+`define ALK_CSR_IRQ_STEP_APPLIED 7
+`define ALK_CSR_IRQ_STEP_REFUSED 8
+`define ALK_CSR_IRQ_REPLICA     9
+`define ALK_CSR_IRQ_BLOCKED     10
+`define ALK_CSR_IRQ_LEARN_DROP  11
+`define ALK_CSR_IRQ_PPS         12
+`define ALK_CSR_IRQ_W           13
 
 // reset values
 `define ALK_CSR_ID_VALUE        32'h414C_4B54
