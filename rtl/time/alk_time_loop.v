@@ -5,6 +5,9 @@ module alk_time_loop (
     input  wire                        clk,
     input  wire                        rst,
     input  wire [`ALK_TIME_FULL_W-1:0] time_now,
+    input  wire [    `ALK_STIME_W-1:0] sched_now,
+    input  wire [    `ALK_EPOCH_W-1:0] sched_epoch,
+    input  wire                        step_near,
     /* verilator lint_off UNUSEDSIGNAL */
     // the detection delay is taken to 16 fraction bits
     input  wire [     `ALK_INCR_W-1:0] incr,
@@ -41,6 +44,28 @@ module alk_time_loop (
 
   reg                   toggle_prev_reg;
   reg  [       TFW-1:0] master_reg;
+  reg  [          63:0] master_flat_reg;
+  reg  [           3:0] master_epoch_reg;
+  reg                   master_near_reg;
+  reg  [          63:0] s1_flat_reg;
+  reg  [          32:0] s2_flat_low_reg;
+  reg  [          31:0] s2_flat_high_reg;
+  reg  [          63:0] s3_flat_reg;
+  reg  [          63:0] s4_flat_reg;
+  reg  [           3:0] s1_epoch_reg;
+  reg  [           3:0] s2_epoch_reg;
+  reg  [           3:0] s3_epoch_reg;
+  reg  [           3:0] s4_epoch_reg;
+  reg                   s1_near_reg;
+  reg                   s2_near_reg;
+  reg                   s3_near_reg;
+  reg                   s4_near_reg;
+  reg  [           3:0] s1_mark_epoch_reg;
+  reg  [           3:0] s2_mark_epoch_reg;
+  reg  [           3:0] s3_mark_epoch_reg;
+  reg  [           3:0] s4_mark_epoch_reg;
+  reg  [          63:0] flat_value_reg;
+  reg  [           3:0] epoch_value_reg;
   reg                   master_valid_reg;
 
   // quasi-static terms
@@ -117,6 +142,7 @@ module alk_time_loop (
   reg                   lock_reg;
   reg                   need_reg;
   reg  [        IW-1:0] nom_sent_reg;
+  reg                   mismatch_reg;
 
   wire                  toggle_sync;
   wire                  detect;
@@ -126,6 +152,9 @@ module alk_time_loop (
   wire                  s3_minus;
   wire [          32:0] s3_en;
   wire                  s3_small;
+  wire                  fresh;
+  wire                  straddle;
+  wire                  want_load;
   wire                  take;
   wire                  start_load;
   wire [     ACC_W-1:0] acc_next;
@@ -163,7 +192,10 @@ module alk_time_loop (
 
   always @(posedge clk) begin
     if (detect) begin
-      master_reg <= time_now;
+      master_reg       <= time_now;
+      master_flat_reg  <= sched_now;
+      master_epoch_reg <= sched_epoch;
+      master_near_reg  <= step_near;
     end
   end
 
@@ -182,6 +214,27 @@ module alk_time_loop (
     offset_reg <= incr[39:16] + {1'b0, incr[39:17]} - HALF_NS;
     lead_low_reg <= {1'b0, lead_a[20:0]} - {1'b0, lead_b[20:0]};
     lead_reg <= {lead_a[41:21] - lead_b[41:21] - {20'b0, lead_low_reg[21]}, lead_low_reg[20:0]};
+  end
+
+  // flat load value beside the {seconds, ns} one, with the same lead and carry
+  always @(posedge clk) begin
+    s1_flat_reg <= master_flat_reg;
+    s1_epoch_reg <= master_epoch_reg;
+    s1_near_reg <= master_near_reg;
+    s1_mark_epoch_reg <= mark_data[`ALK_TM_MARK_EPOCH];
+    s2_flat_low_reg  <= {1'b0, s1_flat_reg[31:0]} + {23'b0, lead_reg[41:32]} + {32'b0, s1_value_carry_reg};
+    s2_flat_high_reg <= s1_flat_reg[63:32];
+    s2_epoch_reg <= s1_epoch_reg;
+    s2_near_reg <= s1_near_reg;
+    s2_mark_epoch_reg <= s1_mark_epoch_reg;
+    s3_flat_reg <= {s2_flat_high_reg + {31'd0, s2_flat_low_reg[32]}, s2_flat_low_reg[31:0]};
+    s3_epoch_reg <= s2_epoch_reg;
+    s3_near_reg <= s2_near_reg;
+    s3_mark_epoch_reg <= s2_mark_epoch_reg;
+    s4_flat_reg <= s3_flat_reg;
+    s4_epoch_reg <= s3_epoch_reg;
+    s4_near_reg <= s3_near_reg;
+    s4_mark_epoch_reg <= s3_mark_epoch_reg;
   end
 
   // stage 1: differences of the low parts, load fraction
@@ -264,9 +317,17 @@ module alk_time_loop (
     end
   end
 
+  // a mark whose epoch differs from the master's at its sample straddles a step and is dropped;
+  // two such marks in a row mean the replica missed a step, and it is loaded again
+  assign fresh = s4_valid_reg && (s4_gen_reg == gen_reg);
+  assign straddle = (s4_mark_epoch_reg != s4_epoch_reg) && !acquire_reg;
+
+  // a load is not started from a sample close before a step, because it could land after it
+  assign want_load = acquire_reg || s4_far_reg || straddle;
+  assign take = fresh && (!straddle || mismatch_reg) && !(want_load && s4_near_reg);
+  assign start_load = take && want_load;
+
   // loop filter: mean over 64 marks, the phase takes the whole mean and the rate half of it
-  assign take = s4_valid_reg && (s4_gen_reg == gen_reg);
-  assign start_load = take && (acquire_reg || s4_far_reg);
   assign acc_next = acc_reg + {{(ACC_W - AW) {s4_error_reg[AW-1]}}, s4_error_reg};
   assign mean_abs = mean_reg[AW-1] ? -mean_reg : mean_reg;
   assign trim_step = {mean_reg, 6'b0};
@@ -288,8 +349,15 @@ module alk_time_loop (
       lock_reg        <= 1'b0;
       need_reg        <= 1'b0;
       nom_sent_reg    <= {IW{1'b0}};
+      mismatch_reg    <= 1'b0;
     end else begin
       window_end_reg <= 1'b0;
+
+      if (set_event || start_load) begin
+        mismatch_reg <= 1'b0;
+      end else if (fresh) begin
+        mismatch_reg <= straddle;
+      end
 
       if (set_event) begin
         acquire_reg <= 1'b1;
@@ -361,12 +429,28 @@ module alk_time_loop (
 
   always @(posedge clk) begin
     if (start_load) begin
-      value_reg <= s4_value_reg;
+      value_reg      <= s4_value_reg;
+      flat_value_reg <= s4_flat_reg;
+    end
+    if (rst) begin
+      epoch_value_reg <= 4'd0;
+    end else if (start_load) begin
+      epoch_value_reg <= s4_epoch_reg;
     end
   end
 
   assign corr_valid = need_reg;
-  assign corr_data  = {gen_reg, load_period_reg, value_reg, load_reg, adj_reg, trim_reg, mac_incr};
-  assign lock       = lock_reg;
+  assign corr_data = {
+    epoch_value_reg,
+    flat_value_reg,
+    gen_reg,
+    load_period_reg,
+    value_reg,
+    load_reg,
+    adj_reg,
+    trim_reg,
+    mac_incr
+  };
+  assign lock = lock_reg;
 
 endmodule
