@@ -39,6 +39,8 @@ Modules
    * - ``alk_rr_arb``
      - Round-robin arbiter. The grant is combinational and one-hot. The requester at or after the pointer
        wins, and the pointer moves past the grant when ``advance`` is high.
+   * - ``alk_list_timer``
+     - The 802.1Qbv cycle timer and list config machines of one schedule (see below).
 
 RAM mapping
 ===========
@@ -134,6 +136,151 @@ state of every flop, the port leaves reset and every later reset follows the rul
 either half can come with less overlap. Asserting ``mac_rst`` at power-up as well gives the rules from the
 first reset.
 
+List timer
+==========
+
+``alk_list_timer`` runs the cycle timer and list config state machines of 802.1Qbv (IEEE 802.1Q-2018,
+clause 8.6.9) for one schedule and hands its walker one cycle at a time. The reservation table and the gate
+list walker of every port have one each. All times are schedule time (``ALK_STIME_W`` ns since the PTP
+epoch), tagged with the time epoch in which they hold.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``sched_now``, ``sched_epoch``, ``step_pending``, ``step_at``, ``step_offset``, ``step_epoch``
+     - in
+     - Schedule time and the pending step, from ``alk_time``.
+   * - ``lookahead``
+     - in
+     - How far ahead of ``sched_now`` the walker works, in ns.
+   * - ``view_time``, ``view_epoch``
+     - out
+     - The walker's time, ``sched_now`` plus ``lookahead`` six cycles late. Once it passes ``step_at`` of
+       a pending step it continues in the step's epoch, moved by the step.
+   * - ``commit_valid``, ``commit_time``
+     - in
+     - Commit of this schedule and its CurrentTime.
+   * - ``adm_base``, ``adm_cycle``, ``adm_ext``, ``adm_len``, ``adm_enable``
+     - in
+     - Admin parameters, taken at ``commit_valid``.
+   * - ``calc_req_*``, ``calc_resp_*``
+     - in, out
+     - Client port of the cycle-start calculator. One request is outstanding at a time.
+   * - ``cycle_valid``, ``cycle_ready``
+     - out, in
+     - Handshake of the next cycle. Its fields hold until it is taken.
+   * - ``cycle_start``, ``cycle_end``
+     - out
+     - Start of the list and the exclusive end of the cycle. All ones means no end.
+   * - ``cycle_from``
+     - out
+     - First instant the walker is responsible for. Equal to ``cycle_start`` except after a step, a time
+       set or a late start.
+   * - ``cycle_bank``, ``cycle_len``, ``cycle_idle``, ``cycle_epoch``
+     - out
+     - List bank and length, no list to walk, epoch of every time of the cycle.
+   * - ``cut_valid``, ``cut_end``
+     - out
+     - The cycle taken last now ends at ``cut_end``.
+   * - ``restart``
+     - out
+     - Pulse before the first cycle of a new epoch.
+   * - ``pending``, ``change_time``
+     - out
+     - ConfigPending and ConfigChangeTime.
+   * - ``oper_base``, ``oper_cycle``, ``oper_ext``, ``oper_len``, ``oper_valid``
+     - out
+     - Operational parameters and whether an enabled schedule is operational.
+   * - ``evt_change_error``, ``bank_swap``
+     - out
+     - Pulses: ConfigChangeError, and the admin bank became operational.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``alk_list_timer_view``
+     - The view time pipeline.
+   * - ``alk_list_timer_change``
+     - Admin parameters taken at a commit, the change time, the position after a step or a time set, and
+       the calculator client.
+   * - ``alk_list_timer_seq``
+     - The cycle sequencer. It prepares the next cycle, offers it to the walker and keeps the schedule of
+       the cycles handed out.
+   * - ``alk_list_timer_status``
+     - ``pending`` and the operational parameters seen by software.
+   * - ``alk_list_timer_add``
+     - Two-stage 64-bit adder with a registered carry. The change unit and the sequencer have one each.
+
+The change unit alters the sequencer's state only under a lock. It raises the lock request, the sequencer
+grants it while waiting and neither prepares nor offers a cycle until the request falls. Under the lock the
+change unit reads the cycle taken last, cuts it, drops a prepared cycle or abandons the epoch after a time
+set. The calculator round trip of a commit or a step runs outside the lock, so the walker keeps receiving
+cycles of the schedule in force while the calculator answers, up to its worst queue of 20.5 us.
+
+Walking a cycle
+---------------
+
+A cycle is offered once ``view_time`` has reached ``cycle_from`` in ``cycle_epoch``, so about ``lookahead``
+before it begins. Entry i begins at ``cycle_start`` plus the intervals of the entries before it. Entries that
+begin at or after ``cycle_end`` are not executed, and the last executed entry holds until ``cycle_end``, which
+covers both a list shorter than the cycle and an extended cycle. When ``cycle_from`` is later than
+``cycle_start`` the walker skips the entries that end at or before it and sends the state in force at
+``cycle_from`` as a NOW event. An idle cycle carries no list, and the initial state holds from ``cycle_from``
+to ``cycle_end``.
+
+A cut shortens the cycle taken last. It arrives at least 12 us before its new end, which is the commit or
+step lead less the calculator's worst queue, and never in a cycle in which a cycle is offered. ``restart``
+precedes the first cycle of a new epoch. After a step the old cycle has already been cut at ``step_at``. After
+a time set the cycle in progress is abandoned.
+
+Bank 0 is operational after reset, and every change makes the other bank operational. The first cycle of a
+new schedule carries the new bank, lookahead before the change. ``pending`` falls, ``oper_*`` change and
+``bank_swap`` pulses when ``sched_now`` reaches the instant of the change in its epoch.
+
+Rules
+-----
+
+At a commit the change time T is AdminBaseTime if that is not before the commit's CurrentTime, else the
+first AdminBaseTime plus a multiple of AdminCycleTime that is not before it, from the calculator. A commit
+with AdminCycleTime 0, or enabled with length 0, pulses ``evt_change_error`` and sets nothing. So does a
+change time less than 64 ns ahead of ``view_time``, because the walker may already be past it. A commit
+while ``pending`` is high is ignored.
+
+A cycle that starts at S while a change is pending, with the commit's CurrentTime at or before S, ends at T
+if T is at most S plus OperCycleTime plus OperCycleTimeExtension (the last cycle is extended or truncated),
+and otherwise after OperCycleTime. A change whose T falls inside a cycle that started before the commit ends
+that cycle at T, whether the walker has already taken that cycle (it is cut) or not. The new schedule's first
+cycle starts at T. Without an operational schedule the initial state holds until T.
+
+Until the calculator has answered, cycles of the schedule in force are handed out as long as they begin
+before the commit's CurrentTime, and a cycle handed out meanwhile that runs past T is cut once T is known.
+With the commit lead and the worst queue the walker never reaches CurrentTime before the answer. A commit and
+a step that arrive within one lead of each other are worked out one after the other, so the leads cover the
+pair only while the calculator's queue stays below half its worst.
+
+A step ends the cycle in progress at ``step_at``. From there the walker continues at the landing time
+``step_at`` plus the offset in the new epoch, in the cycle in progress at that time (from the calculator),
+with ``cycle_from`` at the landing time. A pending change stays pending across a step, and at every later
+cycle start counts as pending since before it. A change with T at or before ``step_at`` is made at T, before
+the step, and the step keeps the new schedule. A change with T after ``step_at`` and at or before the landing
+time is made at the step, and ``pending`` falls when the step is applied. A landing before the
+operational base time gives an idle cycle up to the base time. A commit made while a step is pending has its
+CurrentTime moved by the step, because it falls after ``step_at``. A time set is handled like a step that
+lands at the view time in which it is first seen.
+
+Each cycle takes about 14 cycles to prepare, so cycles down to 32 ns are kept up with.
+
 Tests
 =====
 
@@ -162,3 +309,16 @@ Tests
    * - ``lib_ram``, ``lib_ram_asap7``
      - Both RAMs against an array model, behavioural and mapped to macros, including same-address reads and
        writes.
+   * - ``list_timer``, ``list_timer_seed2``
+     - Cycles handed out and cut against a reference model of the 802.1Qbv machines: a change with no
+       old schedule and base time in the past, an extended and a truncated last cycle, steps forward and
+       backward by 1 ns to 1 s landing inside cycles, a step past a pending change time, a commit while
+       a step is pending, a landing before the base time, 32 ns cycles, refused commits, a disabled
+       schedule, a change shortly before a step, and time sets forward and backward. A running schedule is
+       changed with the base time in the past and T inside the old cycle in progress at CurrentTime, once
+       in a cycle already taken (cut), once in one not yet taken and once at the end of a taken cycle. The
+       changes and two steps are repeated with every calculator answer 20.5 us late. Every cycle arrives at
+       least 1,600 ns ahead and every cut 12 us ahead, ``pending`` falls within 8 ns of the change, and
+       after a time set the walker resumes within 500 ns after the set time plus ``lookahead``.
+   * - ``list_timer_random_init``
+     - The same from a random state of every flop of the list timer.
