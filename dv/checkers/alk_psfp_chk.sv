@@ -1,11 +1,12 @@
+`include "alk_defs.vh"
+`include "alk_psfp.vh"
+
 module alk_psfp_chk #(
     parameter NUM_PORTS = 16
 ) (
     input logic                 clk,
     input logic                 rst,
     input logic                 init_done,
-    input logic [NUM_PORTS-1:0] queue_wr_valid,
-    input logic [NUM_PORTS-1:0] queue_wr_ready,
     input logic [NUM_PORTS-1:0] s_tail_valid,
     input logic [NUM_PORTS-1:0] s_tail_ready,
     input logic [NUM_PORTS-1:0] m_verdict_valid,
@@ -13,41 +14,35 @@ module alk_psfp_chk #(
     input logic                 m_learn_ready,
     input logic [         63:0] m_learn_data,
     input logic                 s_res_valid,
-    input logic                 h1_valid_reg,
-    input logic                 h3_valid_reg,
-    input logic                 tbl_sid_en,
-    input logic                 tbl_filter_en,
     input logic                 tbl_cmd_valid,
     input logic [          3:0] tbl_cmd_table,
-    input logic                 tbl_done
+    input logic                 tbl_done,
+    input logic                 pst_valid
 );
 
   logic [1:0] pending_reg;
-  logic [2:0] joined_reg;
+  logic [3:0] joined_reg;
 
-  // frames joined less verdicts sent, bounded by the two verdict stages
+  // frames joined less verdicts sent, bounded by the stages of the tail phase
   always_ff @(posedge clk) begin
     if (rst) begin
-      joined_reg <= 3'd0;
+      joined_reg <= 4'd0;
     end else begin
       joined_reg <= joined_reg + |(s_tail_valid & s_tail_ready) - |m_verdict_valid;
     end
   end
 
   a_one_verdict_per_frame :
-  assert property (@(posedge clk) disable iff (rst) joined_reg <= 3'd2);
+  assert property (@(posedge clk) disable iff (rst) joined_reg <= 4'd13);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       pending_reg <= 2'd0;
     end else begin
-      pending_reg <= pending_reg + (tbl_cmd_valid && (tbl_cmd_table == 4'd2 || tbl_cmd_table == 4'd3))
+      pending_reg <= pending_reg + (tbl_cmd_valid && (tbl_cmd_table inside {4'd2, 4'd3, 4'd4, 4'd5, 4'd8}))
           - tbl_done;
     end
   end
-
-  a_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (rst) (queue_wr_valid & ~queue_wr_ready) == '0);
 
   a_tail_ready_with_valid :
   assert property (@(posedge clk) disable iff (rst) (s_tail_ready & ~s_tail_valid) == '0);
@@ -67,6 +62,26 @@ module alk_psfp_chk #(
   a_no_result_in_init :
   assert property (@(posedge clk) disable iff (rst) !init_done |-> !s_res_valid);
 
+  a_done_answers_command :
+  assert property (@(posedge clk) disable iff (rst) tbl_done |-> pending_reg == 2'd1);
+
+  a_pst_with_verdict :
+  assert property (@(posedge clk) disable iff (rst) pst_valid |-> |m_verdict_valid);
+
+  a_one_command_at_a_time :
+  assert property (@(posedge clk) disable iff (rst) pending_reg <= 2'd1);
+
+endmodule
+
+module alk_psfp_head_chk (
+    input logic clk,
+    input logic rst,
+    input logic h1_valid_reg,
+    input logic h3_valid_reg,
+    input logic tbl_sid_en,
+    input logic tbl_filter_en
+);
+
   // table access only takes memory cycles the lookups leave free
   a_sid_port_free :
   assert property (@(posedge clk) disable iff (rst) h1_valid_reg |-> !tbl_sid_en);
@@ -74,34 +89,113 @@ module alk_psfp_chk #(
   a_filter_port_free :
   assert property (@(posedge clk) disable iff (rst) h3_valid_reg |-> !tbl_filter_en);
 
-  a_done_answers_command :
-  assert property (@(posedge clk) disable iff (rst) tbl_done |-> pending_reg == 2'd1);
+endmodule
 
-  a_one_command_at_a_time :
-  assert property (@(posedge clk) disable iff (rst) pending_reg <= 2'd1);
+module alk_psfp_tail_chk #(
+    parameter NUM_PORTS = 16
+) (
+    input logic                 clk,
+    input logic                 rst,
+    input logic [NUM_PORTS-1:0] queue_wr_valid,
+    input logic [NUM_PORTS-1:0] queue_wr_ready,
+    input logic                 meter_read,
+    input logic                 meter_grant_ok,
+    input logic                 meter_busy_hit
+);
+
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (rst) (queue_wr_valid & ~queue_wr_ready) == '0);
+
+  // a metered frame reads its meter only in a free cycle and never while the meter is updated
+  a_meter_read_slot :
+  assert property (@(posedge clk) disable iff (rst) meter_read |-> $past(
+      meter_grant_ok
+  ) && !$past(
+      meter_busy_hit
+  ));
+
+endmodule
+
+module alk_psfp_gate_chk (
+    input logic clk,
+    input logic rst,
+    input logic step_pending,
+    input logic step_apply,
+    input logic step_armed,
+    input logic all_switched,
+    input logic phase,
+    input logic sum_pool_grant,
+    input logic sum_clean,
+    input logic sum_read,
+    input logic tbl_pool_write
+);
+
+  // every gate has taken its stepped walk when an announced step applies
+  a_step_ready :
+  assert property (@(posedge clk) disable iff (rst) step_apply && step_pending |-> step_armed && all_switched);
+
+  // the sums are read only while they match the pool, and the pool does not change under a step
+  a_sum_read_clean :
+  assert property (@(posedge clk) disable iff (rst) sum_read |-> sum_clean);
+
+  a_no_pool_write_in_step :
+  assert property (@(posedge clk) disable iff (rst) step_pending |-> !tbl_pool_write);
+
+  a_sum_pool_even :
+  assert property (@(posedge clk) disable iff (rst) sum_pool_grant |-> !phase);
 
 endmodule
 
 bind alk_psfp alk_psfp_chk #(
     .NUM_PORTS(NUM_PORTS)
 ) u_psfp_chk (
-    .clk            (clk),
-    .rst            (rst),
-    .init_done      (init_done),
-    .queue_wr_valid (queue_wr_valid),
-    .queue_wr_ready (queue_wr_ready),
-    .s_tail_valid   (s_tail_valid),
-    .s_tail_ready   (s_tail_ready),
+    .clk(clk),
+    .rst(rst),
+    .init_done(init_done),
+    .s_tail_valid(s_tail_valid),
+    .s_tail_ready(s_tail_ready),
     .m_verdict_valid(m_verdict_valid),
-    .m_learn_valid  (m_learn_valid),
-    .m_learn_ready  (m_learn_ready),
-    .m_learn_data   (m_learn_data),
-    .s_res_valid    (s_res_valid),
-    .h1_valid_reg   (h1_valid_reg),
-    .h3_valid_reg   (h3_valid_reg),
-    .tbl_sid_en     (tbl_sid_en),
-    .tbl_filter_en  (tbl_filter_en),
-    .tbl_cmd_valid  (tbl_cmd_valid),
-    .tbl_cmd_table  (tbl_cmd_table),
-    .tbl_done       (tbl_done)
+    .m_learn_valid(m_learn_valid),
+    .m_learn_ready(m_learn_ready),
+    .m_learn_data(m_learn_data),
+    .s_res_valid(s_res_valid),
+    .tbl_cmd_valid(tbl_cmd_valid),
+    .tbl_cmd_table(tbl_cmd_table),
+    .tbl_done(tbl_done),
+    .pst_valid(pst_valid)
+);
+
+bind alk_psfp_head alk_psfp_head_chk u_head_chk (
+    .clk(clk),
+    .rst(rst),
+    .h1_valid_reg(h1_valid_reg),
+    .h3_valid_reg(h3_valid_reg),
+    .tbl_sid_en(tbl_sid_en),
+    .tbl_filter_en(tbl_filter_en)
+);
+
+bind alk_psfp_tail alk_psfp_tail_chk #(
+    .NUM_PORTS(NUM_PORTS)
+) u_tail_chk (
+    .clk(clk),
+    .rst(rst),
+    .queue_wr_valid(s_queue_valid),
+    .queue_wr_ready(queue_wr_ready),
+    .meter_read(decide_valid_reg && decide_queue_reg[`ALK_PSQ_METER_EN]),
+    .meter_grant_ok(meter_grant_ok),
+    .meter_busy_hit(join_grant_any && join_queue[`ALK_PSQ_METER_EN] && meter_busy[join_queue[`ALK_PSQ_METER+:MW]])
+);
+
+bind alk_psfp_gate alk_psfp_gate_chk u_gate_chk (
+    .clk(clk),
+    .rst(rst),
+    .step_pending(step_pending),
+    .step_apply(step_apply),
+    .step_armed(step_armed),
+    .all_switched(&switched_reg),
+    .phase(phase_reg),
+    .sum_pool_grant(sum_pool_grant),
+    .sum_clean(sum_clean),
+    .sum_read(sum_read),
+    .tbl_pool_write(tbl_pool_grant && tbl_write)
 );

@@ -1,0 +1,162 @@
+`include "alk_defs.vh"
+`include "alk_psfp.vh"
+
+module alk_psfp_gate_commit (
+    input  wire                       clk,
+    input  wire                       rst,
+    input  wire                       phase,
+    input  wire                       commit_valid,
+    input  wire [               63:0] commit_time,
+    input  wire                       pending,
+    input  wire [  `ALK_SG_GATES-1:0] dirty,
+    input  wire [              127:0] adm0_rdata,
+    input  wire [`ALK_SGP_CTRL_W-1:0] adm1_rdata,
+    output wire                       calc_want,
+    input  wire                       calc_ready,
+    input  wire                       calc_resp,
+    input  wire                       calc_future,
+    input  wire [               63:0] calc_start,
+    output wire [               63:0] calc_base,
+    output wire [               31:0] calc_cycle,
+    output wire                       busy,
+    output wire                       start,
+    output wire                       adm_read,
+    output wire                       change_write,
+    output wire [ `ALK_SG_GATE_W-1:0] gate,
+    output wire [               63:0] change_time,
+    output wire [               63:0] current_time,
+    output wire                       change_error
+);
+
+  localparam GW = `ALK_SG_GATE_W;
+  localparam GN = `ALK_SG_GATES;
+  localparam LW = `ALK_SG_LEN_W;
+  localparam [31:0] MIN_NS = `ALK_SG_MIN_NS;
+
+  localparam [3:0] C_IDLE = 4'd0;
+  localparam [3:0] C_SCAN = 4'd1;
+  localparam [3:0] C_ADM = 4'd2;
+  localparam [3:0] C_ADM_DATA = 4'd3;
+  localparam [3:0] C_REQ = 4'd4;
+  localparam [3:0] C_RESP = 4'd5;
+  localparam [3:0] C_SUM = 4'd6;
+  localparam [3:0] C_WRITE = 4'd7;
+  localparam [3:0] C_NEXT = 4'd8;
+
+  reg [3:0] state_reg;
+  reg [GN-1:0] commit_set_reg;
+  reg [GW-1:0] gate_reg;
+  reg [63:0] commit_time_reg;
+  reg [63:0] base_reg;
+  reg [31:0] cycle_reg;
+  reg [63:0] start_reg;
+  reg future_reg;
+  reg [32:0] sum_lo_reg;
+  reg same_reg;
+  reg [63:0] change_reg;
+  reg error_reg;
+
+  wire enable = adm1_rdata[`ALK_SGP_ENABLE];
+  wire bad = (adm1_rdata[`ALK_SGP_LEN] == {LW{1'b0}}) || (adm0_rdata[`ALK_SGP_CYCLE] < MIN_NS);
+  wire take = (state_reg == C_IDLE) && commit_valid && !pending;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg      <= C_IDLE;
+      commit_set_reg <= {GN{1'b0}};
+      gate_reg       <= {GW{1'b0}};
+      error_reg      <= 1'b0;
+    end else begin
+      error_reg <= 1'b0;
+      case (state_reg)
+        C_IDLE: begin
+          if (take) begin
+            commit_set_reg <= dirty;
+            gate_reg       <= {GW{1'b0}};
+            state_reg      <= C_SCAN;
+          end
+        end
+        C_SCAN: begin
+          state_reg <= commit_set_reg[gate_reg] ? C_ADM : C_NEXT;
+        end
+        C_ADM: begin
+          if (phase) begin
+            state_reg <= C_ADM_DATA;
+          end
+        end
+        C_ADM_DATA: begin
+          if (!enable) begin
+            state_reg <= C_WRITE;
+          end else if (bad) begin
+            error_reg <= 1'b1;
+            state_reg <= C_NEXT;
+          end else begin
+            state_reg <= C_REQ;
+          end
+        end
+        C_REQ: begin
+          if (calc_ready) begin
+            state_reg <= C_RESP;
+          end
+        end
+        C_RESP: begin
+          if (calc_resp) begin
+            state_reg <= C_SUM;
+          end
+        end
+        C_SUM: begin
+          state_reg <= C_WRITE;
+        end
+        C_WRITE: begin
+          if (phase) begin
+            state_reg <= C_NEXT;
+          end
+        end
+        default: begin
+          gate_reg  <= gate_reg + 1'b1;
+          state_reg <= (gate_reg == GN[GW-1:0] - 1'b1) ? C_IDLE : C_SCAN;
+        end
+      endcase
+    end
+  end
+
+  // change time: base in the future, the start of the cycle in progress if it is now, else the next
+  always @(posedge clk) begin
+    if (take) begin
+      commit_time_reg <= commit_time;
+    end
+    if (state_reg == C_ADM_DATA) begin
+      base_reg   <= adm0_rdata[`ALK_SGP_BASE];
+      cycle_reg  <= adm0_rdata[`ALK_SGP_CYCLE];
+      change_reg <= commit_time_reg;
+    end
+    if (state_reg == C_RESP) begin
+      start_reg  <= calc_start;
+      future_reg <= calc_future;
+      same_reg   <= calc_start == commit_time_reg;
+      sum_lo_reg <= {1'b0, calc_start[31:0]} + {1'b0, cycle_reg};
+    end
+    if (state_reg == C_SUM) begin
+      if (future_reg || same_reg) begin
+        change_reg <= start_reg;
+      end else begin
+        change_reg <= {start_reg[63:32] + {31'd0, sum_lo_reg[32]}, sum_lo_reg[31:0]};
+      end
+    end
+  end
+
+  wire unused_adm = &{1'b0, adm0_rdata[`ALK_SGP_EXT], adm1_rdata};
+
+  assign calc_want    = state_reg == C_REQ;
+  assign calc_base    = base_reg;
+  assign calc_cycle   = cycle_reg;
+  assign busy         = state_reg != C_IDLE;
+  assign start        = take;
+  assign adm_read     = (state_reg == C_ADM) && phase;
+  assign change_write = (state_reg == C_WRITE) && phase;
+  assign gate         = gate_reg;
+  assign change_time  = change_reg;
+  assign current_time = commit_time_reg;
+  assign change_error = error_reg;
+
+endmodule

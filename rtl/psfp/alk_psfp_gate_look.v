@@ -1,0 +1,158 @@
+`include "alk_defs.vh"
+`include "alk_psfp.vh"
+
+module alk_psfp_gate_look (
+    input  wire                      clk,
+    input  wire                      rst,
+    input  wire                      sweep_active,
+    input  wire [`ALK_SG_GATE_W-1:0] sweep_index,
+    input  wire                      write_valid,
+    input  wire [`ALK_SG_GATE_W-1:0] write_gate,
+    input  wire [    `ALK_SGT_W-1:0] write_slot,
+    input  wire                      look_valid,
+    input  wire [`ALK_SG_GATE_W-1:0] look_gate,
+    input  wire [              63:0] look_time,
+    input  wire [  `ALK_EPOCH_W-1:0] look_epoch,
+    output wire [    `ALK_SGS_W-1:0] look_state
+);
+
+  localparam GW = `ALK_SG_GATE_W;
+  localparam GN = `ALK_SG_GATES;
+  localparam SW = `ALK_SG_SLOT_W;
+  localparam SN = `ALK_SG_SLOTS;
+  localparam EW = `ALK_EPOCH_W;
+  localparam SLOT_W = `ALK_SGT_W;
+  localparam SGS_W = `ALK_SGS_W;
+
+  // newest slot of every gate
+  reg     [SW-1:0] head_reg                                 [0:GN-1];
+  wire    [SW-1:0] write_head = head_reg[write_gate] + 1'b1;
+  integer          g;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (g = 0; g < GN; g = g + 1) begin
+        head_reg[g] <= {SW{1'b0}};
+      end
+    end else if (!sweep_active && write_valid) begin
+      head_reg[write_gate] <= write_head;
+    end
+  end
+
+  // slots, one RAM each; the sweep opens every gate in every slot
+  wire    [SLOT_W-1:0] slot_rdata [0:SN-1];
+  reg     [    SN-1:0] slot_wen;
+  reg     [    GW-1:0] slot_waddr;
+  reg     [SLOT_W-1:0] slot_wdata;
+  integer              s;
+
+  always @(*) begin
+    slot_waddr = write_gate;
+    slot_wdata = write_slot;
+    slot_wen   = {SN{1'b0}};
+    if (sweep_active) begin
+      slot_waddr                   = sweep_index;
+      slot_wdata                   = {SLOT_W{1'b0}};
+      slot_wdata[64+`ALK_SGS_OPEN] = 1'b1;
+      slot_wen                     = {SN{1'b1}};
+    end else if (write_valid) begin
+      for (s = 0; s < SN; s = s + 1) begin
+        slot_wen[s] = (write_head == s[SW-1:0]);
+      end
+    end
+  end
+
+  genvar r;
+  generate
+    for (r = 0; r < SN; r = r + 1) begin : g_slot
+      alk_ram_1r1w #(
+          .DEPTH (GN),
+          .WIDTH (SLOT_W),
+          .ADDR_W(GW)
+      ) u_slot (
+          .clk  (clk),
+          .ren  (look_valid),
+          .raddr(look_gate),
+          .rdata(slot_rdata[r]),
+          .wen  (slot_wen[r]),
+          .waddr(slot_waddr),
+          .wdata(slot_wdata)
+      );
+    end
+  endgenerate
+
+  function [2:0] half_cmp;
+    input [63:0] a;
+    input [63:0] b;
+    begin
+      half_cmp = {a[63:32] < b[63:32], a[63:32] == b[63:32], a[31:0] < b[31:0]};
+    end
+  endfunction
+
+  function less;
+    input [2:0] h;
+    begin
+      less = h[2] || (h[1] && h[0]);
+    end
+  endfunction
+
+  // lookup: the newest slot at or before the stamp
+  reg [  63:0] look1_time_reg;
+  reg [EW-1:0] look1_epoch_reg;
+  reg [SW-1:0] look1_head_reg;
+
+  always @(posedge clk) begin
+    look1_time_reg  <= look_time;
+    look1_epoch_reg <= look_epoch;
+    look1_head_reg  <= head_reg[look_gate];
+  end
+
+  // A slot of the stamp's epoch is compared by time. A slot of the next epoch was written ahead
+  // by a stepped walk and lies after the stamp, and a slot of any other epoch lies before it.
+  reg [      2:0] look2_cmp_reg  [0:SN-1];
+  reg [   SN-1:0] look2_same_reg;
+  reg [   SN-1:0] look2_next_reg;
+  reg [SGS_W-1:0] look2_state_reg[0:SN-1];
+  reg [   SW-1:0] look2_head_reg;
+
+  always @(posedge clk) begin
+    look2_head_reg <= look1_head_reg;
+    for (s = 0; s < SN; s = s + 1) begin
+      look2_cmp_reg[s]   <= half_cmp(look1_time_reg, slot_rdata[s][63:0]);
+      look2_same_reg[s]  <= slot_rdata[s][SLOT_W-1-:EW] == look1_epoch_reg;
+      look2_next_reg[s]  <= slot_rdata[s][SLOT_W-1-:EW] == look1_epoch_reg + 1'b1;
+      look2_state_reg[s] <= slot_rdata[s][64+:SGS_W];
+    end
+  end
+
+  reg     [SGS_W-1:0] look_pick;
+  reg                 look_found;
+  reg     [   SW-1:0] look_slot;
+  reg                 look_before;
+  integer             a;
+
+  always @(*) begin
+    look_slot   = look2_head_reg + 1'b1;
+    look_pick   = look2_state_reg[look_slot];
+    look_found  = 1'b0;
+    look_before = 1'b0;
+    for (a = 0; a < SN; a = a + 1) begin
+      look_slot = look2_head_reg - a[SW-1:0];
+      look_before = look2_same_reg[look_slot] ? !less(look2_cmp_reg[look_slot]) :
+          !look2_next_reg[look_slot];
+      if (!look_found && look_before) begin
+        look_found = 1'b1;
+        look_pick  = look2_state_reg[look_slot];
+      end
+    end
+  end
+
+  reg [SGS_W-1:0] look3_state_reg;
+
+  always @(posedge clk) begin
+    look3_state_reg <= look_pick;
+  end
+
+  assign look_state = look3_state_reg;
+
+endmodule
