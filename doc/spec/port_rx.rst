@@ -5,9 +5,9 @@ Receive port (alk_port_rx)
 Each port has one receive unit. In the MAC domain it accepts the frame beats of the MAC's AXI4-Stream
 channel, stamps each frame with the replica time of its first beat and writes every beat into an
 asynchronous FIFO. In the core domain it reads one beat per cycle, passes the beats on to the input buffer,
-and parses the start of each frame. For every frame it sends one header request to the forwarding
-database, one tail report to ``alk_psfp`` and, for an error-free PTP event message, one rx time stamp
-record to ``alk_time``.
+and parses the start of each frame. For every frame of at least 64 bytes it sends one header request to the
+forwarding database, one tail report to ``alk_psfp`` and, for an error-free PTP event message, one rx time
+stamp record to ``alk_time``. A shorter frame (runt) ends in the unit with a runt event.
 
 The unit never back-pressures the MAC outside reset. The MAC writes at most one beat per 6.4 ns and the
 core reads one beat per 1.875 ns, so the crossing FIFO of eight words never fills.
@@ -38,6 +38,14 @@ Ports
      - in
      - 80, 1
      - Replica time ``{seconds[47:0], nanoseconds[31:0]}`` in the MAC domain, and its lock flag.
+   * - ``mac_sched_ns``
+     - in
+     - 64
+     - Replica schedule time in ns, in the MAC domain and the same cycle as ``mac_time``.
+   * - ``mac_epoch``
+     - in
+     - 4
+     - Time epoch of the replica, in the same cycle as ``mac_sched_ns``.
    * - ``core_ready``
      - in
      - 1
@@ -69,7 +77,7 @@ Ports
      - Beat stream to ``alk_ibuf``, without ready.
    * - ``m_hdr_valid``, ``m_hdr_ready``, ``m_hdr_data``
      - out, in, out
-     - 1, 1, 211
+     - 1, 1, 275
      - Header request (``ALK_HDR_*``).
    * - ``m_tail_valid``, ``m_tail_ready``, ``m_tail_data``
      - out, in, out
@@ -79,6 +87,10 @@ Ports
      - out
      - 1, 100
      - Rx time stamp record (``ALK_TSREC_*``), a one-cycle pulse.
+   * - ``evt_runt``, ``evt_runt_error``
+     - out
+     - 1, 1
+     - A runt ended (one-cycle pulse), and whether it had the error flag or was cut by a port reset.
 
 MAC side
 ========
@@ -118,8 +130,9 @@ Header request
 The parser reads the first four beats of every frame into registers. The outer tag is present when bytes
 12 and 13 hold 0x8100 or 0x88A8, and an inner tag is present when the outer tag is followed by 0x8100. The
 payload starts at byte ``P``, which is 14 with no tag, 18 with one and 22 with two. The header request is
-sent one cycle after the beat that completes byte ``P - 1`` leaves on ``m_beat_*``, or, when the frame ends
-earlier, one cycle after its last beat with ``ALK_HDR_SHORT`` set.
+sent one cycle after the beat that completes byte 63 leaves on ``m_beat_*``. It waits for byte 63 so that a
+runt never reaches ``alk_fdb`` or ``alk_psfp``, and runts at line rate on every port cannot outrun the
+lookup. The header is always complete by then.
 
 .. list-table::
    :header-rows: 1
@@ -139,10 +152,13 @@ earlier, one cycle after its last beat with ``ALK_HDR_SHORT`` set.
    * - ``EXPRESS``
      - The express marker of the first beat.
    * - ``SHORT``
-     - The frame ended before byte ``P - 1``. The fields above are then undefined, except ``EXPRESS`` and
-       ``TS``.
+     - Always 0.
    * - ``TS``
      - ``mac_time`` at the first beat.
+   * - ``TSNS``
+     - ``mac_sched_ns`` at the first beat.
+   * - ``EPOCH``
+     - ``mac_epoch`` at the first beat, so the policer can tell the two sides of a time step apart.
 
 PTP event detection
 ===================
@@ -187,6 +203,17 @@ An rx time stamp record ``{SEQID, MSGTYPE, TS}`` is sent in the same cycle for a
 ``ERR``, ``RUNT`` and ``LONG`` clear, when ``mac_time_valid`` was high at its first beat. A time stamp taken
 from a replica that is not locked carries no usable time, so none is sent.
 
+Runts
+=====
+
+A frame whose length at its last beat is below 64 bytes is a runt. Its beats still go to ``alk_ibuf`` with
+the error flag on the last one, and the input buffer frees it without a verdict. No header request, tail
+report or time stamp record is sent. ``evt_runt`` pulses one cycle after the tail report would have been
+written, with ``evt_runt_error`` set when the MAC's error flag was set or the frame was cut by a port reset.
+The counters count a runt as a received frame dropped for ``RX_ERR`` when ``evt_runt_error`` is set and
+for ``RUNT`` otherwise, the order in which a verdict gives the reasons. ``cfg_max_len`` must be at least
+64.
+
 Queues and rates
 ================
 
@@ -194,7 +221,7 @@ Header requests and tail reports wait in their own FIFOs of eight entries, so ba
 ``alk_fdb`` and ``alk_psfp`` loses nothing. A bound checker asserts that neither FIFO is written while
 full. A 64-byte frame with its preamble and the minimum inter-frame gap takes 36 core cycles at line rate,
 so the depth covers bursts as long as fdb and psfp each serve the port at least once every 32 cycles on
-average. A MAC that sends a long run of runts faster than that can fill them, which the checker reports.
+average. Runts take no entry, so no run of them can fill either FIFO.
 
 .. list-table::
    :header-rows: 1
@@ -203,7 +230,7 @@ average. A MAC that sends a long run of runts faster than that can fill them, wh
      - Cycles
    * - FIFO output to ``m_beat_valid``
      - 2 core cycles
-   * - Completing beat on ``m_beat_*`` to ``m_hdr_valid``
+   * - Beat with byte 63 on ``m_beat_*`` to ``m_hdr_valid``
      - 1 core cycle, when the header FIFO is empty
    * - Last beat on ``m_beat_*`` to ``m_tail_valid`` and ``m_rxts_valid``
      - 1 core cycle, when the tail FIFO is empty
@@ -217,9 +244,9 @@ Reset
 
 ``port_rst_core`` and ``port_rst_mac`` reset the two halves of the crossing FIFO together. The core side
 stops reading at once. When a frame has started on ``m_beat_*`` and has not ended, the unit closes it with
-one beat that has ``last`` and ``error`` set and a keep of zero, sends its header request if it was not sent
-yet (with ``SHORT`` when the header was incomplete), and writes its tail report with ``ERR`` set and
-``LEN`` equal to the bytes forwarded. The closing beat leaves within three core cycles of the reset, and the
+one beat that has ``last`` and ``error`` set and a keep of zero. When 64 bytes had been forwarded it writes
+the tail report with ``ERR`` set and ``LEN`` equal to the bytes forwarded, and a shorter frame ends as a
+runt with ``evt_runt_error`` set. The closing beat leaves within three core cycles of the reset, and the
 port is then silent until both halves are out of reset. Beats still in the FIFO are lost, and a frame none
 of whose beats had been read leaves no trace. ``s_rx_tready`` stays low while ``port_rst_mac`` is
 asserted.

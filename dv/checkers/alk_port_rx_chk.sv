@@ -16,7 +16,7 @@ module alk_port_rx_chk (
     input logic         m_beat_error,
     input logic         m_hdr_valid,
     input logic         m_hdr_ready,
-    input logic [210:0] m_hdr_data,
+    input logic [274:0] m_hdr_data,
     input logic         m_tail_valid,
     input logic         m_tail_ready,
     input logic [ 34:0] m_tail_data,
@@ -24,23 +24,26 @@ module alk_port_rx_chk (
     input logic         hdr_fifo_ready,
     input logic         hdr_done_reg,
     input logic         end_reg,
+    input logic         end_runt_reg,
+    input logic         tail_push,
+    input logic         evt_runt,
     input logic         tail_fifo_ready
 );
 
-  // headers sent less tails written, never more than the frame in progress
+  // headers sent less tails written, never more than the frame in progress; runts have neither
   logic [1:0] hdr_ahead_reg;
 
   always_ff @(posedge clk_core) begin
     if (rst_core) begin
       hdr_ahead_reg <= 2'd0;
     end else begin
-      hdr_ahead_reg <= hdr_ahead_reg + hdr_issue - end_reg;
+      hdr_ahead_reg <= hdr_ahead_reg + hdr_issue - tail_push;
     end
   end
 
   a_one_header_per_frame :
   assert property (@(posedge clk_core) disable iff (rst_core)
-      (hdr_ahead_reg + hdr_issue - end_reg) inside {2'd0, 2'd1});
+      (hdr_ahead_reg + hdr_issue - tail_push) inside {2'd0, 2'd1});
 
   // mac side
   a_no_ready_in_reset :
@@ -63,7 +66,16 @@ module alk_port_rx_chk (
   assert property (@(posedge clk_core) disable iff (rst_core) hdr_issue |-> hdr_fifo_ready);
 
   a_tail_fifo_no_overflow :
-  assert property (@(posedge clk_core) disable iff (rst_core) end_reg |-> tail_fifo_ready);
+  assert property (@(posedge clk_core) disable iff (rst_core) tail_push |-> tail_fifo_ready);
+
+  // a runt ends with its own event and leaves no tail
+  a_runt_no_tail :
+  assert property (@(posedge clk_core) disable iff (rst_core)
+      end_reg && end_runt_reg |-> !tail_push ##1 evt_runt);
+
+  a_runt_event_only_for_runts :
+  assert property (@(posedge clk_core) disable iff (rst_core)
+      evt_runt |-> $past(end_reg && end_runt_reg));
 
   a_hdr_stable :
   assert property (@(posedge clk_core) disable iff (rst_core)
@@ -118,5 +130,8 @@ bind alk_port_rx alk_port_rx_chk u_port_rx_chk (
     .hdr_fifo_ready (hdr_fifo_ready),
     .hdr_done_reg   (hdr_done_reg),
     .end_reg        (end_reg),
+    .end_runt_reg   (end_runt_reg),
+    .tail_push      (tail_push),
+    .evt_runt       (evt_runt),
     .tail_fifo_ready(tail_fifo_ready)
 );

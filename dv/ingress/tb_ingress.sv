@@ -41,6 +41,10 @@ module tb_ingress;
   logic    [      1:0] rx_tuser           [          N];
   logic    [   TW-1:0] mac_time           [          N];
   logic    [    N-1:0] mac_time_valid;
+  logic    [     63:0] mac_sched_ns       [          N];
+  logic    [      3:0] mac_epoch          [          N];
+  wire     [    N-1:0] evt_runt;
+  wire     [    N-1:0] evt_runt_error;
 
   // configuration
   logic    [     11:0] cfg_default_vid    [          N];
@@ -108,6 +112,7 @@ module tb_ingress;
   bit                  allow_long;
   bit                  line_rate;
   bit                  fdb_stalls;
+  int                  runt_share;
   bit                  in_core_reset;
   int                  n_core_resets;
   bit                  learn_backpressure;
@@ -120,6 +125,10 @@ module tb_ingress;
   int n_frames, n_ptp, n_udp_ptp, n_runt, n_long, n_err, n_two_tags, n_prio_tag, n_short;
   int n_sdu, n_blocked, n_applied, n_learn, n_learn_dropped, n_aborts, n_rxts, n_verdicts;
   int n_fdb_drop, n_saturated, n_stag;
+  int runts_expected[N];
+  int runts_seen[N];
+  int runt_errors_expected[N];
+  int runt_errors_seen[N];
   int worst_ready_gap;
   int n_first_access;
   int n_access_due;
@@ -157,6 +166,8 @@ module tb_ingress;
           .port_rst_mac   (port_rst_mac[gp]),
           .mac_time       (mac_time[gp]),
           .mac_time_valid (mac_time_valid[gp]),
+          .mac_sched_ns   (mac_sched_ns[gp]),
+          .mac_epoch      (mac_epoch[gp]),
           .core_ready     (init_done),
           .s_rx_tvalid    (rx_tvalid[gp]),
           .s_rx_tready    (rx_tready[gp]),
@@ -179,7 +190,9 @@ module tb_ingress;
           .m_tail_ready   (tail_ready[gp]),
           .m_tail_data    (tail_data[gp*TLW+:TLW]),
           .m_rxts_valid   (rxts_valid[gp]),
-          .m_rxts_data    (rxts_data[gp])
+          .m_rxts_data    (rxts_data[gp]),
+          .evt_runt       (evt_runt[gp]),
+          .evt_runt_error (evt_runt_error[gp])
       );
     end
   endgenerate
@@ -209,7 +222,30 @@ module tb_ingress;
       .tbl_status     (tbl_status),
       .tbl_index      (tbl_index),
       .tbl_rdata      (tbl_rdata),
-      .init_done      (init_done)
+      .init_done      (init_done),
+      .sched_now      (64'd0),
+      .step_pending   (1'b0),
+      .step_at        (64'd0),
+      .step_apply     (1'b0),
+      .step_offset    (64'd0),
+      .sched_epoch    (4'd0),
+      .step_epoch     (4'd0),
+      .commit_valid   (1'b0),
+      .commit_mask    ('0),
+      .commit_time    (64'd0),
+      .calc_req_valid (),
+      .calc_req_ready (1'b0),
+      .calc_req_base  (),
+      .calc_req_cycle (),
+      .calc_req_now   (),
+      .calc_resp_valid(1'b0),
+      .calc_resp_future(1'b0),
+      .calc_resp_start(64'd0),
+      .sch_pending    (),
+      .evt_change_error(),
+      .pst_valid      (),
+      .pst_data       (),
+      .psfp_evt_blocked()
   );
 
   function automatic void fail(string msg);
@@ -321,6 +357,7 @@ module tb_ingress;
     else if (r < 22) len = $urandom_range(1000, 257);
     else len = $urandom_range(256, 65);
     if (!allow_long && len > cfg_max_len[port]) len = cfg_max_len[port];
+    if ($urandom_range(99) < runt_share) len = $urandom_range(63, 1);
     while (q.size() < len) q.push_back(8'($urandom));
     f.b = new[len];
     foreach (f.b[i]) f.b[i] = q[i];
@@ -340,6 +377,12 @@ module tb_ingress;
 
       always @(posedge mac_clk[gp]) begin
         mac_time[gp] <= mac_time[gp] + 80'd6;
+        begin
+          automatic logic [63:0] next_ns = mac_sched_ns[gp] + 64'd6 + 64'($urandom_range(1));
+          // a new epoch every 4,096 ns, so the stamp's epoch is seen to cross with its time
+          if (next_ns[12] != mac_sched_ns[gp][12]) mac_epoch[gp] <= mac_epoch[gp] + 4'd1;
+          mac_sched_ns[gp] <= next_ns;
+        end
       end
 
       // ready must return within a bound once every reset behind the port has ended
@@ -403,6 +446,8 @@ module tb_ingress;
         rx_tkeep[gp] = '0;
         rx_tuser[gp] = '0;
         mac_time[gp] = {48'(gp), 32'd1000};
+        mac_sched_ns[gp] = {$urandom, $urandom};
+        mac_epoch[gp] = 4'(5 * gp);
         idle_cycles[gp] = 0;
         cur_beat[gp] = 0;
         cur_beats[gp] = 0;
@@ -449,6 +494,8 @@ module tb_ingress;
             if (rx_tready[gp] === 1'b1) begin
               if (k == 0) begin
                 f.ts  = mac_time[gp];
+                f.tsns = mac_sched_ns[gp];
+                f.epoch = mac_epoch[gp];
                 f.tsv = mac_time_valid[gp];
                 accept_frame(f);
               end
@@ -478,6 +525,8 @@ module tb_ingress;
     parsed_t r;
     int p;
     p = f.port;
+    // a runt leaves no header, tail or verdict; one cut before byte 64 is marked at its end
+    f.runt = f.b.size() < 64;
     beat_q[p].push_back(f);
     hdr_q[p].push_back(f);
     tail_q[p].push_back(f);
@@ -486,6 +535,20 @@ module tb_ingress;
     if (r.ptp && !f.mac_err && f.b.size() >= 64 && f.b.size() <= cfg_max_len[p] && f.tsv)
       rxts_q[p].push_back(f);
   endfunction
+
+  // frames that ended as runts are passed over in the header, tail and verdict queues
+  function automatic void skip_runts(ref rx_frame q[$]);
+    while (q.size() > 0 && q[0].runt) void'(q.pop_front());
+  endfunction
+
+  always @(posedge clk_core) begin
+    if (!rst_core) begin
+      for (int p = 0; p < N; p++) begin
+        if (evt_runt[p]) runts_seen[p]++;
+        if (evt_runt[p] && evt_runt_error[p]) runt_errors_seen[p]++;
+      end
+    end
+  end
 
   // stand-in fdb: one header per cycle with random back-pressure, results in order after a delay
   bit     [RW-1:0] res_line     [$];
@@ -537,6 +600,7 @@ module tb_ingress;
     bit [RW-1:0] res;
     longint due;
     int avail;
+    skip_runts(hdr_q[p]);
     if (hdr_q[p].size() == 0) begin
       fail($sformatf("port %0d: header with no frame", p));
       return;
@@ -548,6 +612,12 @@ module tb_ingress;
     f.hdr_checked = 1;
     if (h[`ALK_HDR_TS] !== f.ts)
       fail($sformatf("port %0d frame %0d: ts %h, expected %h", p, f.id, h[`ALK_HDR_TS], f.ts));
+    if (h[`ALK_HDR_TSNS] !== f.tsns)
+      fail($sformatf("port %0d frame %0d: schedule time %h, expected %h", p, f.id,
+                     h[`ALK_HDR_TSNS], f.tsns));
+    if (h[`ALK_HDR_EPOCH] !== f.epoch)
+      fail($sformatf("port %0d frame %0d: epoch %0d, expected %0d", p, f.id, h[`ALK_HDR_EPOCH],
+                     f.epoch));
     if (h[`ALK_HDR_EXPRESS] !== f.express) fail($sformatf("port %0d frame %0d: express", p, f.id));
     if (f.aborted && h[`ALK_HDR_SHORT]) begin
       // the frame may have been cut before its header was complete
@@ -588,6 +658,8 @@ module tb_ingress;
     res[`ALK_RES_DEI] = h[`ALK_HDR_DEI];
     res[`ALK_RES_EXPRESS] = h[`ALK_HDR_EXPRESS];
     res[`ALK_RES_TS] = h[`ALK_HDR_TS];
+    res[`ALK_RES_TSNS] = h[`ALK_HDR_TSNS];
+    res[`ALK_RES_EPOCH] = h[`ALK_HDR_EPOCH];
     due = cycle + 2 + $urandom_range(5);
     if (due <= last_due) due = last_due + 1;
     last_due = due;
@@ -627,8 +699,15 @@ module tb_ingress;
         fail($sformatf(
              "port %0d frame %0d: aborted frame not closed by an errored empty beat", p, f.id));
       f.seen_bytes = 8 * data_beats;
+      if (f.seen_bytes < 64) begin
+        f.runt = 1;
+        runts_expected[p]++;
+        runt_errors_expected[p]++;
+      end
       return;
     end
+    if (f.runt) runts_expected[p]++;
+    if (f.runt && f.mac_err) runt_errors_expected[p]++;
     expect_beats(f.b, f.mac_err, cfg_max_len[p], want);
     if (want.size() != seen_beats[p].size()) begin
       fail($sformatf(
@@ -665,6 +744,7 @@ module tb_ingress;
     int len;
     bit runt;
     bit long_frame;
+    skip_runts(tail_q[p]);
     if (tail_q[p].size() == 0) begin
       fail($sformatf("port %0d: tail with no frame", p));
       return;
@@ -697,7 +777,6 @@ module tb_ingress;
     n_frames++;
     if (r.ptp) n_ptp++;
     if (r.ptp && r.etype == 16'h0800) n_udp_ptp++;
-    if (runt) n_runt++;
     if (long_frame) n_long++;
     if (len > 2047) n_saturated++;
     if (f.mac_err) n_err++;
@@ -723,6 +802,7 @@ module tb_ingress;
     bit [3:0] reason;
     bit [35:0] flt;
     int set;
+    skip_runts(verdict_q[p]);
     if (verdict_q[p].size() == 0) begin
       fail($sformatf("port %0d: verdict with no frame", p));
       return;
@@ -1096,6 +1176,11 @@ module tb_ingress;
       busy = 0;
       for (int p = 0; p < N; p++) begin
         if (send_budget[p] != 0 || idle_cycles[p] < 4) busy = 1;
+        if (beat_q[p].size() == 0) begin
+          skip_runts(hdr_q[p]);
+          skip_runts(tail_q[p]);
+          skip_runts(verdict_q[p]);
+        end
         if (beat_q[p].size() || hdr_q[p].size() || tail_q[p].size() || verdict_q[p].size())
           busy = 1;
       end
@@ -1387,6 +1472,13 @@ module tb_ingress;
         fdb_stalls = 1;
         run_traffic(frames_per_port);
       end
+      "runts": begin
+        // runts back to back at line rate on every port, with good frames among them
+        line_rate  = 1;
+        fdb_stalls = 1;
+        runt_share = 70;
+        run_traffic(frames_per_port);
+      end
       "core_reset": begin
         for (int p = 0; p < N; p++) send_budget[p] = frames_per_port;
         for (int i = 0; i < 3; i++) begin
@@ -1415,6 +1507,16 @@ module tb_ingress;
 
   task automatic finish_test();
     for (int p = 0; p < N; p++) begin
+      skip_runts(hdr_q[p]);
+      skip_runts(tail_q[p]);
+      skip_runts(verdict_q[p]);
+      n_runt += runts_seen[p];
+      if (n_core_resets == 0 && runts_seen[p] != runts_expected[p])
+        fail($sformatf("port %0d: %0d runt events, expected %0d", p, runts_seen[p],
+                       runts_expected[p]));
+      if (n_core_resets == 0 && runt_errors_seen[p] != runt_errors_expected[p])
+        fail($sformatf("port %0d: %0d errored runt events, expected %0d", p,
+                       runt_errors_seen[p], runt_errors_expected[p]));
       if (beat_q[p].size() || hdr_q[p].size() || tail_q[p].size() || verdict_q[p].size())
         fail($sformatf("port %0d: frames left unanswered", p));
       while (rxts_q[p].size() > 0 && rxts_q[p][0].aborted) void'(rxts_q[p].pop_front());
@@ -1439,9 +1541,10 @@ module tb_ingress;
     if (n_core_resets == 0 && n_verdicts != n_frames) fail("verdicts and tails differ in number");
     case (test_name)
       "parse":
-      if (n_ptp == 0 || n_udp_ptp == 0 || n_rxts == 0 || n_runt == 0 || n_long == 0 || n_err == 0 || n_short == 0 || n_two_tags == 0 || n_prio_tag == 0)
+      if (n_ptp == 0 || n_udp_ptp == 0 || n_rxts == 0 || n_runt == 0 || n_long == 0 || n_err == 0 || n_short != 0 || n_two_tags == 0 || n_prio_tag == 0)
         fail("parse test missed a case");
       "learn": if (n_learn_dropped == 0 || n_learn == 0) fail("learn test saw no dropped learn");
+      "runts": if (n_runt < frames_per_port * N / 2 || n_verdicts == 0) fail("runt test sent too few runts");
       "stream":
       if (n_sdu == 0 || n_blocked == 0 || n_applied == 0 || tbl_dones == 0)
         fail("stream test missed a case");

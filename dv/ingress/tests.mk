@@ -48,3 +48,9 @@ ingress_random_init_TOP   := tb_ingress
 ingress_random_init_SEED  := 8
 ingress_random_init_ARGS  := +test=parse +frames=150
 ingress_random_init_RANDOM_INIT := alk_port_rx alk_psfp
+
+TESTS += ingress_runts
+ingress_runts_FILES := $(INGRESS_TB_FILES)
+ingress_runts_TOP   := tb_ingress
+ingress_runts_SEED  := 9
+ingress_runts_ARGS  := +test=runts +frames=600

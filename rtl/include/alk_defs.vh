@@ -46,7 +46,9 @@
 `define ALK_HDR_EXPRESS     129
 `define ALK_HDR_SHORT       130
 `define ALK_HDR_TS          210:131
-`define ALK_HDR_W           211
+`define ALK_HDR_TSNS        274:211
+`define ALK_HDR_EPOCH       278:275
+`define ALK_HDR_W           279
 
 // lookup result, fdb to psfp
 `define ALK_RES_PORT        3:0
@@ -61,7 +63,9 @@
 `define ALK_RES_DEI         137
 `define ALK_RES_EXPRESS     138
 `define ALK_RES_TS          218:139
-`define ALK_RES_W           219
+`define ALK_RES_TSNS        282:219
+`define ALK_RES_EPOCH       286:283
+`define ALK_RES_W           287
 
 // tail report, port_rx to psfp
 `define ALK_TAIL_LEN        10:0
@@ -147,6 +151,7 @@
 `define ALK_TBL_METER       4'd5
 `define ALK_TBL_RESV        4'd6
 `define ALK_TBL_GCL         4'd7
+`define ALK_TBL_SGATE_PARAM 4'd8
 `define ALK_TBL_OP_W        3
 `define ALK_TBL_OP_READ     3'd0
 `define ALK_TBL_OP_WRITE    3'd1
@@ -191,5 +196,61 @@
 `define ALK_SFE_SDU         33:23
 `define ALK_SFE_BLOCK_EN    34
 `define ALK_SFE_BLOCKED     35
+
+// schedule time: nanoseconds since the PTP epoch, the form every schedule engine works in
+`define ALK_STIME_W         64
+`define ALK_EPOCH_W         4
+`define ALK_CYCLE_W         32
+`define ALK_STEP_LEAD_NS    32768
+`define ALK_COMMIT_LEAD_NS  32768
+`define ALK_CALC_LATENCY    40
+
+// schedule index: commit mask bit, calculator client and status block
+`define ALK_SCH_RESV        0
+`define ALK_SCH_SGATE       1
+`define ALK_SCH_GCL0        2
+`define ALK_SCH_ADMCTRL_W   9
+`define ALK_SCH_GATE_STATES 7:0
+`define ALK_SCH_ENABLE      8
+
+// reservation window, table 6
+`define ALK_RSV_DURATION    31:0
+`define ALK_RSV_CLASSES     39:32
+`define ALK_RSV_PAIR_LSB    40
+`define ALK_RSV_PAIR_W      5
+`define ALK_RSV_MIN_NS      32
+`define ALK_RSV_WINDOWS     1024
+
+// gate control list entry, table 7, index port*256 + entry
+`define ALK_GCE_STATES      7:0
+`define ALK_GCE_OP          9:8
+`define ALK_GCE_INTERVAL    63:32
+`define ALK_GCE_W           64
+`define ALK_GCE_ENTRIES     256
+`define ALK_GCE_MIN_NS      128
+`define ALK_GOP_SET         2'd0
+`define ALK_GOP_HOLD        2'd1
+`define ALK_GOP_RELEASE     2'd2
+
+// gate event, tsel walker to launcher
+`define ALK_GEV_TIME        63:0
+`define ALK_GEV_STATES      71:64
+`define ALK_GEV_OP          73:72
+`define ALK_GEV_EPOCH       77:74
+`define ALK_GEV_NOW         78
+`define ALK_GEV_W           79
+
+// per-stream statistics, psfp to csr, one record per frame that matched a filter
+`define ALK_PST_FILTER      9:0
+`define ALK_PST_PASS        10
+`define ALK_PST_SDU_PASS    11
+`define ALK_PST_RED         12
+`define ALK_PST_METER       20:13
+`define ALK_PST_METER_EN    21
+`define ALK_PST_COLOR       23:22
+`define ALK_PST_W           24
+`define ALK_COLOR_GREEN     2'd0
+`define ALK_COLOR_YELLOW    2'd1
+`define ALK_COLOR_RED       2'd2
 
 `endif

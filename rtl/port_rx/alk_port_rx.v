@@ -8,6 +8,8 @@ module alk_port_rx (
     input  wire                       port_rst_mac,
     input  wire [    `ALK_TIME_W-1:0] mac_time,
     input  wire                       mac_time_valid,
+    input  wire [   `ALK_STIME_W-1:0] mac_sched_ns,
+    input  wire [   `ALK_EPOCH_W-1:0] mac_epoch,
     input  wire                       core_ready,
     input  wire                       s_rx_tvalid,
     output wire                       s_rx_tready,
@@ -30,12 +32,16 @@ module alk_port_rx (
     input  wire                       m_tail_ready,
     output wire [    `ALK_TAIL_W-1:0] m_tail_data,
     output wire                       m_rxts_valid,
-    output wire [   `ALK_TSREC_W-1:0] m_rxts_data
+    output wire [   `ALK_TSREC_W-1:0] m_rxts_data,
+    output wire                       evt_runt,
+    output wire                       evt_runt_error
 );
 
   localparam DW = `ALK_DATA_W;
   localparam KW = `ALK_KEEP_W;
   localparam TW = `ALK_TIME_W;
+  localparam SW = `ALK_STIME_W;
+  localparam EW = `ALK_EPOCH_W;
 
   // crossing word
   localparam WORD_KEEP = DW;
@@ -44,7 +50,9 @@ module alk_port_rx (
   localparam WORD_EXPRESS = WORD_ERR + 1;
   localparam WORD_TS = WORD_EXPRESS + 1;
   localparam WORD_TS_VALID = WORD_TS + TW;
-  localparam WORD_W = WORD_TS_VALID + 1;
+  localparam WORD_TSNS = WORD_TS_VALID + 1;
+  localparam WORD_EPOCH = WORD_TSNS + SW;
+  localparam WORD_W = WORD_EPOCH + EW;
   localparam CROSS_ADDR_W = 3;
 
   localparam FRAME_FIFO_ADDR_W = 3;
@@ -76,6 +84,8 @@ module alk_port_rx (
   assign s_rx_tready = !port_rst_mac && core_ready_mac && cross_wr_ready;
   assign cross_push = s_rx_tvalid && s_rx_tready;
   assign cross_wr_data = {
+    mac_epoch,
+    mac_sched_ns,
     mac_time_valid,
     mac_time,
     s_rx_tuser[`ALK_RX_TUSER_EXP],
@@ -117,6 +127,8 @@ module alk_port_rx (
   reg  [KW-1:0] in_keep_reg;
   reg  [TW-1:0] in_ts_reg;
   reg           in_ts_valid_reg;
+  reg  [SW-1:0] in_tsns_reg;
+  reg  [EW-1:0] in_epoch_reg;
   reg           open_reg;
   wire          take_word;
   wire          abort_now;
@@ -152,6 +164,8 @@ module alk_port_rx (
       in_keep_reg  <= abort_now ? {KW{1'b0}} : cross_rd_data[WORD_KEEP+:KW];
       in_ts_reg    <= cross_rd_data[WORD_TS+:TW];
       in_ts_valid_reg   <= cross_rd_data[WORD_TS_VALID];
+      in_tsns_reg  <= cross_rd_data[WORD_TSNS+:SW];
+      in_epoch_reg <= cross_rd_data[WORD_EPOCH+:EW];
     end
   end
 
@@ -225,6 +239,8 @@ module alk_port_rx (
   reg [DW-1:0] head3_reg;
   reg [TW-1:0] ts_reg;
   reg          ts_valid_reg;
+  reg [SW-1:0] tsns_reg;
+  reg [EW-1:0] epoch_reg;
   reg          express_reg;
 
   always @(posedge clk_core) begin
@@ -233,6 +249,8 @@ module alk_port_rx (
         head0_reg <= in_data_reg;
         ts_reg    <= in_ts_reg;
         ts_valid_reg   <= in_ts_valid_reg;
+        tsns_reg  <= in_tsns_reg;
+        epoch_reg <= in_epoch_reg;
         express_reg   <= in_express_reg;
       end
       if (count_before == 12'd8) begin
@@ -255,6 +273,7 @@ module alk_port_rx (
   reg               end_runt_reg;
   reg               end_long_reg;
   reg               hdr_done_reg;
+  wire              seen_runt;
 
   always @(posedge clk_core) begin
     if (rst_core) begin
@@ -276,6 +295,8 @@ module alk_port_rx (
       end_long_reg  <= too_long;
     end
   end
+
+  assign seen_runt = seen_reg < MIN_FRAME;
 
   // header decode
   function [7:0] byte_of;
@@ -326,7 +347,9 @@ module alk_port_rx (
   wire [FRAME_FIFO_ADDR_W:0] hdr_fifo_count;
   reg [`ALK_HDR_W-1:0] hdr_word;
 
-  assign hdr_issue = !hdr_done_reg && seen_valid_reg && (hdr_complete || end_reg);
+  // The request waits for byte 64, so a runt never reaches fdb or psfp and a storm of them
+  // cannot outrun the lookup. The header is complete by then.
+  assign hdr_issue = !hdr_done_reg && seen_valid_reg && !seen_runt;
 
   always @(*) begin
     hdr_word                   = {`ALK_HDR_W{1'b0}};
@@ -340,6 +363,8 @@ module alk_port_rx (
     hdr_word[`ALK_HDR_EXPRESS] = express_reg;
     hdr_word[`ALK_HDR_SHORT]   = !hdr_complete;
     hdr_word[`ALK_HDR_TS]      = ts_reg;
+    hdr_word[`ALK_HDR_TSNS]    = tsns_reg;
+    hdr_word[`ALK_HDR_EPOCH]   = epoch_reg;
   end
 
   always @(posedge clk_core) begin
@@ -460,13 +485,35 @@ module alk_port_rx (
     tail_word[`ALK_TAIL_SEQID] = ptp_event ? seqid_reg : 16'd0;
   end
 
+  // runts end here, counted by their own event; the error flag ranks above the length as in a verdict
+  wire tail_push = end_reg && !end_runt_reg;
+  reg  runt_pulse_reg;
+  reg  runt_error_reg;
+
+  always @(posedge clk_core) begin
+    if (rst_core) begin
+      runt_pulse_reg <= 1'b0;
+    end else begin
+      runt_pulse_reg <= end_reg && end_runt_reg;
+    end
+  end
+
+  always @(posedge clk_core) begin
+    if (end_reg) begin
+      runt_error_reg <= end_error_reg;
+    end
+  end
+
+  assign evt_runt       = runt_pulse_reg;
+  assign evt_runt_error = runt_error_reg;
+
   alk_fifo #(
       .WIDTH (`ALK_TAIL_W),
       .ADDR_W(FRAME_FIFO_ADDR_W)
   ) u_tail_fifo (
       .clk     (clk_core),
       .rst     (rst_core),
-      .wr_valid(end_reg),
+      .wr_valid(tail_push),
       .wr_ready(tail_fifo_ready),
       .wr_data (tail_word),
       .rd_valid(m_tail_valid),
