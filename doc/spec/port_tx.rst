@@ -6,7 +6,8 @@ The transmit port carries the frames that ``alk_obuf`` streams for one port from
 port's MAC domain and drives the two AXI4-Stream masters, express and preemptable, of the MAC merge
 sublayer. Each channel has its own asynchronous FIFO. A frame leaves its channel when ``alk_tsel``
 launches it, and then without gaps until ``tlast``. The unit reports the start of every frame back to
-``alk_obuf`` as a commit, and it time-stamps PTP event frames with the replica time of their first beat.
+``alk_obuf`` as a commit, drops the frames that transmission selection flushes and reports the flush behind
+the commits, and it time-stamps PTP event frames with the replica time of their first beat.
 
 Ports
 =====
@@ -44,16 +45,26 @@ Ports
      - 64, 8, 1, 5
      - core
      - Beat contents and sideband (``ALK_TXU_*``: class, PTP, first).
-   * - ``m_commit_valid``, ``m_commit_class``
+   * - ``m_commit_valid``, ``m_commit_class``, ``m_commit_channel``, ``m_commit_len``
      - out
-     - 1, 3
+     - 1, 3, 1, 11
      - core
-     - One pulse per frame whose first beat the MAC accepted, with its class.
-   * - ``launch``
+     - One pulse per frame whose first beat the MAC accepted, with its class, channel and length in bytes.
+   * - ``m_flush_valid``, ``m_flush_channel``, ``m_flush_frames``
+     - out
+     - 1, 1, 2
+     - core
+     - The channel's oldest uncommitted frames, this many, were flushed. Never in a commit cycle.
+   * - ``launch``, ``launch_len``
      - in
-     - 2
+     - 2, 22
      - MAC
-     - Start the head frame of the channel.
+     - Start the head frame of the channel, and its length at ``[ch*11 +: 11]``.
+   * - ``flush``, ``flush_frames``
+     - in
+     - 2, 4
+     - MAC
+     - Drop the channel's oldest frames not launched, 1 or 2 of them at ``[ch*2 +: 2]``.
    * - ``chan_head_ready``
      - out
      - 2
@@ -107,14 +118,26 @@ never offered.
 ``chan_busy`` is high in the launch cycle and until the last beat is accepted, and ``chan_frame_done`` is
 high in the cycle that beat is accepted.
 
-Commits
-=======
+Commits and flushes
+===================
 
-The first accepted beat of every frame produces a commit with the class from its sideband. Each channel
-keeps its commit in a register until the single write port of a four-entry asynchronous FIFO into the core
-takes it, the express channel first, so commits of both channels in the same MAC cycle are both delivered.
-The core side reads one commit per cycle onto ``m_commit_valid``. Frames are at least eight beats long, so
-a register is always free again before its channel's next frame starts.
+The first accepted beat of every frame produces a commit with the class from its sideband, its channel and
+the length that came with its launch. Each channel keeps its commit in a register until the single write
+port of a four-entry asynchronous FIFO into the core takes it, the express channel first, so commits of
+both channels in the same MAC cycle are both delivered. A flush is kept the same way and enters the FIFO
+only when no commit is waiting, so ``alk_obuf`` sees the commits of every frame launched before the flush
+first. The core side reads one entry per cycle onto ``m_commit_*`` or ``m_flush_*``. Frames are at least
+eight beats long, so a register is always free again before its channel's next frame starts.
+
+Flush
+=====
+
+A flush names the channel's oldest frames that were fetched and not launched. Their beats may still be on
+their way from ``alk_obuf``. The MAC side counts the frames and their tokens to drop, takes their beats from
+the FIFO as they arrive until it has seen as many last beats, and takes as many tokens. ``chan_head_ready``
+stays low until both counts are zero, because the beats of a later frame queue behind the dropped ones. A
+flushed frame is never offered to the MAC. A flush arrives only while the channel is free, at the latest in
+the cycle its last beat is accepted.
 
 Egress time stamps
 ==================
@@ -134,7 +157,8 @@ first, on ``m_txts_*``. ``alk_time`` queues them per port.
 Reset
 =====
 
-``port_rst_core`` and ``port_rst_mac`` reset both halves of every crossing (data, token, commit) together.
+``port_rst_core`` and ``port_rst_mac`` reset both halves of every crossing (data, token, commit) together,
+and the drop counts.
 In the MAC domain the output registers clear, so a frame on the wire ends without ``tlast``, and its commit
 and time stamp are lost if they had not left. No beat is offered during the reset, and after it only
 frames written after the reset and then launched are sent. ``s_tx_ready`` is low while ``port_rst_core`` is
@@ -150,5 +174,7 @@ sequence ID of every PTP frame (0x88F7 with and without a tag, IPv4 with options
 tag). The bound checker asserts on each master that ``tvalid`` holds until ``tready``, that the payload
 is stable while it waits, that there is no gap inside a frame, that keep is full except on the last beat
 and contiguous on it, and that nothing is offered in reset. It also checks that the first beat after a
-launch carries the sideband's first flag, that no token is lost, and that no commit or record is
-overwritten before it leaves.
+launch carries the sideband's first flag, that no token is lost, that no commit, flush or record is
+overwritten before it leaves, that a flush arrives only on a free channel, and that nothing launches while
+flushed frames remain. The flush is tested in ``egress_flush_express``, ``egress_flush_closed`` and
+``egress_flush_nopreempt``, where the MAC model would report any beat of a flushed frame.

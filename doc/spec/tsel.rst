@@ -3,11 +3,15 @@ Transmission selection (alk_tsel)
 =====================================
 
 Transmission selection decides, for one port, which frame is sent next on each of the two transmit
-channels (express and preemptable) and in which MAC cycle it starts. Its core half passes the output
-buffer's head status into the MAC domain and carries fetch requests back to ``alk_obuf``. Its MAC half holds
-one launcher per channel. A launcher picks frames by strict priority among the classes steered to its
-channel, fetches them ahead into the channel's queue in ``alk_port_tx``, and starts each one in the MAC
-cycle in which every check holds.
+channels (express and preemptable) and in which MAC cycle it starts. The gate control list walker
+(``alk_tsel_walker``) runs in the core domain and sends gate events, each with its absolute schedule time
+and time epoch, through an asynchronous FIFO into the MAC domain. There ``alk_tsel_gate`` keeps the events
+still ahead in a window of registers and applies each one against the port's time replica, and
+``alk_tsel_launch`` holds one launcher per channel. A launcher picks frames by gate state, credit, strict
+priority and the length-aware guard band, fetches them ahead from ``alk_obuf`` into the channel's queue in
+``alk_port_tx``, and starts each one in the first MAC cycle in which every check holds. The walker is
+described in its own section of this specification. ``alk_tsel_egress`` contains everything but the walker
+and is the unit the egress testbench runs.
 
 Ports
 =====
@@ -20,41 +24,96 @@ Ports
      - Width
      - Domain
      - Meaning
+   * - ``PORT_ID``
+     - parameter
+     -
+     -
+     - Port number, selects the table 7 entries the walker answers.
    * - ``clk_core``, ``rst_core``, ``port_rst_core``
      - in
      - 1
      - core
-     - Core clock, core reset (reaches the unit through ``port_rst_core``), core half of the port reset.
-   * - ``mac_clk``, ``port_rst_mac``
+     - Core clock, core reset (walker only) and core half of the port reset.
+   * - ``sched_now``, ``sched_epoch``, ``step_*``, ``commit_valid``, ``commit_time``
      - in
-     - 1
-     - MAC
-     - MAC clock and MAC half of the port reset.
-   * - ``mac_time``, ``mac_time_valid``
+     - 64, 4, ...
+     - core
+     - Schedule time, epoch and step from ``alk_time``, joint commit from ``alk_csr`` (walker).
+   * - ``adm_base``, ``adm_cycle``, ``adm_ext``, ``adm_len``, ``adm_ctrl``
      - in
-     - 80, 1
-     - MAC
-     - Replica time and lock flag.
-   * - ``mac_cfg``
-     - in
-     - 32
-     - MAC
-     - MAC-domain configuration (``ALK_MACCFG_*``).
+     - 64, 32, 32, 11, 9
+     - core
+     - Admin parameters of the port's gate list (walker).
+   * - ``calc_req_*``, ``calc_resp_*``
+     - out, in
+     -
+     - core
+     - Client port of the cycle-start calculator (walker).
+   * - ``tbl_cmd_*``, ``tbl_done``, ``tbl_status``, ``tbl_index``, ``tbl_rdata``
+     - in, out
+     -
+     - core
+     - Table 7 access (walker). Outputs are zero outside ``tbl_done``.
+   * - ``sch_pending``, ``sch_change_time``, ``sch_oper_*``, ``evt_change_error``
+     - out
+     -
+     - core
+     - List state for the schedule status registers (walker).
    * - ``head_valid``, ``head_len``, ``head_count``
      - in
      - 8, 88, 4
      - core
-     - Head status of the eight class queues from ``alk_obuf``, and its count of accepted fetches mod 16.
+     - Head status of the eight class queues from ``alk_obuf`` and its count of reflected fetches mod 16.
    * - ``m_fetch_valid``, ``m_fetch_ready``, ``m_fetch_class``, ``m_fetch_channel``
      - out, in, out, out
      - 1, 1, 3, 1
      - core
      - Fetch request: stream the next frame of the class into the channel.
-   * - ``launch``
+   * - ``cfg_tsel``
+     - in
+     - 384
+     - core
+     - The port's 12 configuration words (``TSEL_*`` below), word w at ``[w*32 +: 32]``.
+   * - ``tsel_status``
      - out
-     - 2
+     - 32
+     - core
+     - Status word (``TSEL_STATUS`` below).
+   * - ``tsel_evt_hold``, ``tsel_evt_hold_class``
+     - out
+     - 1, 3
+     - core
+     - One pulse per frame that waited for its gate or the guard band, with its class.
+   * - ``mac_clk``, ``port_rst_mac``
+     - in
+     - 1
      - MAC
-     - One-cycle pulse per channel (bit 0 express, bit 1 preemptable): start the head frame.
+     - MAC clock and MAC half of the port reset.
+   * - ``mac_sched_ns``, ``mac_epoch``, ``mac_time_valid``
+     - in
+     - 64, 4, 1
+     - MAC
+     - Replica schedule time in whole ns, its epoch and its lock flag.
+   * - ``mac_step_pending``, ``mac_step_at``
+     - in
+     - 1, 64
+     - MAC
+     - A step is pending and takes effect when the replica reaches ``mac_step_at`` (replica time).
+   * - ``mac_cfg``
+     - in
+     - 32
+     - MAC
+     - MAC-domain configuration (``ALK_MACCFG_*``).
+   * - ``launch``, ``launch_len``
+     - out
+     - 2, 22
+     - MAC
+     - Start the head frame of a channel (bit 0 express), one-cycle pulse, with its length in bytes.
+   * - ``flush``, ``flush_frames``
+     - out
+     - 2, 4
+     - MAC
+     - Drop the channel's oldest fetched frames, their number (1 or 2) at ``[ch*2 +: 2]``.
    * - ``chan_head_ready``, ``chan_frame_done``, ``chan_busy``
      - in
      - 2
@@ -64,21 +123,121 @@ Ports
      - out
      - 1
      - MAC
-     - Hold request to the MAC merge sublayer, low.
+     - Hold request to the MAC merge sublayer.
+
+Configuration
+=============
+
+``alk_csr`` stores twelve words per port at 0x4800 + 0x40*p and passes them as ``cfg_tsel``. The unit sends
+the used fields to the MAC domain as one bundle whenever a field changes and again after every port reset.
+Until the first bundle after a reset has arrived, the port starts no frame. Every field resets to 0, which
+gives no hold advance, no shaping and the guard band for every frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Field
+   * - +0x00
+     - TSEL_CTRL
+     - [0]
+     - GUARD_SKIP. A preemptable frame may start though it does not end before its gate closes, when
+       preemption is enabled and the MAC is held from the close on.
+   * - +0x04
+     - TSEL_ADVANCE
+     - [15:0], [31:16]
+     - HOLD_ADVANCE and RELEASE_ADVANCE in ns.
+   * - +0x08, +0x1C
+     - CBS_CTRL(s)
+     - [0], [6:4]
+     - Shaper s: ENABLE and CLASS.
+   * - +0x0C, +0x20
+     - CBS_IDLE(s)
+     - [23:0]
+     - idleSlope in kbit/s.
+   * - +0x10, +0x24
+     - CBS_SEND(s)
+     - [23:0]
+     - Magnitude of sendSlope in kbit/s (portTransmitRate minus idleSlope).
+   * - +0x14, +0x28
+     - CBS_HI(s)
+     - [19:0]
+     - hiCredit in bits.
+   * - +0x18, +0x2C
+     - CBS_LO(s)
+     - [19:0]
+     - Magnitude of loCredit in bits.
+
+Unlisted bits are ignored. The two shapers must name different classes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits of TSEL_STATUS (+0x30)
+     - Field
+   * - [7:0]
+     - GATES, the gate states in force.
+   * - [8]
+     - HOLD, ``tx_hold``.
+   * - [9]
+     - READY. The gate state, the configuration and a locked replica are present.
+   * - [11:10]
+     - CREDIT_NEG. Bit 10 (11) is set while the credit of shaper 0 (1) is below zero.
+   * - [15:12]
+     - EPOCH of the replica.
+   * - [23:16]
+     - FLUSHES, channel flushes since the port reset, mod 256.
+   * - [28:24]
+     - EVENTS, gate events in the window.
+
+The word is copied from the MAC domain through a bundle crossing and is a few cycles old when read.
+
+Gate events
+===========
+
+A gate event carries a schedule time T, the eight gate states, an operation (SetGateStates,
+Set-And-Hold-MAC, Set-And-Release-MAC), an epoch and the NOW flag (``ALK_GEV_*``). The walker sends every
+event whose time is within 2 us of the master clock. The asynchronous FIFO holds four events and the window
+17, so the walker waits when both are full. Events of one epoch arrive in time order.
+
+Each MAC cycle is numbered by its replica time R, the value of ``mac_sched_ns`` during the cycle. A frame
+decided in a cycle offers its first beat to the MAC two cycles later (12.8 ns), so the window is evaluated
+16 ns ahead. The head event of the window is applied in the first cycle with R + 16 >= T, which is the MAC
+cycle of the first beat nearest T (the first whose replica time is at least T minus 3.2 ns). The new states
+govern that cycle already. One event is applied or dropped per cycle. In this specification the gate
+states of a MAC cycle are the states applied in it this way, and both gate invariants are stated on them.
+
+The head event is applied only if its epoch equals ``mac_epoch``. An event of the next epoch
+(``mac_epoch`` + 1) waits, and an event of any other epoch is dropped. A NOW event carries the state in force
+at T and is applied at once if T has passed. Its operation sets ``tx_hold`` for a hold, clears it for a
+release and leaves it for SetGateStates.
+
+Around a step the window cannot see across the epoch change, so ``mac_step_at`` stands in for it. While a
+step is pending, every class that an event of the next epoch in the window closes, or every class while no
+such event has arrived, is treated as closing at ``mac_step_at``. No frame of such a class crosses the step.
+
+Readiness
+---------
+
+After a port reset the window is empty and the port starts nothing. It becomes ready once a NOW event of
+its epoch has been applied and the event FIFO has then been empty for eight MAC cycles, which lets the
+events the walker resends after the NOW arrive first. Frames start only while the unit is ready, the
+configuration bundle has arrived, ``ALK_MACCFG_TX_EN`` is set and ``mac_time_valid`` is high.
 
 Head status and fetches
 =======================
 
 The core half offers ``{head_count, head_valid, head_len}`` to a bundle crossing in every cycle, so a new
 snapshot reaches the MAC half every three to four MAC cycles. Fetches go the other way through an
-asynchronous FIFO of four entries, whose read side drives ``m_fetch_*``. A fetch waits there until
-``alk_obuf`` takes it, and fetches are taken in the order they were issued.
+asynchronous FIFO of four entries, whose read side drives ``m_fetch_*``, and ``alk_obuf`` takes them in
+order.
 
-The launcher counts its own fetches mod 16. For each class it keeps the number of its latest fetch and
-whether that fetch is still unreflected. A fetch is reflected once the status's ``head_count`` has passed
-it. A class's head status is used only while every fetch of that class is reflected, because only a fetch
-of class ``c`` can remove a frame from class ``c``. So a stale status never leads to a fetch of a frame that
-was already fetched, while other classes keep their status. At most 14 fetches may be unreflected.
+The launcher counts its fetches and flushes mod 16. For each class it keeps the number of its latest fetch
+and whether that fetch is still unreflected. A fetch is reflected once the status's ``head_count`` has
+passed it. A class's head status is used only while every fetch of that class is reflected, because only a
+fetch of class ``c`` can remove a frame from class ``c``. At most 14 fetches and flushes may be unreflected.
 
 Channel steering
 ================
@@ -86,113 +245,253 @@ Channel steering
 While ``ALK_MACCFG_PREEMPT_EN`` is low, every class uses the express channel. Otherwise the classes set in
 ``ALK_MACCFG_PREEMPT_MASK`` use the preemptable channel. A class whose wanted channel differs from its
 current one is no longer fetched, and it moves once none of its frames is fetched, queued or on the wire in
-either channel. Frames of one class therefore never overtake each other, whatever the order of
-configuration changes.
+either channel, so frames of one class never overtake each other.
+
+Duration and guard band
+=======================
+
+A frame of L bytes occupies D = ceil((L + 20) / 8) + 1 MAC cycles: the frame with its 8-byte preamble and
+12-byte gap, eight bytes per 6.4 ns cycle, and one cycle for the MAC's worst alignment. A 64-byte frame
+takes 12 cycles.
+
+For each class the window gives the time C of the next event of the epoch that closes it. The time from
+the current replica time to each window entry is computed in every cycle and saturates at 16,383 ns. A
+frame of class ``c`` fits when it can start in the deciding cycle and end before that close:
+
+    5 * (C - R) > 32 * D + 55, that is C - R > 6.4 D + 11 ns.
+
+The 11 ns cover the 16 ns lead of the window less one cycle, the rounding of R to whole ns and the replica's
+drift over a frame. With no close in the window the frame fits, since the window holds every event within
+2 us and the longest frame with the fetch backlog takes less. A frame that fits keeps the gate states of
+its class open in every MAC cycle from its deciding cycle for D cycles.
+
+With GUARD_SKIP set, a frame on the preemptable channel also passes when preemption is enabled and the
+close event leaves the MAC held (its own operation or the last hold or release before it is a hold).
 
 Frame selection
 ===============
 
-Each launcher looks at the classes currently on its channel and not waiting to move, from class 7 down. The
-first class whose status is unknown or shows a frame decides: if its status shows a frame, that frame is
-fetched, and if its status is unknown the channel waits. A lower class is never fetched while a higher one
-of the channel may still have a frame.
+Each launcher looks at the classes on its channel and not waiting to move, from class 7 down. A class is a
+candidate when its credit allows it and either its gate is open and its frame fits after the channel's
+backlog, or its gate is closed and opens within 256 ns (fetched ahead for its opening). The first candidate
+whose status is unknown or shows a frame decides: if it shows a frame, that frame is fetched, and if the
+status is unknown the channel waits. A shaped class is fetched only while its credit is at least zero and
+none of its frames is fetched or on the wire.
 
-A channel fetches when all of these hold:
+A channel fetches when, in addition:
 
-* a MAC configuration has arrived and ``ALK_MACCFG_TX_EN`` and ``mac_time_valid`` are high,
+* the unit is ready and transmission is enabled,
 * fewer than two of its fetched frames have not been launched,
 * its backlog is at most 32 MAC cycles,
-* the gate of the class is open at the predicted start and the frame ends before the gate closes,
-* the fetch FIFO has room and the status window allows it.
+* no flush is pending, the fetch FIFO has room and the status window allows it.
 
-The backlog is the predicted time until the channel is free: what remains of the frame on the wire plus
-the duration of each fetched frame not yet launched. ``alk_obuf`` reads one frame per channel at a time and
-takes fetches in order, so a fetch issued while the channel's earlier frames do not yet fit in its 32-beat
-queue would hold back the other channel's fetches. The backlog limit avoids that, and it still fetches the
-next frame 32 cycles before a long frame ends. When both channels can fetch in the same cycle they take
-turns.
-
-Duration rule
-=============
-
-A frame of ``L`` bytes occupies ceil((L + 20) / 8) + 1 MAC cycles: the frame with its 8-byte preamble and
-12-byte inter-frame gap, eight bytes per 6.4 ns cycle, and one cycle for the MAC's worst alignment. A 64-byte
-frame takes 12 cycles by this rule. The rule gives the predicted start of a fetched frame and, once the gate
-lists exist, the guard band check.
+The backlog is the predicted time until the channel is free: what remains of the frame on the wire, counted
+in D, plus D of each fetched frame not yet launched. The backlog limit keeps a blocked fetch from holding
+back the other channel's, and still fetches the next frame 32 cycles before a long frame ends. When both
+channels can fetch in the same cycle they take turns.
 
 Launch
 ======
 
-A launcher starts its head frame, pulsing ``launch`` for one cycle, in the first MAC cycle in which:
+A launcher starts its head frame, pulsing ``launch`` for one cycle with ``launch_len``, in the first MAC
+cycle in which:
 
 * the channel has a fetched frame and ``chan_head_ready`` is high,
 * the channel is free: ``chan_busy`` is low, or ``chan_frame_done`` is high in this cycle,
-* ``ALK_MACCFG_TX_EN`` and ``mac_time_valid`` are high,
-* the gate of the class is open and the frame ends before the gate closes.
+* the unit is ready and transmission is enabled,
+* the frame's gate is open and the frame fits (final check),
+* its class's credit is at least zero.
 
-The launch is registered, so it follows the deciding cycle. The first beat leaves ``alk_port_tx`` in the
-cycle after the launch. When the last beat of a frame is accepted in cycle t, the next frame of the channel
-can be launched in t+1 and its first beat offered in t+2, so back-to-back 64-byte frames take nine MAC
-cycles each with a MAC that is always ready.
+The MAC sends express frames first. A preemptable frame therefore must also fit after what remains of the
+express frame on the wire (or the express frame starting in the same cycle), it waits while the express
+channel is busy beyond its duration, and it waits while ``tx_hold`` is high and preemption is enabled.
 
-Until the gate lists exist, every gate is open and none ever closes. The checks already sit in the fetch and
-launch decisions and will take the gate state and the time to the next close from the gate events.
+The launch is registered, and the first beat leaves ``alk_port_tx`` in the cycle after the launch. Back to
+back 64-byte frames take nine MAC cycles each with a MAC that is always ready. A frame waiting for its gate
+is decided in the cycle in which the opening event is applied, so its first beat is offered in the MAC cycle
+nearest the opening time.
 
-The MAC configuration counts as arrived once ``ALK_MACCFG_TX_EN`` reads 1. Its MAC-domain copy clears on a
-port reset, so no frame starts after a port reset until the configuration has been sent again.
+Channel flush
+=============
+
+The final check of the head frame fails when the channel is free (for the preemptable channel, also the
+express channel) and its gate is closed and does not open within 256 ns, or its gate is open and it no
+longer fits. This happens when an express frame, a stall of the MAC or a MAC control frame held the channel
+longer than predicted, when a new schedule keeps the class closed, or when preemption is switched off after
+a frame was fetched under GUARD_SKIP. The head frame is then flushed, together with the frame behind it if
+that is of the same class, because a class queue can take back only its newest fetched frames. The
+launcher stops fetching while any final check fails, issues the flush once every earlier fetch is reflected,
+counts the flush like a fetch and fetches again once ``alk_obuf`` reflects it. The channel's queue keeps any
+frame of another class behind the flushed one.
+
+``alk_port_tx`` drops the flushed frames' beats and tokens from the channel FIFO as they arrive and passes
+the flush behind every earlier commit to ``alk_obuf``, which returns the frames to the head of their class
+queues and advances ``head_count`` once. A flushed frame is never offered to the MAC, so it is sent once,
+later, in class order.
+
+Hold and release
+================
+
+``tx_hold`` is registered. A Set-And-Hold-MAC event at T raises it and a Set-And-Release-MAC event lowers it
+in the cycle after the first cycle with R + 9 + A >= T, where A is HOLD_ADVANCE or RELEASE_ADVANCE. This is
+the MAC cycle nearest T minus A. An advance below 7 ns acts in the cycle in which the event is applied.
+SetGateStates leaves ``tx_hold`` unchanged, and after a port reset it is low until an event sets it.
+
+Credit-based shapers
+====================
+
+Two shapers (802.1Qav) can each be assigned to one class. The credit is kept in steps of 1/625,000 bit, in
+which a MAC cycle of 6.4 ns at s kbit/s is exactly 4s steps, and hiCredit and loCredit are scaled by
+625,000. In every MAC cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition, first that holds
+     - Credit
+   * - The class is sending
+     - decreases by 4 * sendSlope, not below -loCredit
+   * - Its gate is closed
+     - holds
+   * - A frame of the class is waiting (status or channel queue)
+     - increases by 4 * idleSlope, not above hiCredit
+   * - The credit is positive
+     - becomes 0
+   * - Otherwise
+     - increases by 4 * idleSlope, not above 0
+
+A class is sending from the cycle after its launch decision for D cycles, or until the next launch on the
+same channel. Frames of the class start only while the credit is at least zero. Disabling a shaper clears
+its credit.
+
+Hold events
+===========
+
+A frame at the head of its class queue that cannot be fetched because its gate is closed or the guard band
+holds it gives one ``tsel_evt_hold`` pulse with its class, once per frame. The pulses cross through an
+asynchronous FIFO, one per cycle, highest class first when several are pending.
 
 Reset
 =====
 
-``port_rst_core`` and ``port_rst_mac`` reset both halves of both crossings together, the fetch count, the
-class bookkeeping, the channel queues and the launch state. ``alk_obuf`` holds ``head_count`` at 0 during
-the port reset, in step with the launcher's fetch count. Frames fetched and not started are dropped by
-``alk_obuf``, and a frame on the wire is cut by ``alk_port_tx``.
+``port_rst_core`` and ``port_rst_mac`` reset both halves of every crossing together, the window, the gate
+states, ``tx_hold``, the credits, the fetch count, the class bookkeeping, the channel queues and the launch
+state. ``alk_obuf`` holds ``head_count`` at 0 during the port reset. Frames fetched and not started are
+discarded by ``alk_obuf``, and a frame on the wire is cut by ``alk_port_tx``. After the reset the walker
+resends the state in force and the events ahead, and the unit starts nothing before it is ready (see
+Readiness). ``rst_core`` resets the walker, and the core domain reaches the rest through ``port_rst_core``.
 
-Not built
-=========
+Limits
+======
 
-* The gate control lists (admin and operational, 256 entries), the walker with base time, cycle time and
-  cycle time extension, and the gate events sent to the MAC domain.
-* The guard band, the credit-based shapers and the hold and release operations. ``tx_hold`` is low.
-* Flushing a channel whose head frame fails its final check. The rule is fixed: when the final check of
-  a fetched frame fails, the launcher flushes that channel, the output buffer returns every uncommitted
-  frame of the channel to the head of its class queue in order, and the launcher chooses again.
-* Resending the gate state after a port reset. When the port leaves reset, the walker sends the gate state
-  in force and every event still ahead, and the launcher starts no frame before they have arrived.
+* A MAC control frame inserted after a launch delays that frame's first beat. A launched frame cannot be
+  withdrawn (AXI4-Stream), so the guard band does not cover that delay.
+* A preemptable frame launched while an express frame is queued but not yet launched can be delayed by it.
+* The guard band relies on the replica drifting less than 0.4 ns over a frame against the nominal 6.4 ns per
+  cycle.
 
 Verification
 ============
 
-The testbench ``dv/egress/tb_egress.sv`` runs ``alk_tsel`` and ``alk_port_tx`` of one port with a model of
-``alk_obuf`` (class queues, head status with its fetch count, one fetch per slot and only for a channel
-whose reader is idle, one beat per core cycle shared by the channels, commits checked against its fetched
-frames) and a MAC model per channel that checks every byte, the per-class order and the channel of each
-frame. The MAC clock runs at a random offset of up to 100 ppm and a random phase.
+``dv/egress/tb_egress.sv`` runs ``alk_tsel_egress`` and ``alk_port_tx`` of one port with a stand-in walker
+that sends planned events ahead of the replica, a stand-in ``alk_obuf`` (class queues, head status with its
+count, one fetch per slot, a flush returning the channel's oldest uncommitted frames), and a MAC model per
+channel that checks every byte, the per-class order, the channel and the time stamps. The MAC clock runs at
+a random offset of up to 100 ppm and a random phase. The replica advances exactly 6.4 ns per cycle, so the
+testbench knows R for every cycle. In every cycle a model applies the events by the rules above and compares
+the gate states and ``tx_hold``, and every launched frame is checked to keep its class's gate open in the
+model for D cycles from its deciding cycle. The bound checker ``alk_tsel_launch_chk`` asserts the two gate
+invariants on the unit's own gate states in every simulation, ``alk_tsel_gate_chk`` the window and the
+time order of the events of one epoch, and ``alk_tsel_cbs_chk`` the credit rules (frozen while the gate is
+closed, reset to zero with nothing waiting, within hiCredit and loCredit).
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Case
-     - Result (seed 1)
+     - Result (seed in the manifest)
    * - ``egress_rate``
-     - 300 back-to-back 64 B frames per channel, MAC always ready
+     - 300 back-to-back 64 B frames per channel, gates open
      - 116.7 % of line rate on each channel
    * - ``egress_mixed``
      - 1518 B frames on express and 64 B frames on preemptable
      - 100.7 % and 116.7 %
    * - ``egress_priority``
      - 48 frames of all classes queued with transmit disabled, then enabled
-     - strict priority order, no error
+     - strict priority order
    * - ``egress_preempt``
      - 600 frames, preemption and mask changed 12 times, MAC and fetch stalls
-     - per-class order kept over 14 moves between channels
+     - per-class order kept over 12 moves
    * - ``egress_stall``
      - 400 frames up to 1518 B, 60 % tready and 50 % fetch ready
      - all frames intact, one commit each
-   * - ``egress_reset``
-     - MAC reset in the middle of a frame, twice
-     - no stray beat, recovery, a frame in the first cycle after reset
+   * - ``egress_reset``, ``egress_reset_seed2``
+     - MAC reset in mid-frame, twice, the state in force resent 300 cycles later
+     - nothing starts before it, recovery, a frame in the first cycle after reset
+   * - ``egress_turns``
+     - both channels fetch in one cycle after single fetches
+     - turns alternate in 12 rounds
+   * - ``egress_gate_open``, ``egress_gate_open_seed2``
+     - class 7 alone in 40 windows at random phases, other classes with guard band
+     - every frame decided in the cycle its gate opens, worst first-beat error 4 ns (limit 6.4 ns)
+   * - ``egress_guard``
+     - windows sized so that a frame of D cycles just fits, 12 of that length and 12 one byte longer
+     - 12 started at the opening, 12 kept for the next window
+   * - ``egress_hold``
+     - 30 hold and release pairs with advances of 100 to 300 ns and 50 to 150 ns, then 3 and 0 ns
+     - ``tx_hold`` equal to the model in every cycle (19,142 cycles)
+   * - ``egress_cbs``
+     - class 3 shaped at 2.5 Gb/s (hi 12,000, lo 20,000 bits) and always waiting, against class 1 at
+       line rate, then gates closing on class 3 and gaps in its traffic
+     - credit equal to the model in every cycle of the first part (19,602), 25.87 % charged against
+       25.00 % +- 2.55 %, the bound credit rules hold in the second part
+   * - ``egress_window``
+     - 150 events 128 ns apart (the shortest interval) with traffic
+     - the window full in 2,580 cycles, gate states equal to the model in every cycle
+   * - ``egress_flush_express``
+     - preemptable class 2 frame held back by a 1518 B express frame past its close, six rounds
+     - six flushes, the frame sent in its next window, class 1 sent in between
+   * - ``egress_flush_closed``
+     - the MAC stalls the express line past the close of class 4, which stays closed
+     - one flush, all 60 frames of open classes sent, no class 4 frame started
+   * - ``egress_flush_nopreempt``
+     - frame fetched under GUARD_SKIP, preemption switched off before its launch, four rounds
+     - four flushes, each frame sent in its next window on the express channel
+   * - ``egress_epoch``
+     - four steps of 5 to 35 us forward and 7 to 37 us backward with traffic, events of the next epoch
+       sent ahead, an event of another epoch
+     - gate states equal to the model in every cycle, no frame crosses a step into a closed gate
 
-No frame starts while ``mac_time_valid`` is low, which every test checks before enabling the replica.
+Every test also checks the gate states against the model and the occupancy of every launched frame. The
+``alk_obuf`` flush is tested with the real buffer in ``obuf_flush``.
+
+``dv/egress/tb_tsel.sv`` runs the whole unit, walker included, with a calculator model and a replica that
+reads the same ideal time as the master. A list of 6 to 12 entries of 200 to 900 ns is written through
+table 7 and committed with its base time in the past. In every MAC cycle in which the unit is ready, the
+gate states must equal the list's state at the replica time plus 16 ns (open before the commit, the
+initial states until the change time). The MAC domain is reset twice, so the walker's resend is checked
+too. Steps, holds and frames are not part of this test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``egress_walker``
+     - 6 entries, 37,230 MAC cycles and 362 state changes compared, no mismatch
+   * - ``egress_walker_seed2``
+     - 11 entries, 60,779 MAC cycles and 662 state changes compared, no mismatch
+
+The unit inside the switch is not covered by these tests.
+
+Synthesis of ``alk_tsel_egress`` alone (without the walker) at the ASAP7 slow corner, with a 1.875 ns core
+clock and a 6.4 ns MAC clock, gives about 22,000 cells, 3,400 of them registers, and estimates both clocks
+met. Most of the area is the event window and the subtraction of the replica time from each of its 17
+entries.
+
+The egress testbench also runs under Verilator with assertions on. Its line coverage over the seventeen
+``tb_egress`` tests reaches every line with coverage points of ``alk_tsel_launch``, ``alk_tsel_cbs``,
+``alk_tsel_egress`` and ``alk_port_tx``, 105 of the 106 of ``alk_tsel_gate`` (a hold acting ahead in the
+last window entry) and 46 of the 49 of ``alk_port_tx_chan`` (a launch before the first beat is in the
+FIFO, which the token rules out). The walker is not included.

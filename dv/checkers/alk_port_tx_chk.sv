@@ -16,7 +16,10 @@ module alk_port_tx_chan_chk (
     input logic        first_accept,
     input logic        user_first,
     input logic        token_wr_valid,
-    input logic        token_wr_ready
+    input logic        token_wr_ready,
+    input logic        flush,
+    input logic [2:0]  drop_frames_reg,
+    input logic [2:0]  drop_tokens_reg
 );
 
   logic in_frame;
@@ -66,6 +69,22 @@ module alk_port_tx_chan_chk (
   assert property (@(posedge mac_clk) disable iff (port_rst_mac) frame_done |-> busy)
   else $error("frame done outside a busy channel");
 
+  // flushed frames are dropped whole, and nothing launches before they are gone
+  a_drop_bound :
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+      drop_frames_reg <= 3'd4 && drop_tokens_reg <= 3'd4)
+  else $error("more flushed frames pending than the channel can hold");
+
+  a_flush_idle :
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+      flush |-> (!in_frame || (m_tvalid && m_tready && m_tlast)) && !launch)
+  else $error("flush while a frame is on the wire");
+
+  a_no_launch_dropping :
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+      launch |-> drop_frames_reg == 3'd0 && drop_tokens_reg == 3'd0)
+  else $error("launch while flushed frames are still in the channel");
+
   a_no_intake_in_reset :
   assert property (@(posedge clk_core) port_rst_core |-> !s_ready)
   else $error("beat accepted from obuf during port reset");
@@ -87,7 +106,12 @@ module alk_port_tx_chk (
     input logic [1:0] rec_valid,
     input logic [1:0] rec_pend_reg,
     input logic       rec_take_0,
-    input logic       rec_take_1
+    input logic       rec_take_1,
+    input logic [1:0] flush,
+    input logic [1:0] flush_pend_reg,
+    input logic       flush_take_0,
+    input logic       flush_take_1,
+    input logic [1:0] launch
 );
 
   // commits and records are held until taken, never overwritten
@@ -100,6 +124,20 @@ module alk_port_tx_chk (
   assert property (@(posedge mac_clk) disable iff (port_rst_mac)
       first_accept[1] |-> !commit_pend_reg[1] || commit_take_1)
   else $error("preemptable commit overwritten before it crossed");
+
+  a_flush_0_kept :
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+      flush[0] |-> !flush_pend_reg[0] || flush_take_0)
+  else $error("express flush overwritten before it crossed");
+
+  a_flush_1_kept :
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+      flush[1] |-> !flush_pend_reg[1] || flush_take_1)
+  else $error("preemptable flush overwritten before it crossed");
+
+  a_flush_not_launch :
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac) (flush & launch) == 2'b00)
+  else $error("flush and launch of one channel in one cycle");
 
   a_record_0_kept :
   assert property (@(posedge mac_clk) disable iff (port_rst_mac)
@@ -131,7 +169,10 @@ bind alk_port_tx_chan alk_port_tx_chan_chk u_chk (
     .first_accept  (first_accept),
     .user_first    (user_first),
     .token_wr_valid(token_delay_reg[TOKEN_DELAY-1]),
-    .token_wr_ready(token_wr_ready)
+    .token_wr_ready(token_wr_ready),
+    .flush         (flush),
+    .drop_frames_reg(drop_frames_reg),
+    .drop_tokens_reg(drop_tokens_reg)
 );
 
 bind alk_port_tx alk_port_tx_chk u_chk (.*);

@@ -40,8 +40,12 @@ module tb_egress;
       .port_rst_mac (port_rst_mac)
   );
 
-  // design under test: launcher and transmit path of one port
+  // design under test: transmission selection without its walker, and the transmit path of one port
   logic [`ALK_TIME_W-1:0] mac_time = '0;
+  logic [63:0] mac_sched_ns = '0;
+  logic [3:0] mac_epoch = '0;
+  logic mac_step_pending = 1'b0;
+  logic [63:0] mac_step_at = '0;
   logic mac_time_valid = 1'b0;
   logic [`ALK_MACCFG_W-1:0] mac_cfg = '0;
   logic [NC-1:0] head_valid = '0;
@@ -51,7 +55,17 @@ module tb_egress;
   logic fetch_ready = 1'b0;
   wire [2:0] fetch_class;
   wire fetch_channel;
+  logic gev_valid = 1'b0;
+  wire gev_ready;
+  logic [`ALK_GEV_W-1:0] gev_data = '0;
+  logic [12*32-1:0] cfg_tsel = '0;
+  wire [31:0] tsel_status;
+  wire tsel_evt_hold;
+  wire [2:0] tsel_evt_hold_class;
   wire [1:0] launch;
+  wire [2*LW-1:0] launch_len;
+  wire [1:0] flush;
+  wire [3:0] flush_frames;
   wire [1:0] chan_head_ready;
   wire [1:0] chan_frame_done;
   wire [1:0] chan_busy;
@@ -65,6 +79,11 @@ module tb_egress;
   logic [`ALK_TXU_W-1:0] s_tx_user = '0;
   wire commit_valid;
   wire [2:0] commit_class;
+  wire commit_channel;
+  wire [LW-1:0] commit_len;
+  wire flush_valid;
+  wire flush_channel;
+  wire [1:0] flush_count_core;
   wire [1:0] tvalid;
   logic [1:0] tready = 2'b11;
   wire [63:0] tdata[2];
@@ -73,69 +92,110 @@ module tb_egress;
   wire txts_valid;
   wire [RW-1:0] txts_data;
 
-  alk_tsel u_tsel (
-      .clk_core       (clk_core),
-      .rst_core       (rst_core),
-      .port_rst_core  (port_rst_core),
-      .mac_clk        (mac_clk),
-      .port_rst_mac   (port_rst_mac),
-      .mac_time       (mac_time),
-      .mac_time_valid (mac_time_valid),
-      .mac_cfg        (mac_cfg),
-      .head_valid     (head_valid),
-      .head_len       (head_len),
-      .head_count     (head_count),
-      .m_fetch_valid  (fetch_valid),
-      .m_fetch_ready  (fetch_ready),
-      .m_fetch_class  (fetch_class),
-      .m_fetch_channel(fetch_channel),
-      .launch         (launch),
-      .chan_head_ready(chan_head_ready),
-      .chan_frame_done(chan_frame_done),
-      .chan_busy      (chan_busy),
-      .tx_hold        (tx_hold)
+  alk_tsel_egress u_tsel (
+      .clk_core           (clk_core),
+      .port_rst_core      (port_rst_core),
+      .head_valid         (head_valid),
+      .head_len           (head_len),
+      .head_count         (head_count),
+      .m_fetch_valid      (fetch_valid),
+      .m_fetch_ready      (fetch_ready),
+      .m_fetch_class      (fetch_class),
+      .m_fetch_channel    (fetch_channel),
+      .s_gev_valid        (gev_valid),
+      .s_gev_ready        (gev_ready),
+      .s_gev_data         (gev_data),
+      .cfg_tsel           (cfg_tsel),
+      .tsel_status        (tsel_status),
+      .tsel_evt_hold      (tsel_evt_hold),
+      .tsel_evt_hold_class(tsel_evt_hold_class),
+      .mac_clk            (mac_clk),
+      .port_rst_mac       (port_rst_mac),
+      .mac_sched_ns       (mac_sched_ns),
+      .mac_epoch          (mac_epoch),
+      .mac_step_pending   (mac_step_pending),
+      .mac_step_at        (mac_step_at),
+      .mac_time_valid     (mac_time_valid),
+      .mac_cfg            (mac_cfg),
+      .launch             (launch),
+      .launch_len         (launch_len),
+      .flush              (flush),
+      .flush_frames       (flush_frames),
+      .chan_head_ready    (chan_head_ready),
+      .chan_frame_done    (chan_frame_done),
+      .chan_busy          (chan_busy),
+      .tx_hold            (tx_hold)
   );
 
   alk_port_tx u_port_tx (
-      .clk_core       (clk_core),
-      .port_rst_core  (port_rst_core),
-      .mac_clk        (mac_clk),
-      .port_rst_mac   (port_rst_mac),
-      .mac_time       (mac_time),
-      .s_tx_valid     (s_tx_valid),
-      .s_tx_ready     (s_tx_ready),
-      .s_tx_channel   (s_tx_channel),
-      .s_tx_data      (s_tx_data),
-      .s_tx_keep      (s_tx_keep),
-      .s_tx_last      (s_tx_last),
-      .s_tx_user      (s_tx_user),
-      .m_commit_valid (commit_valid),
-      .m_commit_class (commit_class),
-      .launch         (launch),
-      .chan_head_ready(chan_head_ready),
-      .chan_frame_done(chan_frame_done),
-      .chan_busy      (chan_busy),
-      .m_txe_tvalid   (tvalid[0]),
-      .m_txe_tready   (tready[0]),
-      .m_txe_tdata    (tdata[0]),
-      .m_txe_tkeep    (tkeep[0]),
-      .m_txe_tlast    (tlast[0]),
-      .m_txp_tvalid   (tvalid[1]),
-      .m_txp_tready   (tready[1]),
-      .m_txp_tdata    (tdata[1]),
-      .m_txp_tkeep    (tkeep[1]),
-      .m_txp_tlast    (tlast[1]),
-      .m_txts_valid   (txts_valid),
-      .m_txts_data    (txts_data)
+      .clk_core        (clk_core),
+      .port_rst_core   (port_rst_core),
+      .mac_clk         (mac_clk),
+      .port_rst_mac    (port_rst_mac),
+      .mac_time        (mac_time),
+      .s_tx_valid      (s_tx_valid),
+      .s_tx_ready      (s_tx_ready),
+      .s_tx_channel    (s_tx_channel),
+      .s_tx_data       (s_tx_data),
+      .s_tx_keep       (s_tx_keep),
+      .s_tx_last       (s_tx_last),
+      .s_tx_user       (s_tx_user),
+      .m_commit_valid  (commit_valid),
+      .m_commit_class  (commit_class),
+      .m_commit_channel(commit_channel),
+      .m_commit_len    (commit_len),
+      .m_flush_valid   (flush_valid),
+      .m_flush_channel (flush_channel),
+      .m_flush_frames  (flush_count_core),
+      .launch          (launch),
+      .launch_len      (launch_len),
+      .flush           (flush),
+      .flush_frames    (flush_frames),
+      .chan_head_ready (chan_head_ready),
+      .chan_frame_done (chan_frame_done),
+      .chan_busy       (chan_busy),
+      .m_txe_tvalid    (tvalid[0]),
+      .m_txe_tready    (tready[0]),
+      .m_txe_tdata     (tdata[0]),
+      .m_txe_tkeep     (tkeep[0]),
+      .m_txe_tlast     (tlast[0]),
+      .m_txp_tvalid    (tvalid[1]),
+      .m_txp_tready    (tready[1]),
+      .m_txp_tdata     (tdata[1]),
+      .m_txp_tkeep     (tkeep[1]),
+      .m_txp_tlast     (tlast[1]),
+      .m_txts_valid    (txts_valid),
+      .m_txts_data     (txts_data)
   );
 
-  // replica stand-in: 6.4 ns per MAC cycle, kept in tenths of a ns
-  longint unsigned replica_tenths = 64'd12345678900;
+  // replica stand-in: 6.4 ns per MAC cycle, kept in tenths of a ns, so the value after any
+  // edge is known in advance; a step adds its offset to the base
+  longint unsigned replica_base = 64'd12345678900;
+  longint mac_edges = 0;
+  longint step_edge = -1;
+  longint step_tenths = 0;
+  bit [1:0] mac_stall = 2'b00;
+  int launch_q[2][$];
+
+  function automatic longint unsigned tenths_at(input longint count);
+    return replica_base + 64 * count;
+  endfunction
+
+  function automatic longint r_at(input longint count);
+    return longint'(tenths_at(count) / 10);
+  endfunction
 
   always @(posedge mac_clk) begin
-    replica_tenths += 64;
+    gate_model_cycle();
+    mac_edges++;
     #0.01;
-    mac_time = {48'd7, 32'(replica_tenths / 10)};
+    if (mac_edges == step_edge) begin
+      replica_base += step_tenths;
+      mac_epoch = mac_epoch + 4'd1;
+      mac_step_pending = 1'b0;
+    end
+    mac_sched_ns = 64'(r_at(mac_edges));
+    mac_time = {48'd7, 32'(r_at(mac_edges))};
   end
 
   // frames
@@ -233,6 +293,10 @@ module tb_egress;
   int cell_beats = 0;
   int commits = 0;
   int discarded = 0;
+  int chan_fetched[2][$];
+  int flushes_seen = 0;
+  int committed_id[int];
+  int frames_returned = 0;
 
   task automatic drive_beat(input int ch);
     int id;
@@ -278,6 +342,8 @@ module tb_egress;
       stream_q[0].delete();
       stream_q[1].delete();
       stream_beat = '{0, 0};
+      chan_fetched[0].delete();
+      chan_fetched[1].delete();
       fetch_total = 0;
       s_tx_valid = 1'b0;
       fetch_ready = 1'b0;
@@ -303,6 +369,8 @@ module tb_egress;
           id = class_q[fclass].pop_front();
           stream_q[fchan].push_back(id);
           fetched_q[fclass].push_back(id);
+          chan_fetched[fchan].push_back(id);
+          launch_q[fchan].push_back(id);
           if (stream_q[fchan].size() == 1) stream_delay[fchan] = 3;
         end
         fetch_total++;
@@ -322,7 +390,9 @@ module tb_egress;
       // like obuf: one fetch per slot, and only for a channel whose reader is idle
       slot_phase = (slot_phase + 1) % 8;
       fetch_ready = (($urandom % 100) < fetch_ready_pct) && slot_phase == 6
-          && stream_q[fetch_channel].size() == 0;
+          && stream_q[fetch_channel].size() == 0 && chan_fetched[fetch_channel].size() < 4
+          && !(stream_q[1-fetch_channel].size() > 0
+               && frames[stream_q[1-fetch_channel][0]].cls == fetch_class);
 
       // cells alternate between the channels that have a frame to stream and room for it
       for (int c = 0; c < 2; c++) if (stream_delay[c] > 0) stream_delay[c]--;
@@ -343,17 +413,63 @@ module tb_egress;
   endfunction
 
   // commits: each names the oldest fetched, uncommitted frame of its class
-  int committed_id[int];
 
   always @(posedge clk_core) begin
     if (!port_rst_core && commit_valid) begin
-      if (fetched_q[commit_class].size() == 0) begin
+      if (fetched_q[commit_class].size() == 0 || chan_fetched[commit_channel].size() == 0) begin
         errors++;
         $error("commit of class %0d with no fetched frame", commit_class);
       end else begin
-        committed_id[fetched_q[commit_class].pop_front()] = 1;
+        int id;
+        id = fetched_q[commit_class].pop_front();
+        if (chan_fetched[commit_channel][0] != id) begin
+          errors++;
+          $error("commit of frame %0d on channel %0d, oldest fetched there is %0d", id,
+                 commit_channel, chan_fetched[commit_channel][0]);
+        end
+        void'(chan_fetched[commit_channel].pop_front());
+        if (commit_len != LW'(frames[id].len)) begin
+          errors++;
+          $error("commit of frame %0d with length %0d, frame has %0d", id, commit_len, frames[id].len);
+        end
+        committed_id[id] = 1;
         commits++;
       end
+    end
+    // a flush returns the oldest uncommitted frames of the channel to the head of their class
+    // queue and counts like a fetch in the status; a flushed frame still being read goes on into
+    // the channel, which drops it
+    if (!port_rst_core && flush_valid) begin
+      int back[$];
+      back.delete();
+      for (int k = 0; k < int'(flush_count_core); k++) begin
+        int id;
+        if (chan_fetched[flush_channel].size() == 0) begin
+          errors++;
+          $error("flush of channel %0d with no uncommitted frame", flush_channel);
+          break;
+        end
+        id = chan_fetched[flush_channel].pop_front();
+        if (committed_id.exists(id)) begin
+          errors++;
+          $error("flush returned frame %0d, which was committed", id);
+        end
+        back.push_back(id);
+      end
+      for (int k = back.size() - 1; k >= 0; k--) begin
+        int id;
+        id = back[k];
+        for (int i = 0; i < fetched_q[frames[id].cls].size(); i++) begin
+          if (fetched_q[frames[id].cls][i] == id) begin
+            fetched_q[frames[id].cls].delete(i);
+            break;
+          end
+        end
+        class_q[frames[id].cls].push_front(id);
+        frames_returned++;
+      end
+      fetch_total++;
+      flushes_seen++;
     end
   end
 
@@ -370,6 +486,7 @@ module tb_egress;
   bit check_priority = 0;
   bit check_channel = 0;
   int started_ids[$];
+  longint first_r[int];
   real rate_start[2];
   real rate_last[2];
   longint rate_bits[2];
@@ -431,6 +548,7 @@ module tb_egress;
               $error("frame started without a valid replica or with transmit disabled");
             end
             started_ids.push_back(id);
+            first_r[id] = longint'(mac_sched_ns);
             if (frames[id].ptp) stamp_q.push_back('{id, mac_time});
             if (delivered >= rate_from) begin
               if (rate_frames[ch] == 0) rate_start[ch] = $realtime;
@@ -473,7 +591,7 @@ module tb_egress;
         $error("channel %0d: gap inside frame %0d", ch, cur_id);
       end
       #0.01;
-      tready[ch] = ($urandom % 100) < tready_pct;
+      tready[ch] = (($urandom % 100) < tready_pct) && !mac_stall[ch];
     end
   end
 
@@ -517,6 +635,8 @@ module tb_egress;
     if (!port_rst_core && fetch_valid && fetch_ready) fetch_log.push_back(fetch_channel);
   end
 
+`include "tb_egress_gate.svh"
+
   // test steps
   task automatic wait_mac(input int cycles);
     repeat (cycles) @(posedge mac_clk);
@@ -555,6 +675,7 @@ module tb_egress;
   task automatic start_port(input bit preempt_en, input logic [7:0] mask);
     // no frame may start before the replica is valid, even with transmit enabled
     set_cfg(1'b1, preempt_en, mask);
+    start_gates(8'hff);
     build_frame(7, 64, 0);
     wait_mac(200);
     if (started_ids.size() != 0) begin
@@ -738,9 +859,18 @@ module tb_egress;
           mac_time_valid = 1'b1;
         end
         begin
-          // a frame reaches the obuf stand-in in the first core cycle after the port reset
+          // a frame reaches the obuf stand-in in the first core cycle after the port reset, and
+          // nothing starts before the state in force has been sent again
+          int started_before;
           @(negedge port_rst_core);
           build_frame($urandom % NC, 64 + $urandom % 100, 1);
+          started_before = started_ids.size();
+          wait_mac(300);
+          if (started_ids.size() != started_before) begin
+            errors++;
+            $error("frame started after the port reset before the gate state was sent again");
+          end
+          send_now(8'hff, `ALK_GOP_SET);
         end
       join
       random_traffic(60, 300);
@@ -782,11 +912,21 @@ module tb_egress;
       end
       "reset": run_reset();
       "turns": run_turns();
+      "gate_open": run_gate_open();
+      "guard": run_guard();
+      "hold": run_hold();
+      "cbs": run_cbs();
+      "flush_express": run_flush_express();
+      "flush_closed": run_flush_closed();
+      "flush_nopreempt": run_flush_nopreempt();
+      "epoch": run_epoch();
+      "window": run_window();
       default: begin
         errors++;
         $error("unknown test %s", test_name);
       end
     endcase
+    gate_summary();
     if (test_name != "reset" && commits != started_ids.size()) begin
       errors++;
       $error("%0d commits for %0d frames started", commits, started_ids.size());

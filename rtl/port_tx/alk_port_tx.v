@@ -15,7 +15,15 @@ module alk_port_tx (
     input  wire [  `ALK_TXU_W-1:0] s_tx_user,
     output wire                    m_commit_valid,
     output wire [`ALK_CLASS_W-1:0] m_commit_class,
+    output wire                    m_commit_channel,
+    output wire [  `ALK_LEN_W-1:0] m_commit_len,
+    output wire                    m_flush_valid,
+    output wire                    m_flush_channel,
+    output wire [             1:0] m_flush_frames,
     input  wire [             1:0] launch,
+    input  wire [2*`ALK_LEN_W-1:0] launch_len,
+    input  wire [             1:0] flush,
+    input  wire [             3:0] flush_frames,
     output wire [             1:0] chan_head_ready,
     output wire [             1:0] chan_frame_done,
     output wire [             1:0] chan_busy,
@@ -34,7 +42,9 @@ module alk_port_tx (
 );
 
   localparam CW = `ALK_CLASS_W;
+  localparam LW = `ALK_LEN_W;
   localparam RW = `ALK_TSREC_W;
+  localparam XW = 2 + CW + LW;
 
   wire [              1:0] tvalid;
   wire [              1:0] tready;
@@ -64,6 +74,8 @@ module alk_port_tx (
           .mac_clk      (mac_clk),
           .port_rst_mac (port_rst_mac),
           .launch       (launch[ch]),
+          .flush        (flush[ch]),
+          .flush_frames (flush_frames[ch*2+:2]),
           .head_ready   (chan_head_ready[ch]),
           .frame_done   (chan_frame_done[ch]),
           .busy         (chan_busy[ch]),
@@ -102,54 +114,106 @@ module alk_port_tx (
   assign m_txp_tkeep  = tkeep[`ALK_KEEP_W+:`ALK_KEEP_W];
   assign m_txp_tlast  = tlast[1];
 
-  // commits: both channels may start a frame in the same MAC cycle, so each keeps its commit
-  // until the single write port of the crossing takes it
+  // commits and flushes: both channels may start a frame in the same MAC cycle, so each keeps
+  // its commit until the single write port of the crossing takes it. A flush waits behind every
+  // commit, so obuf sees the commits of launched frames before it returns the rest.
   reg  [     1:0] commit_pend_reg;
   reg  [2*CW-1:0] commit_class_reg;
+  reg  [2*LW-1:0] commit_len_reg;
+  reg  [2*LW-1:0] frame_len_reg;
+  reg  [     1:0] flush_pend_reg;
+  reg  [     3:0] flush_frames_reg;
   wire            commit_wr_ready;
   wire            commit_take_0;
   wire            commit_take_1;
+  wire            flush_take_0;
+  wire            flush_take_1;
+  reg  [  XW-1:0] cross_data;
 
   assign commit_take_0 = commit_pend_reg[0] && commit_wr_ready;
   assign commit_take_1 = commit_pend_reg[1] && !commit_pend_reg[0] && commit_wr_ready;
+  assign flush_take_0 = flush_pend_reg[0] && (commit_pend_reg == 2'b00) && commit_wr_ready;
+  assign flush_take_1 = flush_pend_reg[1] && !flush_pend_reg[0] && (commit_pend_reg == 2'b00)
+      && commit_wr_ready;
 
   always @(posedge mac_clk) begin
     if (port_rst_mac) begin
       commit_pend_reg <= 2'b00;
+      flush_pend_reg  <= 2'b00;
     end else begin
       commit_pend_reg[0] <= first_accept[0] || (commit_pend_reg[0] && !commit_take_0);
       commit_pend_reg[1] <= first_accept[1] || (commit_pend_reg[1] && !commit_take_1);
+      flush_pend_reg[0]  <= flush[0] || (flush_pend_reg[0] && !flush_take_0);
+      flush_pend_reg[1]  <= flush[1] || (flush_pend_reg[1] && !flush_take_1);
     end
   end
 
   always @(posedge mac_clk) begin
+    if (flush[0]) begin
+      flush_frames_reg[0+:2] <= flush_frames[0+:2];
+    end
+    if (flush[1]) begin
+      flush_frames_reg[2+:2] <= flush_frames[2+:2];
+    end
+    if (launch[0]) begin
+      frame_len_reg[0+:LW] <= launch_len[0+:LW];
+    end
+    if (launch[1]) begin
+      frame_len_reg[LW+:LW] <= launch_len[LW+:LW];
+    end
     if (first_accept[0]) begin
       commit_class_reg[0+:CW] <= frame_class[0+:CW];
+      commit_len_reg[0+:LW]   <= frame_len_reg[0+:LW];
     end
     if (first_accept[1]) begin
       commit_class_reg[CW+:CW] <= frame_class[CW+:CW];
+      commit_len_reg[LW+:LW]   <= frame_len_reg[LW+:LW];
+    end
+  end
+
+  // entry {flush, channel, class, length}
+  always @(*) begin
+    if (commit_pend_reg[0]) begin
+      cross_data = {1'b0, 1'b0, commit_class_reg[0+:CW], commit_len_reg[0+:LW]};
+    end else if (commit_pend_reg[1]) begin
+      cross_data = {1'b0, 1'b1, commit_class_reg[CW+:CW], commit_len_reg[LW+:LW]};
+    end else begin
+      cross_data = {
+        1'b1,
+        !flush_pend_reg[0],
+        {CW{1'b0}},
+        {(LW - 2) {1'b0}},
+        flush_pend_reg[0] ? flush_frames_reg[0+:2] : flush_frames_reg[2+:2]
+      };
     end
   end
 
   // nothing leaves a crossing while its read half is in reset
-  wire commit_rd_valid;
+  wire          cross_rd_valid;
+  wire [XW-1:0] cross_rd_data;
 
-  assign m_commit_valid = commit_rd_valid && !port_rst_core;
+  assign m_commit_valid   = cross_rd_valid && !cross_rd_data[XW-1] && !port_rst_core;
+  assign m_commit_channel = cross_rd_data[XW-2];
+  assign m_commit_class   = cross_rd_data[LW+:CW];
+  assign m_commit_len     = cross_rd_data[LW-1:0];
+  assign m_flush_valid    = cross_rd_valid && cross_rd_data[XW-1] && !port_rst_core;
+  assign m_flush_channel  = cross_rd_data[XW-2];
+  assign m_flush_frames   = cross_rd_data[1:0];
 
   alk_async_fifo #(
-      .WIDTH (CW),
+      .WIDTH (XW),
       .ADDR_W(2)
   ) u_commit_cross (
       .wr_clk  (mac_clk),
       .wr_rst  (port_rst_mac),
-      .wr_valid(|commit_pend_reg),
+      .wr_valid((commit_pend_reg != 2'b00) || (flush_pend_reg != 2'b00)),
       .wr_ready(commit_wr_ready),
-      .wr_data (commit_pend_reg[0] ? commit_class_reg[0+:CW] : commit_class_reg[CW+:CW]),
+      .wr_data (cross_data),
       .rd_clk  (clk_core),
       .rd_rst  (port_rst_core),
-      .rd_valid(commit_rd_valid),
+      .rd_valid(cross_rd_valid),
       .rd_ready(1'b1),
-      .rd_data (m_commit_class)
+      .rd_data (cross_rd_data)
   );
 
   // egress time stamps, one record per cycle, express first

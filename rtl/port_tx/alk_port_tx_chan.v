@@ -14,6 +14,8 @@ module alk_port_tx_chan (
     input  wire                    mac_clk,
     input  wire                    port_rst_mac,
     input  wire                    launch,
+    input  wire                    flush,
+    input  wire [             1:0] flush_frames,
     output wire                    head_ready,
     output wire                    frame_done,
     output wire                    busy,
@@ -76,6 +78,7 @@ module alk_port_tx_chan (
   wire              pop;
   wire [BEAT_W-1:0] data_rd_data;
   wire              token_rd_valid;
+  wire              token_drop;
   /* verilator lint_off UNUSEDSIGNAL */
   // a token carries only its presence, and its queue never fills, which the checker asserts
   wire              token_rd_data;
@@ -110,11 +113,32 @@ module alk_port_tx_chan (
       .rd_clk  (mac_clk),
       .rd_rst  (port_rst_mac),
       .rd_valid(token_rd_valid),
-      .rd_ready(launch),
+      .rd_ready(launch || token_drop),
       .rd_data (token_rd_data)
   );
 
-  assign head_ready = token_rd_valid;
+  // flushed frames: their beats and tokens are taken and dropped as they arrive, and no frame
+  // launches before they are gone, since its beats queue behind theirs
+  reg  [2:0] drop_frames_reg;
+  reg  [2:0] drop_tokens_reg;
+  wire       drop_beat;
+  wire       drop_last;
+
+  assign token_drop = (drop_tokens_reg != 3'd0) && token_rd_valid;
+  assign head_ready = token_rd_valid && (drop_tokens_reg == 3'd0) && (drop_frames_reg == 3'd0);
+  assign drop_last  = drop_beat && data_rd_data[DW+KW];
+
+  always @(posedge mac_clk) begin
+    if (port_rst_mac) begin
+      drop_frames_reg <= 3'd0;
+      drop_tokens_reg <= 3'd0;
+    end else begin
+      drop_frames_reg <= drop_frames_reg + (flush ? {1'b0, flush_frames} : 3'd0)
+          - {2'd0, drop_last};
+      drop_tokens_reg <= drop_tokens_reg + (flush ? {1'b0, flush_frames} : 3'd0)
+          - {2'd0, token_drop};
+    end
+  end
 
   // MAC side: one output register, reloaded on every accepted beat from launch to the last beat
   reg           sending_reg;
@@ -130,7 +154,8 @@ module alk_port_tx_chan (
 
   assign accept = out_valid_reg && m_tready;
   assign load = (launch || sending_reg) && (!out_valid_reg || m_tready);
-  assign pop = load && data_rd_valid;
+  assign drop_beat = (drop_frames_reg != 3'd0) && data_rd_valid && !sending_reg && !launch;
+  assign pop = (load && data_rd_valid) || drop_beat;
 
   always @(posedge mac_clk) begin
     if (port_rst_mac) begin

@@ -1,17 +1,52 @@
 `include "alk_defs.vh"
+`include "alk_tsel.vh"
 
-module alk_tsel (
+module alk_tsel #(
+    parameter PORT_ID = 0
+) (
+    // core domain
     input  wire                                   clk_core,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // the core reset arrives through port_rst_core
     input  wire                                   rst_core,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                                   port_rst_core,
-    input  wire                                   mac_clk,
-    input  wire                                   port_rst_mac,
-    input  wire [                `ALK_TIME_W-1:0] mac_time,
-    input  wire                                   mac_time_valid,
-    input  wire [              `ALK_MACCFG_W-1:0] mac_cfg,
+    input  wire [               `ALK_STIME_W-1:0] sched_now,
+    input  wire [               `ALK_EPOCH_W-1:0] sched_epoch,
+    input  wire                                   step_pending,
+    input  wire [               `ALK_STIME_W-1:0] step_at,
+    input  wire [               `ALK_STIME_W-1:0] step_offset,
+    input  wire [               `ALK_EPOCH_W-1:0] step_epoch,
+    input  wire                                   step_apply,
+    input  wire                                   commit_valid,
+    input  wire [               `ALK_STIME_W-1:0] commit_time,
+    input  wire [               `ALK_STIME_W-1:0] adm_base,
+    input  wire [               `ALK_CYCLE_W-1:0] adm_cycle,
+    input  wire [               `ALK_CYCLE_W-1:0] adm_ext,
+    input  wire [                 `ALK_LEN_W-1:0] adm_len,
+    input  wire [         `ALK_SCH_ADMCTRL_W-1:0] adm_ctrl,
+    output wire                                   calc_req_valid,
+    input  wire                                   calc_req_ready,
+    output wire [               `ALK_STIME_W-1:0] calc_req_base,
+    output wire [               `ALK_CYCLE_W-1:0] calc_req_cycle,
+    output wire [               `ALK_STIME_W-1:0] calc_req_now,
+    input  wire                                   calc_resp_valid,
+    input  wire                                   calc_resp_future,
+    input  wire [               `ALK_STIME_W-1:0] calc_resp_start,
+    input  wire                                   tbl_cmd_valid,
+    input  wire [              `ALK_TBL_ID_W-1:0] tbl_cmd_table,
+    input  wire [              `ALK_TBL_OP_W-1:0] tbl_cmd_op,
+    input  wire [           `ALK_TBL_INDEX_W-1:0] tbl_cmd_index,
+    input  wire [            `ALK_TBL_DATA_W-1:0] tbl_cmd_data,
+    output wire                                   tbl_done,
+    output wire [              `ALK_TBL_ST_W-1:0] tbl_status,
+    output wire [           `ALK_TBL_INDEX_W-1:0] tbl_index,
+    output wire [            `ALK_TBL_DATA_W-1:0] tbl_rdata,
+    output wire                                   sch_pending,
+    output wire [               `ALK_STIME_W-1:0] sch_change_time,
+    output wire [               `ALK_STIME_W-1:0] sch_oper_base,
+    output wire [               `ALK_CYCLE_W-1:0] sch_oper_cycle,
+    output wire [               `ALK_CYCLE_W-1:0] sch_oper_ext,
+    output wire [                 `ALK_LEN_W-1:0] sch_oper_len,
+    output wire                                   sch_oper_valid,
+    output wire                                   evt_change_error,
     input  wire [           `ALK_NUM_CLASSES-1:0] head_valid,
     input  wire [`ALK_NUM_CLASSES*`ALK_LEN_W-1:0] head_len,
     input  wire [                            3:0] head_count,
@@ -19,87 +54,118 @@ module alk_tsel (
     input  wire                                   m_fetch_ready,
     output wire [               `ALK_CLASS_W-1:0] m_fetch_class,
     output wire                                   m_fetch_channel,
+    input  wire [       `ALK_TS_CFG_WORDS*32-1:0] cfg_tsel,
+    output wire [                           31:0] tsel_status,
+    output wire                                   tsel_evt_hold,
+    output wire [               `ALK_CLASS_W-1:0] tsel_evt_hold_class,
+    // MAC domain
+    input  wire                                   mac_clk,
+    input  wire                                   port_rst_mac,
+    input  wire [               `ALK_STIME_W-1:0] mac_sched_ns,
+    input  wire [               `ALK_EPOCH_W-1:0] mac_epoch,
+    input  wire                                   mac_step_pending,
+    input  wire [               `ALK_STIME_W-1:0] mac_step_at,
+    input  wire                                   mac_time_valid,
+    input  wire [              `ALK_MACCFG_W-1:0] mac_cfg,
     output wire [                            1:0] launch,
+    output wire [               2*`ALK_LEN_W-1:0] launch_len,
+    output wire [                            1:0] flush,
+    output wire [                            3:0] flush_frames,
     input  wire [                            1:0] chan_head_ready,
     input  wire [                            1:0] chan_frame_done,
     input  wire [                            1:0] chan_busy,
     output wire                                   tx_hold
 );
 
-  localparam NC = `ALK_NUM_CLASSES;
-  localparam CW = `ALK_CLASS_W;
-  localparam LW = `ALK_LEN_W;
-  localparam STATUS_W = 4 + NC + NC * LW;
-  localparam FETCH_W = CW + 1;
+  wire                  gev_valid;
+  wire                  gev_ready;
+  wire [`ALK_GEV_W-1:0] gev_data;
 
-  // core half: head status crosses repeatedly, fetches come back through a small queue
-  /* verilator lint_off UNUSEDSIGNAL */
-  // a new status is offered in every cycle, so the crossing's ready is not needed
-  wire                status_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                status_valid;
-  wire [STATUS_W-1:0] status_data;
-  wire                fetch_wr_valid;
-  wire                fetch_wr_ready;
-  wire [ FETCH_W-1:0] fetch_wr_data;
-  wire [ FETCH_W-1:0] fetch_rd_data;
-  wire                fetch_rd_valid;
-
-  alk_cdc_bundle #(
-      .WIDTH(STATUS_W)
-  ) u_status_cross (
-      .src_clk  (clk_core),
-      .src_rst  (port_rst_core),
-      .src_valid(1'b1),
-      .src_ready(status_ready),
-      .src_data ({head_count, head_valid, head_len}),
-      .dst_clk  (mac_clk),
-      .dst_rst  (port_rst_mac),
-      .dst_valid(status_valid),
-      .dst_data (status_data)
+  // gate list walker, core domain
+  alk_tsel_walker #(
+      .PORT_ID(PORT_ID)
+  ) u_walker (
+      .clk             (clk_core),
+      .rst             (rst_core),
+      .port_rst        (port_rst_core),
+      .sched_now       (sched_now),
+      .sched_epoch     (sched_epoch),
+      .step_pending    (step_pending),
+      .step_at         (step_at),
+      .step_offset     (step_offset),
+      .step_epoch      (step_epoch),
+      .step_apply      (step_apply),
+      .commit_valid    (commit_valid),
+      .commit_time     (commit_time),
+      .adm_base        (adm_base),
+      .adm_cycle       (adm_cycle),
+      .adm_ext         (adm_ext),
+      .adm_len         (adm_len),
+      .adm_ctrl        (adm_ctrl),
+      .calc_req_valid  (calc_req_valid),
+      .calc_req_ready  (calc_req_ready),
+      .calc_req_base   (calc_req_base),
+      .calc_req_cycle  (calc_req_cycle),
+      .calc_req_now    (calc_req_now),
+      .calc_resp_valid (calc_resp_valid),
+      .calc_resp_future(calc_resp_future),
+      .calc_resp_start (calc_resp_start),
+      .tbl_cmd_valid   (tbl_cmd_valid),
+      .tbl_cmd_table   (tbl_cmd_table),
+      .tbl_cmd_op      (tbl_cmd_op),
+      .tbl_cmd_index   (tbl_cmd_index),
+      .tbl_cmd_data    (tbl_cmd_data),
+      .tbl_done        (tbl_done),
+      .tbl_status      (tbl_status),
+      .tbl_index       (tbl_index),
+      .tbl_rdata       (tbl_rdata),
+      .m_gev_valid     (gev_valid),
+      .m_gev_ready     (gev_ready),
+      .m_gev_data      (gev_data),
+      .sch_pending     (sch_pending),
+      .sch_change_time (sch_change_time),
+      .sch_oper_base   (sch_oper_base),
+      .sch_oper_cycle  (sch_oper_cycle),
+      .sch_oper_ext    (sch_oper_ext),
+      .sch_oper_len    (sch_oper_len),
+      .sch_oper_valid  (sch_oper_valid),
+      .evt_change_error(evt_change_error)
   );
 
-  alk_async_fifo #(
-      .WIDTH (FETCH_W),
-      .ADDR_W(2)
-  ) u_fetch_cross (
-      .wr_clk  (mac_clk),
-      .wr_rst  (port_rst_mac),
-      .wr_valid(fetch_wr_valid),
-      .wr_ready(fetch_wr_ready),
-      .wr_data (fetch_wr_data),
-      .rd_clk  (clk_core),
-      .rd_rst  (port_rst_core),
-      .rd_valid(fetch_rd_valid),
-      .rd_ready(m_fetch_ready),
-      .rd_data (fetch_rd_data)
+  // crossings, gate window and launchers
+  alk_tsel_egress u_egress (
+      .clk_core           (clk_core),
+      .port_rst_core      (port_rst_core),
+      .head_valid         (head_valid),
+      .head_len           (head_len),
+      .head_count         (head_count),
+      .m_fetch_valid      (m_fetch_valid),
+      .m_fetch_ready      (m_fetch_ready),
+      .m_fetch_class      (m_fetch_class),
+      .m_fetch_channel    (m_fetch_channel),
+      .s_gev_valid        (gev_valid),
+      .s_gev_ready        (gev_ready),
+      .s_gev_data         (gev_data),
+      .cfg_tsel           (cfg_tsel),
+      .tsel_status        (tsel_status),
+      .tsel_evt_hold      (tsel_evt_hold),
+      .tsel_evt_hold_class(tsel_evt_hold_class),
+      .mac_clk            (mac_clk),
+      .port_rst_mac       (port_rst_mac),
+      .mac_sched_ns       (mac_sched_ns),
+      .mac_epoch          (mac_epoch),
+      .mac_step_pending   (mac_step_pending),
+      .mac_step_at        (mac_step_at),
+      .mac_time_valid     (mac_time_valid),
+      .mac_cfg            (mac_cfg),
+      .launch             (launch),
+      .launch_len         (launch_len),
+      .flush              (flush),
+      .flush_frames       (flush_frames),
+      .chan_head_ready    (chan_head_ready),
+      .chan_frame_done    (chan_frame_done),
+      .chan_busy          (chan_busy),
+      .tx_hold            (tx_hold)
   );
-
-  // nothing leaves the crossing while its read half is in reset
-  assign m_fetch_valid   = fetch_rd_valid && !port_rst_core;
-  assign m_fetch_channel = fetch_rd_data[CW];
-  assign m_fetch_class   = fetch_rd_data[CW-1:0];
-
-  // MAC half
-  alk_tsel_launch u_launch (
-      .clk            (mac_clk),
-      .rst            (port_rst_mac),
-      .mac_time       (mac_time),
-      .mac_time_valid (mac_time_valid),
-      .mac_cfg        (mac_cfg),
-      .status_valid   (status_valid),
-      .status_data    (status_data),
-      .fetch_valid    (fetch_wr_valid),
-      .fetch_ready    (fetch_wr_ready),
-      .fetch_data     (fetch_wr_data),
-      .launch         (launch),
-      .chan_head_ready(chan_head_ready),
-      .chan_frame_done(chan_frame_done),
-      .chan_busy      (chan_busy)
-  );
-
-  // hold and release operations come with the gate lists
-  assign tx_hold = 1'b0;
-
 
 endmodule

@@ -1,0 +1,314 @@
+`include "alk_defs.vh"
+`include "alk_tsel.vh"
+
+module alk_tsel_gate (
+    input  wire                                           clk,
+    input  wire                                           rst,
+    input  wire [                       `ALK_STIME_W-1:0] sched_ns,
+    input  wire [                       `ALK_EPOCH_W-1:0] epoch,
+    input  wire                                           step_pending,
+    input  wire [                       `ALK_STIME_W-1:0] step_at,
+    input  wire                                           s_gev_valid,
+    output wire                                           s_gev_ready,
+    input  wire [                         `ALK_GEV_W-1:0] s_gev_data,
+    input  wire [                                   15:0] hold_advance,
+    input  wire [                                   15:0] release_advance,
+    output wire [                   `ALK_NUM_CLASSES-1:0] gate_state,
+    output wire                                           gate_ready,
+    output wire                                           tx_hold,
+    output wire [                   `ALK_NUM_CLASSES-1:0] close_valid,
+    output wire [`ALK_NUM_CLASSES*`ALK_TS_TIME_SAT_W-1:0] close_in,
+    output wire [                   `ALK_NUM_CLASSES-1:0] close_held,
+    output wire [                   `ALK_NUM_CLASSES-1:0] open_valid,
+    output wire [`ALK_NUM_CLASSES*`ALK_TS_TIME_SAT_W-1:0] open_in,
+    output wire [                   `ALK_TS_WINDOW_W-1:0] event_count
+);
+
+  localparam NC = `ALK_NUM_CLASSES;
+  localparam TW = `ALK_STIME_W;
+  localparam EW = `ALK_EPOCH_W;
+  localparam DEPTH = `ALK_TS_WINDOW;
+  localparam CW = `ALK_TS_WINDOW_W;
+  localparam [TW-1:0] GATE_LEAD = `ALK_TS_GATE_LEAD_NS;
+  localparam [TW-1:0] HOLD_LEAD = `ALK_TS_HOLD_LEAD_NS;
+  localparam [3:0] QUIET = `ALK_TS_READY_QUIET;
+
+  // event window, entry 0 is the oldest
+  reg  [   CW-1:0] count_reg;
+  reg  [   TW-1:0] time_reg                  [0:DEPTH-1];
+  reg  [   NC-1:0] states_reg                [0:DEPTH-1];
+  reg  [      1:0] op_reg                    [0:DEPTH-1];
+  reg  [   EW-1:0] epoch_reg                 [0:DEPTH-1];
+  reg  [DEPTH-1:0] now_reg;
+  reg  [DEPTH-1:0] hold_done_reg;
+
+  // applied state
+  reg  [   NC-1:0] gate_reg;
+  reg              hold_reg;
+  reg              op_hold_reg;
+  reg              now_seen_reg;
+  reg              ready_reg;
+  reg  [      3:0] quiet_reg;
+
+  wire [DEPTH-1:0] valid;
+  wire [DEPTH-1:0] current;
+  wire [   EW-1:0] next_epoch = epoch + 1'b1;
+
+  genvar i;
+  generate
+    for (i = 0; i < DEPTH; i = i + 1) begin : g_entry
+      assign valid[i]   = (count_reg > i);
+      assign current[i] = valid[i] && (epoch_reg[i] == epoch);
+    end
+  endgenerate
+
+  // head: due against the replica, or stale from an older epoch
+  wire head_stale = valid[0] && (epoch_reg[0] != epoch) && (epoch_reg[0] != next_epoch);
+  wire head_due = current[0] && (time_reg[0] <= sched_ns + GATE_LEAD);
+  wire pop = head_stale || head_due;
+  wire push = s_gev_valid && s_gev_ready;
+
+  assign s_gev_ready = (count_reg != DEPTH[CW-1:0]);
+
+  // earliest hold or release still to act, ahead of its gate event by its advance
+  reg              hold_found;
+  reg     [CW-1:0] hold_index;
+  reg     [TW-1:0] hold_time;
+  reg     [   1:0] hold_op;
+  integer          k;
+
+  always @(*) begin
+    hold_found = 1'b0;
+    hold_index = {CW{1'b0}};
+    hold_time  = {TW{1'b0}};
+    hold_op    = `ALK_GOP_SET;
+    for (k = DEPTH - 1; k >= 0; k = k - 1) begin
+      if (current[k] && !now_reg[k] && !hold_done_reg[k] && (op_reg[k] != `ALK_GOP_SET)) begin
+        hold_found = 1'b1;
+        hold_index = k[CW-1:0];
+        hold_time  = time_reg[k];
+        hold_op    = op_reg[k];
+      end
+    end
+  end
+
+  wire [15:0] advance = (hold_op == `ALK_GOP_HOLD) ? hold_advance : release_advance;
+  wire [TW-1:0] hold_limit = sched_ns + HOLD_LEAD + {{(TW - 16) {1'b0}}, advance};
+  wire hold_act = hold_found && (hold_time <= hold_limit) && !(pop && hold_index == 0);
+
+  // window update
+  wire [CW-1:0] push_index = count_reg - {{(CW - 1) {1'b0}}, pop};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      count_reg <= {CW{1'b0}};
+    end else begin
+      count_reg <= count_reg + {{(CW - 1) {1'b0}}, push} - {{(CW - 1) {1'b0}}, pop};
+    end
+  end
+
+  generate
+    for (i = 0; i < DEPTH; i = i + 1) begin : g_slot
+      wire load = push && (push_index == i);
+      wire marked = hold_act && (hold_index == i);
+
+      if (i < DEPTH - 1) begin : g_shift
+        wire marked_next = hold_act && (hold_index == i + 1);
+
+        always @(posedge clk) begin
+          if (rst) begin
+            now_reg[i]       <= 1'b0;
+            hold_done_reg[i] <= 1'b0;
+          end else if (load) begin
+            now_reg[i]       <= s_gev_data[`ALK_GEV_NOW];
+            hold_done_reg[i] <= 1'b0;
+          end else if (pop) begin
+            now_reg[i]       <= now_reg[i+1];
+            hold_done_reg[i] <= hold_done_reg[i+1] || marked_next;
+          end else if (marked) begin
+            hold_done_reg[i] <= 1'b1;
+          end
+        end
+
+        always @(posedge clk) begin
+          if (load) begin
+            time_reg[i]   <= s_gev_data[`ALK_GEV_TIME];
+            states_reg[i] <= s_gev_data[`ALK_GEV_STATES];
+            op_reg[i]     <= s_gev_data[`ALK_GEV_OP];
+            epoch_reg[i]  <= s_gev_data[`ALK_GEV_EPOCH];
+          end else if (pop) begin
+            time_reg[i]   <= time_reg[i+1];
+            states_reg[i] <= states_reg[i+1];
+            op_reg[i]     <= op_reg[i+1];
+            epoch_reg[i]  <= epoch_reg[i+1];
+          end
+        end
+      end else begin : g_last
+        always @(posedge clk) begin
+          if (rst) begin
+            now_reg[i]       <= 1'b0;
+            hold_done_reg[i] <= 1'b0;
+          end else if (load) begin
+            now_reg[i]       <= s_gev_data[`ALK_GEV_NOW];
+            hold_done_reg[i] <= 1'b0;
+          end else if (marked && !pop) begin
+            hold_done_reg[i] <= 1'b1;
+          end
+        end
+
+        always @(posedge clk) begin
+          if (load) begin
+            time_reg[i]   <= s_gev_data[`ALK_GEV_TIME];
+            states_reg[i] <= s_gev_data[`ALK_GEV_STATES];
+            op_reg[i]     <= s_gev_data[`ALK_GEV_OP];
+            epoch_reg[i]  <= s_gev_data[`ALK_GEV_EPOCH];
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // gate states in force, hold request and readiness
+  wire apply = head_due;
+  wire head_hold = (op_reg[0] == `ALK_GOP_HOLD);
+  wire head_release = (op_reg[0] == `ALK_GOP_RELEASE);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      gate_reg     <= {NC{1'b0}};
+      hold_reg     <= 1'b0;
+      op_hold_reg  <= 1'b0;
+      now_seen_reg <= 1'b0;
+      ready_reg    <= 1'b0;
+      quiet_reg    <= QUIET;
+    end else begin
+      if (apply) begin
+        gate_reg <= states_reg[0];
+        if (head_hold || head_release) begin
+          op_hold_reg <= head_hold;
+          // an advance shorter than the lead acts when the gate event does
+          if (!hold_done_reg[0]) begin
+            hold_reg <= head_hold;
+          end
+        end
+        if (now_reg[0]) begin
+          now_seen_reg <= 1'b1;
+        end
+      end
+      if (hold_act) begin
+        hold_reg <= (hold_op == `ALK_GOP_HOLD);
+      end
+
+      // after the state in force, the events ahead follow back to back: wait for a quiet crossing
+      if (!now_seen_reg || s_gev_valid) begin
+        quiet_reg <= QUIET;
+      end else if (quiet_reg != 4'd0) begin
+        quiet_reg <= quiet_reg - 4'd1;
+      end
+      if (now_seen_reg && quiet_reg == 4'd0) begin
+        ready_reg <= 1'b1;
+      end
+    end
+  end
+
+  // an event due in this cycle governs it already, so the state reaches the wire at its time
+  assign gate_state  = apply ? states_reg[0] : gate_reg;
+  assign gate_ready  = ready_reg;
+  assign tx_hold     = hold_reg;
+  assign event_count = count_reg;
+
+  // next close and next open per class, with the hold in force from the closing event on
+  wire [DEPTH-1:0] held_after;
+
+  generate
+    for (i = 0; i < DEPTH; i = i + 1) begin : g_held
+      wire prior;
+      if (i == 0) begin : g_first
+        assign prior = op_hold_reg;
+      end else begin : g_rest
+        assign prior = held_after[i-1];
+      end
+      assign held_after[i] = (current[i] && op_reg[i] == `ALK_GOP_HOLD) ||
+          (!(current[i] && op_reg[i] == `ALK_GOP_RELEASE) && prior);
+    end
+  endgenerate
+
+  // time from the replica to each event, saturated, and zero once it has passed
+  localparam SW = `ALK_TS_TIME_SAT_W;
+
+  function automatic [SW-1:0] time_to(input [TW-1:0] at, input [TW-1:0] now);
+    reg [TW:0] diff;
+    begin
+      diff = {1'b0, at} - {1'b0, now};
+      if (diff[TW]) begin
+        time_to = {SW{1'b0}};
+      end else if (|diff[TW-1:SW]) begin
+        time_to = {SW{1'b1}};
+      end else begin
+        time_to = diff[SW-1:0];
+      end
+    end
+  endfunction
+
+  wire [SW-1:0] left[0:DEPTH-1];
+  wire [SW-1:0] step_left = time_to(step_at, sched_ns);
+
+  generate
+    for (i = 0; i < DEPTH; i = i + 1) begin : g_left
+      assign left[i] = time_to(time_reg[i], sched_ns);
+    end
+  endgenerate
+
+  // a pending step ends the current epoch at step_at: a class that any waiting event of the next
+  // epoch closes, or every class before such an event has arrived, is taken to close there
+  wire [DEPTH-1:0] upcoming;
+
+  generate
+    for (i = 0; i < DEPTH; i = i + 1) begin : g_upcoming
+      assign upcoming[i] = valid[i] && (epoch_reg[i] == next_epoch);
+    end
+  endgenerate
+
+  genvar c;
+  generate
+    for (c = 0; c < NC; c = c + 1) begin : g_class
+      reg                 close_found;
+      reg     [   SW-1:0] close_left;
+      reg                 close_hold;
+      reg                 open_found;
+      reg     [   SW-1:0] open_left;
+      reg     [DEPTH-1:0] next_closes;
+      integer             e;
+
+      always @(*) begin
+        close_found = 1'b0;
+        close_left  = {SW{1'b0}};
+        close_hold  = 1'b0;
+        open_found  = 1'b0;
+        open_left   = {SW{1'b0}};
+        for (e = DEPTH - 1; e >= 0; e = e - 1) begin
+          next_closes[e] = upcoming[e] && !states_reg[e][c];
+          if (current[e] && !states_reg[e][c]) begin
+            close_found = 1'b1;
+            close_left  = left[e];
+            close_hold  = held_after[e];
+          end
+          if (current[e] && states_reg[e][c]) begin
+            open_found = 1'b1;
+            open_left  = left[e];
+          end
+        end
+      end
+
+      wire step_close = step_pending && ((upcoming == {DEPTH{1'b0}}) || (next_closes != {DEPTH{1'b0}}));
+      wire step_first = step_close && (!close_found || (step_left < close_left));
+
+      assign close_valid[c] = close_found || step_close;
+      assign close_held[c] = !step_first && close_hold;
+      assign close_in[c*SW+:SW] = step_first ? step_left : close_left;
+      assign open_valid[c] = open_found;
+      assign open_in[c*SW+:SW] = open_left;
+    end
+  endgenerate
+
+endmodule
