@@ -15,7 +15,7 @@ from concurrent.futures import ThreadPoolExecutor
 
 from run_sim_tests import sim_command
 
-COPY = ["rtl", "dv", "tools", "Makefile"]
+COPY = ["rtl", "dv", "tools", "syn", "Makefile"]
 
 
 def manifest_entry(tree, test):
