@@ -218,10 +218,10 @@ The eight levels are searched in parallel. Each level has its own round-robin pi
 the pointer followed by a priority pick, and the highest level with any request selects the result. The
 requests are regrouped per output and level in the sample cycle, so the grant step starts from registered
 vectors. No path needs more than one cycle, and there is no timing exception. Synthesis of the unit alone
-at N = 16 for the slow corner gave about 59,000 cells and 6,000 registers and met 1.875 ns by the
-estimate before layout. That run traded spare time for area, and its estimate for a build sized for speed
-left about 0.9 ns. The longest path is the accept step, from the registered grants through the accept pick
-to the match registers.
+at N = 16 for the slow corner, with the table RAMs as macros, gives about 93,000 cells and 12,400
+registers, and the matcher meets 1.875 ns with 137 ps of static slack (Synthesis, Units
+alone). Its longest path is the accept step, from the registered grants through the accept pick to the
+pointers and the match registers.
 
 Reservation table
 =================
@@ -252,7 +252,9 @@ REFUSED, and nothing is written, for any other operation, nonzero bits 14:10, a 
 write while the schedule is pending, a duration below ``ALK_RSV_MIN_NS`` (32 ns), a valid reserved input
 or output not below N, or two valid outputs with the same reserved input. A command takes 5 cycles
 (reads 6) from ``tbl_cmd_valid`` to ``tbl_done``. When it meets a walker read of the same bank, the table
-goes first and the walker waits one cycle.
+goes first and the walker waits one cycle. The bank of a table access is decoded into a flag per bank in
+the check cycle, so the enable and address of each bank, which reach all of its macros, are formed from
+registers only.
 
 Walker
 ======
@@ -295,7 +297,8 @@ of 32 cycles requires ``ALK_L_IBUF`` to be a multiple of 8, which the bound chec
 If a step is pending when T is taken and T is at or after ``step_at``, T is moved by ``step_offset`` and
 carries the epoch after the step, so the slots after a step follow the stepped schedule from the first
 one. The pipeline spends phases 0 to 6 of the next slot on the 64-bit additions and the compare with
-``step_at``, each split into 32-bit halves with a registered carry.
+``step_at``. The lead is added in 32-bit halves with a registered carry in phases 0 and 1, and the step
+offset in 16-bit quarters, one per phase from 1 to 4, so no phase holds a carry chain of more than 32 bits.
 
 Window selection
 ----------------

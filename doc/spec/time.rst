@@ -157,7 +157,10 @@ Master clock
 Every core cycle the master adds ``cfg_incr`` to ``{ns, fraction}``. When the sum reaches 10^9 ns it is
 reduced by 10^9 and the seconds advance by one. The carry out of the fraction for the next cycle is worked
 out one cycle ahead, from the current fraction and both the current and the next increment, so the
-nanosecond add never waits for the fraction add. Seconds plus one is kept ready in two 24-bit halves with
+nanosecond add never waits for the fraction add. The whole ns advance by at most 256 per cycle and stay
+below 10^9, so only ns in the last 512 before 10^9 can wrap. These form one 1024-aligned block
+(999,999,488 to 999,999,999), and the wrap is found from a compare of the upper 22 bits with that block and
+the low 10-bit sum, without a full-width subtraction. Seconds plus one is kept ready in two 24-bit halves with
 a registered carry, which is settled two cycles after any change of the seconds. A second wrap within two
 cycles of another change cannot occur, because the increment is far below a second and a set loads the
 prepared value together with the time.
@@ -179,7 +182,8 @@ MAC increment
 
 A replica adds the MAC period in master time, ``cfg_incr`` times 6.4/1.875 = 256/75. The product is formed
 without a divider: ``cfg_incr`` is multiplied by the constant round(256/75 * 2^28) one byte per cycle,
-lowest byte first, in a two-stage pipeline. A new result is ready every five cycles and is used by every
+lowest byte first, in a two-stage pipeline. Each half byte selects its product from the sixteen multiples of
+the constant, so the first stage holds no adder. A new result is ready every five cycles and is used by every
 replica. The lowest four fraction bits of the result are zero. Increments above 74 ns are not supported.
 Any residual error of the constant, and the real offset of each MAC clock from its nominal rate, is taken
 out by the rate term of the loop.
@@ -207,7 +211,8 @@ cancel the same way, and a port reset sends the current state again when it ends
 A replica holds the step while its epoch is the one before ``step_epoch`` and shows it on
 ``mac_step_pending`` and ``mac_step_at``. It keeps a shadow count that advances with the same increments as
 its own count but carries the offset. The shadow is copied from the count when the step arrives (or after a
-load), takes the offset in the next cycle and is ready in the cycle after that. Beside it a down-counter
+load), takes the ns of the offset in the next cycle and its seconds, with the wraps counted in the ns, in
+the cycle after that, and is ready one cycle later. Beside it a down-counter
 holds ``step_at`` less the replica's schedule time.
 
 The replica applies the step in the first MAC cycle whose advance takes its schedule time to ``step_at`` or
@@ -303,11 +308,15 @@ the cycle after the request, so there is no cycle in which a step has been taken
 request in that cycle is refused like any request while a step is pending. A commit in the cycle of the
 request itself is taken before the step exists, exactly as a commit one cycle earlier would be, and a commit
 in any later cycle sees ``step_pending`` high. The offset is split into whole seconds (rounded down) and ns
-by a shift-and-subtract over its 64 bits, which ends 68 cycles after the request.
+by a shift-and-subtract over its 64 bits, which ends 69 cycles after the request. A negative offset is
+first negated, in two 32-bit halves.
 
 ``step_apply`` is high in the cycle whose advance takes the schedule time to ``step_at`` or beyond. At the end
 of that cycle the master adds the offset to ``{seconds, ns}`` and ``sched_now`` besides the increment, so no
-value at or after ``step_at`` is ever shown in the old epoch. From the next cycle ``sched_epoch`` equals
+value at or after ``step_at`` is ever shown in the old epoch. Whether the advance of a cycle reaches
+``step_at`` is worked out one cycle ahead, from the next increment, for both values of the fraction carry,
+and the carry of the cycle picks the answer, because ``step_apply`` steers every register of the master.
+From the next cycle ``sched_epoch`` equals
 ``step_epoch``, ``step_pending`` is low and ``evt_step_applied`` pulses. Steps of any size and either sign are
 applied this way, 1 ns to whole seconds. The jump is exact because the sums it needs (the ns with up to two
 wraps, the seconds and the high half for every carry) are formed in the cycles before it.
@@ -331,9 +340,10 @@ Cycle-start calculator
 The calculator answers, for base B, cycle T and time t, whether t is before B, and the start of the cycle in
 progress at t: B if t is before B, else B plus the largest multiple of T not above t minus B. It computes
 t minus B over two cycles and then only the remainder of that difference by T, two bits per cycle from the top
-(radix 4, comparing against T, 2T and 3T), and gives t minus the remainder. A round-robin arbiter over the
-N+2 clients takes one request at a time. A request is answered 36 cycles after the cycle in which the client
-sees ``calc_req_ready``, within ``ALK_CALC_LATENCY`` (40).
+(radix 4, comparing against T, 2T and 3T), and gives t minus the remainder. Each of the three trial
+subtractions is split at bit 17, with the upper half formed for both borrows of the lower one. A round-robin
+arbiter over the N+2 clients takes one request at a time. A request is answered 36 cycles after the cycle in
+which the client sees ``calc_req_ready``, within ``ALK_CALC_LATENCY`` (40).
 
 A client waits at most for one request of every other client, 18 times 37 cycles (1.25 us) at 16 ports,
 counting the cycle in which each is taken. The
@@ -379,13 +389,15 @@ is loaded after it takes the new epoch from its load.
 Timing
 ======
 
-Each core stage holds at most one add of up to 34 bits, a 33-bit compare and subtract, or a 48-bit
-increment: the master fraction and ns adds run side by side, the seconds plus one is split in halves, and
-the loop's error and load value take four stages. ``step_at`` is formed in the request cycle from a 32-bit
-add of the low half, with the high half plus one formed beside it. The replica add, a 64-bit add with a wrap
-at 10^9, runs in the 6.4 ns MAC cycle. The shadow count has the same depth, and the cycle that adds the offset
-has one more add of three terms with two wrap candidates, so the step choice adds only a 9-bit compare and a
-multiplexer to the count's path.
+Every core stage holds at most one carry chain of 34 bits, a 24-bit increment beside a 9-bit add, or a
+48-bit increment split in two 24-bit halves with a registered carry. The master ns wrap is found from a
+block compare instead of a subtraction (see Master clock), and ``step_apply`` comes from registers and the
+fraction carry. Each loop holds its own copy of the quasi-static offset terms and adds them in stage 2, so no
+register is shared by the loops of all ports. ``step_at`` is formed in the request cycle from a 32-bit add
+of the low half, with the high half plus one formed beside it. The replica add, a 64-bit add with a wrap at
+10^9, runs in the 6.4 ns MAC cycle. The shadow count has the same depth. The cycle that adds the offset to the
+shadow adds its ns with two wrap candidates and registers the wrap count, and the seconds of the offset are
+added in the next cycle, so no MAC cycle holds more than three chained adds.
 
 Verification
 ============
@@ -506,7 +518,9 @@ The worst errors of seeds 2 and 3 fall on port 2 in the two steps during which i
 locks again. The bound
 checkers also assert, in every MAC cycle, that a valid replica changes epoch only by its own step with the
 offset, that it never shows ``step_at`` or later in the old epoch, that ``mac_sched_ns`` equals its seconds
-times 10^9 plus ns, and that the loop takes no straddling mark and starts no load close before a step.
+times 10^9 plus ns, and that the loop takes no straddling mark and starts no load close before a step. In the
+core they assert that ``step_apply``, decided a cycle ahead, equals the direct test of whether the cycle's
+advance reaches ``step_at``.
 
 The master's set model applies a set 62 cycles after ``set_valid``, because the conversion to schedule time
 was added. Before, it applied in the next cycle.

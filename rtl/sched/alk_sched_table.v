@@ -53,6 +53,7 @@ module alk_sched_table #(
   reg                            init_reg;
   reg     [              IW-1:0] init_addr_reg;
   reg                            walk_bank_reg;
+  reg     [                 1:0] access_reg;
 
   wire                           is_read = (op_reg == `ALK_TBL_OP_READ);
   wire                           is_write = (op_reg == `ALK_TBL_OP_WRITE);
@@ -149,6 +150,19 @@ module alk_sched_table #(
     end
   end
 
+  // the bank of a table access is decoded into a flag per bank ahead of the access, because
+  // the RAM address and enable nets reach every macro of the bank
+  always @(posedge clk) begin
+    if (rst) begin
+      access_reg <= 2'b00;
+    end else if (state_reg == ST_CHECK) begin
+      access_reg[0] <= !refuse && !(oper ? ~admin_reg : admin_reg);
+      access_reg[1] <= !refuse && (oper ? ~admin_reg : admin_reg);
+    end else if (state_reg == ST_ACCESS && init_reg) begin
+      access_reg <= 2'b00;
+    end
+  end
+
   always @(posedge clk) begin
     if (state_reg == ST_IDLE && tbl_cmd_valid) begin
       op_reg    <= tbl_cmd_op;
@@ -182,19 +196,18 @@ module alk_sched_table #(
   end
 
   // RAM ports: reset sweep, then table, then walker
-  wire          table_access = (state_reg == ST_ACCESS) && init_reg;
   wire [   1:0] ram_en;
   wire [   1:0] ram_we;
-  wire [IW-1:0] ram_addr                                            [0:1];
-  wire [EW-1:0] ram_rdata                                           [0:1];
+  wire [IW-1:0] ram_addr  [0:1];
+  wire [EW-1:0] ram_rdata [0:1];
   reg  [EW-1:0] read_hold;
 
-  assign walk_grant = walk_req && init_reg && !(table_access && bank_reg == walk_bank);
+  assign walk_grant = walk_req && init_reg && !access_reg[walk_bank];
 
   genvar gb;
   generate
     for (gb = 0; gb < 2; gb = gb + 1) begin : g_bank
-      wire table_here = table_access && (bank_reg == gb);
+      wire table_here = access_reg[gb] && init_reg;
       wire walk_here = walk_grant && (walk_bank == gb);
 
       assign ram_en[gb] = !init_reg || table_here || walk_here;

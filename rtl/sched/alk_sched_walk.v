@@ -45,6 +45,7 @@ module alk_sched_walk #(
   localparam PAIRS_W = N * RW;
   localparam TW = `ALK_STIME_W;
   localparam HW = TW / 2;
+  localparam QW = TW / 4;
   localparam EPW = `ALK_EPOCH_W;
   localparam LW = `ALK_LEN_W;
   localparam IW = `ALK_SCHED_INDEX_W;
@@ -86,6 +87,7 @@ module alk_sched_walk #(
   reg [HW-1:0] wend_lo_reg;
   reg wend_carry_reg;
   reg [HW-1:0] wend_hi_reg;
+  reg [HW-1:0] wstart_hi_plus_reg;
   reg [PAIRS_W-1:0] pairs_reg;
   reg [NC-1:0] classes_reg;
   reg last_reg;
@@ -181,9 +183,10 @@ module alk_sched_walk #(
         start_hi_gt_reg <= wstart_reg[TW-1:HW] > end_reg[TW-1:HW];
         start_hi_eq_reg <= wstart_reg[TW-1:HW] == end_reg[TW-1:HW];
         start_lo_ge_reg <= wstart_reg[HW-1:0] >= end_reg[HW-1:0];
-        from_hi_lt_reg  <= wstart_reg[TW-1:HW] < from_reg[TW-1:HW];
-        from_hi_eq_reg  <= wstart_reg[TW-1:HW] == from_reg[TW-1:HW];
-        from_lo_lt_reg  <= wstart_reg[HW-1:0] < from_reg[HW-1:0];
+        from_hi_lt_reg <= wstart_reg[TW-1:HW] < from_reg[TW-1:HW];
+        from_hi_eq_reg <= wstart_reg[TW-1:HW] == from_reg[TW-1:HW];
+        from_lo_lt_reg <= wstart_reg[HW-1:0] < from_reg[HW-1:0];
+        wstart_hi_plus_reg <= wstart_reg[TW-1:HW] + 1'b1;
       end
       W_DATA: begin
         if (idle_reg) begin
@@ -201,7 +204,7 @@ module alk_sched_walk #(
         before_from_reg <= from_hi_lt_reg || (from_hi_eq_reg && from_lo_lt_reg);
       end
       W_SUM: begin
-        wend_hi_reg <= wstart_reg[TW-1:HW] + {{(HW - 1) {1'b0}}, wend_carry_reg};
+        wend_hi_reg <= wend_carry_reg ? wstart_hi_plus_reg : wstart_reg[TW-1:HW];
       end
       W_CMP: begin
         end_hi_lt_reg <= wend_hi_reg < from_reg[TW-1:HW];
@@ -266,9 +269,8 @@ module alk_sched_walk #(
   reg           at_hi_eq_reg;
   reg           at_lo_ge_reg;
   reg           after_step_reg;
-  reg [ HW-1:0] step_lo_reg;
+  reg [ TW-1:0] step_reg;
   reg           step_carry_reg;
-  reg [ HW-1:0] step_hi_reg;
   reg [ TW-1:0] next_time_reg;
   reg [EPW-1:0] next_epoch_reg;
   reg [ TW-1:0] slot_time_reg;
@@ -290,23 +292,27 @@ module alk_sched_walk #(
       end
       3'd1: begin
         lead_hi_reg <= cap_now_reg[TW-1:HW] + {{(HW - 1) {1'b0}}, lead_carry_reg};
+        {step_carry_reg, step_reg[0+:QW]} <= {1'b0, lead_lo_reg[0+:QW]} +
+            {1'b0, cap_offset_reg[0+:QW]};
       end
       3'd2: begin
         at_hi_gt_reg <= lead_hi_reg > cap_at_reg[TW-1:HW];
         at_hi_eq_reg <= lead_hi_reg == cap_at_reg[TW-1:HW];
         at_lo_ge_reg <= lead_lo_reg >= cap_at_reg[HW-1:0];
+        {step_carry_reg, step_reg[QW+:QW]} <= {1'b0, lead_lo_reg[QW+:QW]} +
+            {1'b0, cap_offset_reg[QW+:QW]} + {{QW{1'b0}}, step_carry_reg};
       end
       3'd3: begin
         after_step_reg <= cap_pending_reg && (at_hi_gt_reg || (at_hi_eq_reg && at_lo_ge_reg));
+        {step_carry_reg, step_reg[2*QW+:QW]} <= {1'b0, lead_hi_reg[0+:QW]} +
+            {1'b0, cap_offset_reg[2*QW+:QW]} + {{QW{1'b0}}, step_carry_reg};
       end
       3'd4: begin
-        {step_carry_reg, step_lo_reg} <= {1'b0, lead_lo_reg} + {1'b0, cap_offset_reg[HW-1:0]};
-      end
-      3'd5: begin
-        step_hi_reg <= lead_hi_reg + cap_offset_reg[TW-1:HW] + {{(HW - 1) {1'b0}}, step_carry_reg};
+        step_reg[3*QW+:QW] <= lead_hi_reg[QW+:QW] + cap_offset_reg[3*QW+:QW] +
+            {{(QW - 1) {1'b0}}, step_carry_reg};
       end
       3'd6: begin
-        next_time_reg  <= after_step_reg ? {step_hi_reg, step_lo_reg} : {lead_hi_reg, lead_lo_reg};
+        next_time_reg  <= after_step_reg ? step_reg : {lead_hi_reg, lead_lo_reg};
         next_epoch_reg <= after_step_reg ? cap_step_epoch_reg : cap_epoch_reg;
       end
       default: begin

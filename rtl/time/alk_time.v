@@ -54,15 +54,16 @@ module alk_time #(
 );
 
   localparam N = NUM_PORTS;
+  localparam CALC_IDX_W = $clog2(N + 2);
   localparam IW = `ALK_INCR_W;
   localparam SW = `ALK_SEC_W;
   localparam RW = `ALK_TSREC_W;
   localparam HALF_W = 24;
   localparam [31:0] HALF_SECOND = 32'd500000000;
   localparam [32:0] NS_PER_SEC = {1'b0, `ALK_TM_NS_PER_SEC};
+  localparam [31:0] NS_LAST_START = `ALK_TM_NS_PER_SEC - 32'd512;
 
   reg  [              IW-1:0] incr_reg;
-  reg  [                32:0] incr_minus_reg;
   reg  [                31:0] frac_reg;
   reg  [                31:0] ns_reg;
   reg  [              SW-1:0] sec_reg;
@@ -74,13 +75,16 @@ module alk_time #(
   reg                         pps_reg;
 
   wire [                32:0] frac_sum;
-  wire [                32:0] ns_wrapped;
+  wire [                 8:0] ns_low_sum;
+  wire [                23:0] ns_high_plus;
+  wire [                31:0] ns_wrapped;
+  wire                        ns_near_end;
   wire                        wrap;
   /* verilator lint_off UNUSEDSIGNAL */
   // only the carries of these sums are used
   wire [                33:0] frac_ahead;
   wire [                 1:0] carry_ahead;
-  wire [                32:0] ns_sum;
+  wire [                31:0] ns_sum;
   wire [                32:0] set_frac_sum;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [              SW-1:0] set_sec;
@@ -137,16 +141,22 @@ module alk_time #(
   assign frac_sum     = {1'b0, frac_reg} + {1'b0, incr_reg[31:0]};
   assign frac_ahead   = {2'b0, frac_reg} + {2'b0, incr_reg[31:0]} + {2'b0, cfg_incr[31:0]};
   assign carry_ahead  = frac_ahead[33:32] - {1'b0, frac_sum[32]};
-  assign ns_sum       = {1'b0, ns_reg} + {25'b0, incr_reg[IW-1:32]} + {32'b0, carry_reg};
-  assign ns_wrapped   = {1'b0, ns_reg} + incr_minus_reg + {32'b0, carry_reg};
-  assign wrap         = !ns_wrapped[32];
+
+  // ns advance: the low byte is added and the high part incremented beside it. The ns stay below
+  // 10^9 and advance by at most 256, so only the last 512 ns of a second can wrap, and these form
+  // one 1024-aligned block. The wrap is therefore found without a full-width compare.
+  assign ns_low_sum   = {1'b0, ns_reg[7:0]} + {1'b0, incr_reg[IW-1:32]} + {8'd0, carry_reg};
+  assign ns_high_plus = ns_reg[31:8] + 24'd1;
+  assign ns_sum       = {ns_low_sum[8] ? ns_high_plus : ns_reg[31:8], ns_low_sum[7:0]};
+  assign ns_near_end  = (ns_reg[31:10] == NS_LAST_START[31:10]);
+  assign wrap         = ns_near_end && (ns_reg[9] ^ (ns_reg[8] && ns_low_sum[8]));
+  assign ns_wrapped   = {24'd0, ns_low_sum[7:0]};
 
   assign set_frac_sum = {1'b0, set_time[31:0]} + {1'b0, cfg_incr[31:0]};
   assign set_sec      = set_time[`ALK_TIME_FULL_W-1:64];
 
   always @(posedge clk_core) begin
-    incr_reg       <= cfg_incr;
-    incr_minus_reg <= {25'b0, cfg_incr[IW-1:32]} - NS_PER_SEC;
+    incr_reg <= cfg_incr;
   end
 
   always @(posedge clk_core) begin
@@ -179,7 +189,7 @@ module alk_time #(
       set_event_reg     <= 1'b0;
     end else begin
       frac_reg      <= frac_sum[31:0];
-      ns_reg        <= wrap ? ns_wrapped[31:0] : ns_sum[31:0];
+      ns_reg        <= wrap ? ns_wrapped : ns_sum;
       carry_reg     <= carry_ahead[0];
       set_event_reg <= 1'b0;
       if (wrap) begin
@@ -278,6 +288,8 @@ module alk_time #(
       .sched_now       (sched_now),
       .sched_epoch     (epoch_reg),
       .ns_advance      (ns_advance),
+      .advance_carry   (carry_reg),
+      .next_incr_ns    (cfg_incr[IW-1:32]),
       .step_req        (step_req),
       .step_req_offset (step_req_offset),
       .set_valid       (set_valid),
@@ -300,7 +312,7 @@ module alk_time #(
 
   alk_time_calc #(
       .CLIENTS(N + 2),
-      .IDX_W  (5)
+      .IDX_W  (CALC_IDX_W)
   ) u_calc (
       .clk        (clk_core),
       .rst        (rst_core),

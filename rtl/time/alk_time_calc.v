@@ -19,6 +19,7 @@ module alk_time_calc #(
   localparam TW = `ALK_STIME_W;
   localparam CW = `ALK_CYCLE_W;
   localparam STEPS = TW / 2;
+  localparam HALF = (CW + 2) / 2;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_DIFF = 3'd1;
@@ -88,9 +89,25 @@ module alk_time_calc #(
 
   // radix-4 remainder of (now - base) by the cycle, two dividend bits per cycle from the top
   assign shifted = {rem_reg[CW-1:0], diff_reg[TW-1:TW-2]};
-  assign less1   = {1'b0, shifted} - {3'b0, cycle_reg};
-  assign less2   = {1'b0, shifted} - {2'b0, cycle_reg, 1'b0};
-  assign less3   = {1'b0, shifted} - {1'b0, cycle3_reg};
+  assign less1   = trial(shifted, {2'b0, cycle_reg});
+  assign less2   = trial(shifted, {1'b0, cycle_reg, 1'b0});
+  assign less3   = trial(shifted, cycle3_reg);
+
+  // a trial subtraction with its sign on top, the upper half formed for both borrows of the lower
+  // one, so the three signs settle within the cycle
+  function [CW+2:0] trial;
+    input [CW+1:0] minuend;
+    input [CW+1:0] subtrahend;
+    reg [HALF:0] low;
+    reg [CW+2-HALF:0] high;
+    reg [CW+2-HALF:0] high_borrow;
+    begin
+      low = {1'b0, minuend[HALF-1:0]} - {1'b0, subtrahend[HALF-1:0]};
+      high = {1'b0, minuend[CW+1:HALF]} - {1'b0, subtrahend[CW+1:HALF]};
+      high_borrow = {1'b0, minuend[CW+1:HALF]} - {1'b0, subtrahend[CW+1:HALF]} - 1'b1;
+      trial = {low[HALF] ? high_borrow : high, low[HALF-1:0]};
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (rst) begin

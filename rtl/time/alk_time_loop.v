@@ -72,7 +72,9 @@ module alk_time_loop (
   reg  [          20:0] total_low_reg;
   reg  [          19:0] total_high_a_reg;
   reg  [          19:0] total_high_b_reg;
-  reg  [          23:0] offset_reg;
+  // each loop keeps its own copy, because one shared register would reach every port
+  (* keep *)reg  [          23:0] incr_copy_reg;
+  (* keep *)reg  [          23:0] offset_reg;
   reg  [          21:0] lead_low_reg;
   reg  [          41:0] lead_reg;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -103,8 +105,9 @@ module alk_time_loop (
   reg  [          32:0] s2_en_zero_reg;
   reg  [          32:0] s2_en_plus_reg;
   reg  [          32:0] s2_en_minus_reg;
-  reg  [          16:0] s2_dfrac_reg;
+  reg  [        AW-1:0] s2_dfrac_reg;
   reg  [        SW-1:0] s2_master_sec_reg;
+  reg  [          24:0] s2_master_sec_plus_low_reg;
   reg  [          32:0] s2_value_ns_reg;
   reg  [          31:0] s2_value_frac_reg;
 
@@ -113,8 +116,9 @@ module alk_time_loop (
   reg  [        GW-1:0] s3_gen_reg;
   reg                   s3_far_reg;
   reg  [          10:0] s3_en_reg;
-  reg  [          16:0] s3_dfrac_reg;
+  reg  [        AW-1:0] s3_dfrac_reg;
   reg  [        SW-1:0] s3_master_sec_reg;
+  reg  [        SW-1:0] s3_master_sec_plus_reg;
   reg  [          31:0] s3_value_ns_reg;
   reg                   s3_value_wrap_reg;
   reg  [          31:0] s3_value_frac_reg;
@@ -211,7 +215,8 @@ module alk_time_loop (
     total_low_reg <= {1'b0, mac_incr[19:0]} + {1'b0, trim_reg[19:0]};
     total_high_a_reg <= mac_incr[39:20];
     total_high_b_reg <= {{8{trim_reg[TRW-1]}}, trim_reg[31:20]};
-    offset_reg <= incr[39:16] + {1'b0, incr[39:17]} - HALF_NS;
+    incr_copy_reg <= incr[39:16];
+    offset_reg <= incr_copy_reg + {1'b0, incr_copy_reg[23:1]} - HALF_NS;
     lead_low_reg <= {1'b0, lead_a[20:0]} - {1'b0, lead_b[20:0]};
     lead_reg <= {lead_a[41:21] - lead_b[41:21] - {20'b0, lead_low_reg[21]}, lead_low_reg[20:0]};
   end
@@ -260,8 +265,10 @@ module alk_time_loop (
     s2_en_zero_reg <= s1_dns_reg;
     s2_en_plus_reg <= s1_dns_reg + NS_PER_SEC;
     s2_en_minus_reg <= s1_dns_reg - NS_PER_SEC;
-    s2_dfrac_reg <= s1_dfrac_reg;
+    // the quasi-static offset is added here rather than in stage 4, off the error sum
+    s2_dfrac_reg <= {{(AW - 17) {s1_dfrac_reg[16]}}, s1_dfrac_reg} + {4'b0, offset_reg};
     s2_master_sec_reg <= s1_master_sec_reg;
+    s2_master_sec_plus_low_reg <= {1'b0, s1_master_sec_reg[23:0]} + 25'd1;
     s2_value_ns_reg   <= {1'b0, s1_master_ns_reg} + {23'b0, lead_reg[41:32]}
                          + {32'b0, s1_value_carry_reg};
     s2_value_frac_reg <= s1_value_frac_reg;
@@ -275,12 +282,16 @@ module alk_time_loop (
   assign s3_small = (s3_en[32:10] == {23{1'b0}}) || (s3_en[32:10] == {23{1'b1}});
 
   always @(posedge clk) begin
-    s3_period_reg     <= s2_period_reg;
-    s3_gen_reg        <= s2_gen_reg;
-    s3_far_reg        <= !(s3_zero || s3_plus || s3_minus) || !s3_small;
-    s3_en_reg         <= s3_en[10:0];
-    s3_dfrac_reg      <= s2_dfrac_reg;
+    s3_period_reg <= s2_period_reg;
+    s3_gen_reg <= s2_gen_reg;
+    s3_far_reg <= !(s3_zero || s3_plus || s3_minus) || !s3_small;
+    s3_en_reg <= s3_en[10:0];
+    s3_dfrac_reg <= s2_dfrac_reg;
     s3_master_sec_reg <= s2_master_sec_reg;
+    s3_master_sec_plus_reg <= {
+      s2_master_sec_reg[47:24] + {23'd0, s2_master_sec_plus_low_reg[24]},
+      s2_master_sec_plus_low_reg[23:0]
+    };
     if (s2_value_ns_reg >= NS_PER_SEC) begin
       s3_value_ns_reg   <= s2_value_ns_reg[31:0] - `ALK_TM_NS_PER_SEC;
       s3_value_wrap_reg <= 1'b1;
@@ -296,10 +307,11 @@ module alk_time_loop (
     s4_period_reg <= s3_period_reg;
     s4_gen_reg <= s3_gen_reg;
     s4_far_reg <= s3_far_reg;
-    s4_error_reg  <= {{1{s3_en_reg[10]}}, s3_en_reg, 16'b0} + {{11{s3_dfrac_reg[16]}}, s3_dfrac_reg}
-                     + {4'b0, offset_reg};
+    s4_error_reg <= {{1{s3_en_reg[10]}}, s3_en_reg, 16'b0} + s3_dfrac_reg;
     s4_value_reg <= {
-      s3_master_sec_reg + {47'b0, s3_value_wrap_reg}, s3_value_ns_reg, s3_value_frac_reg
+      s3_value_wrap_reg ? s3_master_sec_plus_reg : s3_master_sec_reg,
+      s3_value_ns_reg,
+      s3_value_frac_reg
     };
   end
 

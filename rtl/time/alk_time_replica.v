@@ -34,6 +34,7 @@ module alk_time_replica (
   localparam [1:0] ARM_IDLE = 2'd0;
   localparam [1:0] ARM_OFFSET = 2'd1;
   localparam [1:0] ARM_READY = 2'd2;
+  localparam [1:0] ARM_SEC = 2'd3;
 
   reg  [              SW-1:0] sec_reg;
   reg  [              SW-1:0] sec_plus_reg;
@@ -73,6 +74,7 @@ module alk_time_replica (
   reg  [                31:0] jump_ns_reg;
   reg  [    `ALK_STIME_W-1:0] jump_flat_reg;
   reg  [    `ALK_STIME_W-1:0] remain_reg;
+  reg  [                 1:0] offset_wraps_reg;
 
   wire                        lock_mac;
   wire                        new_event;
@@ -296,6 +298,8 @@ module alk_time_replica (
       end else if (load_now || apply || (step_valid && !step_data[`ALK_TM_STEP_PENDING])) begin
         arm_reg <= ARM_IDLE;
       end else if (arm_reg == ARM_OFFSET) begin
+        arm_reg <= ARM_SEC;
+      end else if (arm_reg == ARM_SEC) begin
         arm_reg <= ARM_READY;
       end
     end
@@ -309,10 +313,17 @@ module alk_time_replica (
       remain_reg    <= step_at - flat_reg - {{(`ALK_STIME_W - 9) {1'b0}}, advance};
     end else begin
       remain_reg <= remain_reg - {{(`ALK_STIME_W - 9) {1'b0}}, advance};
+      // the seconds of the offset follow a cycle after its ns, so the wrap count is registered
+      // between the ns adds and the seconds add
       if (arm_reg == ARM_OFFSET) begin
-        jump_sec_reg  <= jump_sec_reg + step_sec + {{(SW - 2) {1'b0}}, offset_wraps};
-        jump_ns_reg   <= offset_ns;
-        jump_flat_reg <= jump_flat_reg + {{(`ALK_STIME_W - 9) {1'b0}}, advance} + step_offset;
+        jump_ns_reg      <= offset_ns;
+        jump_flat_reg    <= jump_flat_reg + {{(`ALK_STIME_W - 9) {1'b0}}, advance} + step_offset;
+        offset_wraps_reg <= offset_wraps;
+      end else if (arm_reg == ARM_SEC) begin
+        jump_sec_reg  <= jump_sec_reg + step_sec + {{(SW - 2) {1'b0}}, offset_wraps_reg} +
+            {{(SW - 1) {1'b0}}, jump_wrap};
+        jump_ns_reg <= jump_ns_next;
+        jump_flat_reg <= jump_flat_next;
       end else begin
         jump_sec_reg  <= jump_sec_next;
         jump_ns_reg   <= jump_ns_next;

@@ -52,8 +52,8 @@ module alk_time_scale (
       hold_reg <= cfg_incr[`ALK_INCR_W-1:8];
     end
     stage_digit_reg <= digit_reg;
-    low_part_reg    <= digit[3:0] * RATIO;
-    high_part_reg   <= digit[7:4] * RATIO;
+    low_part_reg    <= times_ratio(digit[3:0]);
+    high_part_reg   <= times_ratio(digit[7:4]);
   end
 
   // accumulate with the byte weight moved right, so the sum keeps a fixed width
@@ -73,5 +73,19 @@ module alk_time_scale (
   end
 
   assign mac_incr = result_reg;
+
+  // the sixteen multiples of the ratio are constants, so a nibble selects its product
+  function [PART_W-1:0] times_ratio;
+    input [3:0] nibble;
+    integer k;
+    begin
+      times_ratio = {PART_W{1'b0}};
+      for (k = 0; k < 16; k = k + 1) begin
+        if (nibble == k[3:0]) begin
+          times_ratio = k[3:0] * RATIO;
+        end
+      end
+    end
+  endfunction
 
 endmodule

@@ -7,6 +7,8 @@ module alk_time_step (
     input  wire [    `ALK_STIME_W-1:0] sched_now,
     input  wire [    `ALK_EPOCH_W-1:0] sched_epoch,
     input  wire [                 8:0] ns_advance,
+    input  wire                        advance_carry,
+    input  wire [                 7:0] next_incr_ns,
     input  wire                        step_req,
     input  wire [    `ALK_STIME_W-1:0] step_req_offset,
     input  wire                        set_valid,
@@ -41,6 +43,7 @@ module alk_time_step (
   localparam [2:0] SP_DIVIDE = 3'd2;
   localparam [2:0] SP_SIGN = 3'd3;
   localparam [2:0] SP_READY = 3'd4;
+  localparam [2:0] SP_NEGATE = 3'd5;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_LOW = 2'd1;
@@ -55,6 +58,7 @@ module alk_time_step (
   reg  [        REMAIN_W-1:0] remain_reg;
   reg                         negative_reg;
   reg  [              TW-1:0] magnitude_reg;
+  reg                         negate_carry_reg;
   reg  [                30:0] rem_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   // whole seconds of any 64-bit offset fit in the 48-bit field
@@ -81,6 +85,10 @@ module alk_time_step (
   wire                        take;
   wire                        apply;
   wire [        REMAIN_W-1:0] remain_after;
+  reg  [        REMAIN_W-1:0] remain_next;
+  wire [        REMAIN_W-1:0] remain_less;
+  reg                         reach0_reg;
+  reg                         reach1_reg;
   wire                        busy;
   wire [                32:0] lead_low;
   wire [                31:0] lead_high_plus;
@@ -95,9 +103,28 @@ module alk_time_step (
   assign lead_high_plus = sched_now[63:32] + 32'd1;
   assign lead_at = {lead_low[32] ? lead_high_plus : sched_now[63:32], lead_low[31:0]};
 
-  // apply in the cycle whose advance reaches step_at, so the old epoch never shows step_at itself
+  // apply in the cycle whose advance reaches step_at, so the old epoch never shows step_at itself.
+  // The step apply reaches every register of the master, so the compare is made a cycle ahead
+  // with the next increment, for both values of the fraction carry, and the carry picks one.
   assign remain_after = remain_reg - {{(REMAIN_W - 9) {1'b0}}, ns_advance};
-  assign apply = pending_reg && (step_state_reg == SP_READY) && (remain_after[REMAIN_W-1] || remain_after == {REMAIN_W{1'b0}});
+  assign remain_less = remain_next - {{(REMAIN_W - 8) {1'b0}}, next_incr_ns};
+  assign apply = pending_reg && (step_state_reg == SP_READY) &&
+      (advance_carry ? reach1_reg : reach0_reg);
+
+  always @(*) begin
+    if (take) begin
+      remain_next = LEAD[REMAIN_W-1:0] - {{(REMAIN_W - 9) {1'b0}}, ns_advance};
+    end else if (pending_reg) begin
+      remain_next = remain_after;
+    end else begin
+      remain_next = remain_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    reach0_reg <= remain_less[REMAIN_W-1] || (remain_less == {REMAIN_W{1'b0}});
+    reach1_reg <= remain_less[REMAIN_W-1] || (remain_less[REMAIN_W-1:1] == {(REMAIN_W - 1) {1'b0}});
+  end
 
   // offset as whole seconds and ns, the seconds rounded down, by shift and subtract
   assign shifted = {rem_reg, magnitude_reg[TW-1]};
@@ -126,16 +153,24 @@ module alk_time_step (
             at_reg         <= lead_at;
             offset_reg     <= step_req_offset;
             negative_reg   <= step_req_offset[TW-1];
-            magnitude_reg  <= step_req_offset[TW-1] ? (~step_req_offset + 1'b1) : step_req_offset;
+            magnitude_reg  <= step_req_offset;
             remain_reg     <= LEAD[REMAIN_W-1:0] - {{(REMAIN_W - 9) {1'b0}}, ns_advance};
             epoch_reg      <= sched_epoch + 1'b1;
             pending_reg    <= 1'b1;
             step_state_reg <= SP_START;
           end
         end
+        // a negative offset is negated in two halves after the request
         SP_START: begin
-          rem_reg        <= 31'd0;
-          count_reg      <= 7'd0;
+          {negate_carry_reg, magnitude_reg[31:0]} <= negative_reg ?
+              ({1'b0, ~magnitude_reg[31:0]} + 33'd1) : {1'b0, magnitude_reg[31:0]};
+          step_state_reg <= SP_NEGATE;
+        end
+        SP_NEGATE: begin
+          magnitude_reg[63:32] <= negative_reg ?
+              (~magnitude_reg[63:32] + {31'd0, negate_carry_reg}) : magnitude_reg[63:32];
+          rem_reg <= 31'd0;
+          count_reg <= 7'd0;
           step_state_reg <= SP_DIVIDE;
         end
         SP_DIVIDE: begin
