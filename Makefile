@@ -1,6 +1,7 @@
 include tools/tools.mk
 include syn/config.mk
 include tools/synth.mk
+include syn/units.mk
 .DEFAULT_GOAL := all
 
 BUILD      := build
@@ -88,7 +89,7 @@ SYN_CHECKS := $(foreach n,$(SYN_BUILDS),synth/ports-$(n))
 synth/ports-%:
 	@mkdir -p $(BUILD)/synth/$*
 	@rm -f $(BUILD)/synth/$*/summary.txt $(BUILD)/synth/$*/paths.txt $(BUILD)/synth/$*/netlist.v
-	$(call run_check,$@,$(call SYN_RUN,$(BUILD)/synth/$*,$*))
+	$(call run_check,$@,($(call SYN_RUN,$(BUILD)/synth/$*,$*)))
 
 synth:
 	@rm -f $(BUILD)/checks/failed
