@@ -55,7 +55,7 @@ def run_mutant(row, root, work, timeout):
     entry = manifest_entry(tree, row["test"])
     if entry is None:
         return row["id"], "no such test"
-    name, files, top, seed, args, random_init = entry
+    name, files, top, seed, args, random_init, _ = entry
     log_path = os.path.join(tree, "mutant.log")
     with open(log_path, "w") as log:
         built = subprocess.run(["poppy", "sim", "--lint-only", "-f", files, "--top", top], cwd=tree, stdout=log, stderr=subprocess.STDOUT)

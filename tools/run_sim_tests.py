@@ -36,7 +36,9 @@ def sim_command(files, top, seed, args, random_init):
 
 
 def run_one(test, out_dir, timeout):
-    name, files, top, seed, args, random_init = test
+    name, files, top, seed, args, random_init, own_timeout = test
+    if own_timeout:
+        timeout = int(own_timeout)
     log_path = os.path.join(out_dir, name + ".log")
     cmd = sim_command(files, top, seed, args, random_init)
     start = time.time()
@@ -72,7 +74,7 @@ def main():
             if not line.strip():
                 continue
             fields = line.split("|")
-            if len(fields) != 6 or not all(fields[:4]):
+            if len(fields) != 7 or not all(fields[:4]) or not (fields[6].strip() == "" or fields[6].strip().isdigit()):
                 print("FAIL manifest: unparsed line: %r" % line)
                 sys.exit(1)
             tests.append(tuple(field.strip() for field in fields))
