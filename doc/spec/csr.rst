@@ -59,7 +59,7 @@ while the other half of the write is awaited, while the response is not yet take
    * - ``rvalid``, time stamp pops and fdb counters
      - Four cycles after the address handshake.
    * - ``rvalid``, counters in RAM
-     - Nine cycles after the address handshake, plus one cycle for each cycle in which the counter's group
+     - Ten cycles after the address handshake, plus one cycle for each cycle in which the counter's group
        has an update to make when the read is due. The walked groups always have one.
 
 A write of an unmapped or reserved address is answered with SLVERR and has no effect. A read of one is
@@ -221,14 +221,22 @@ at most one update per cycle and reads, adds and writes back the whole word.
 Increment pipeline
 ------------------
 
-An update enters at stage 0, where the RAM read of its address is issued. Stage 1 registers the read data.
-Stage 2 adds the increment to the low 32 bits of each lane, stage 3 adds the registered carry to the high 32
-bits and writes the word, and stage 4 keeps the written word for one more cycle. A read issued at stage 0
-misses the writes of the three updates ahead of it, so stage 2 takes its base from the youngest of them with
-the same address: the low word of the update in stage 3 (its high word is taken one cycle later from stage
-4), the word in stage 4, or the word written in the cycle of the read. The address compares are made in stage
-1. An update with the clear flag takes zero as its base. The pipeline never stalls, so an update is never
-lost and back-to-back updates of one counter each see the result of the one before.
+An update enters at stage 0, where the RAM read of its address is issued. The RAM registers its address,
+write enable and data at its inputs, so a read returns two cycles after it is issued and a write lands in the
+RAM one cycle after it is given. The input register keeps the address nets of the 48 register files of the
+stream group off the critical path. Stage 1 registers the read data. Each 64-bit lane is then added in three
+parts, each with the registered carry of the part below: stage 2 adds the increment to bits 15:0, stage 3
+adds the rest of the increment and the carry to bits 39:16, and stage 4 carries into bits 63:40 and gives the
+word to the RAM. Stages 5 to 8 keep the written word. No stage holds a carry chain longer than 24 bits.
+
+A read issued at stage 0 misses the writes of the five updates ahead of it, so each part takes its base from
+the youngest of them with the same address, or else from the RAM word. Stage 2 takes the low part from the
+update 1 to 5 ahead (in stages 3 to 7). The middle part of the update just ahead is taken in stage 3, when
+that update has formed it in stage 4, and the top part of the update just ahead in stage 4, from stage 5.
+The other bases of the middle and top parts are taken in stages 2 and 3 from the updates 2 to 5 ahead. The
+address compares are made in stage 1 and registered as a one-hot choice for every part. An update with the
+clear flag takes zero as its base. The pipeline never stalls, so an update is never lost and back-to-back
+updates of one counter each see the result of the one before.
 
 Walked groups
 -------------
@@ -250,7 +258,7 @@ least once every 32·``NUM_PORTS``·4/3 + 1 cycles, 684 at 16 ports. With an eve
 counter gathers at most 684 between visits and its 10-bit register holds 1,023. The four counters that take
 two events per cycle gather at most 1,368 and have 11-bit registers, which hold 2,047. An octet counter
 (received, transmitted and dropped octets) gathers at most 684·2,047 = 1,400,148 and its 21-bit register
-holds 2,097,151. No event is lost at any event rate. An event reaches the RAM word within 684 + 5 cycles.
+holds 2,097,151. No event is lost at any event rate. An event reaches the RAM word within 684 + 7 cycles.
 
 Register reads
 --------------
@@ -424,7 +432,8 @@ drove, expected registers from a register model written from the register map.
        Refused selections.
        Clear with and without traffic. Carries of the low word in the stream and meter pipelines, in bursts
        of 1 to 5 updates with the carry at every position and in two updates 2 to 5 cycles apart. A 64-bit
-       read of a walked counter taken while its low word carries.
+       read of a walked counter taken while its low word carries, preloaded once a whole walk has taken the
+       earlier increments into the RAM.
    * - ``csr_runt``, ``csr_runt_16``
      - Runts with and without the error flag, alone and in the same cycle as a verdict that passes or is
        dropped for a receive error, as a runt or for another reason, each checked against its expected
@@ -443,6 +452,12 @@ drove, expected registers from a register model written from the register map.
    * - ``csr_irq``
      - Every write-one-to-clear interrupt source set, masked, enabled, kept by a write to the other bits and
        cleared. The pulse per second counts its rising edge only.
+   * - ``csr_cnt_ram``
+     - The increment pipeline of one group alone (``dv/csr/tb_csr_cnt_ram.sv``), 16 counters of two lanes
+       with 21-bit increments, against a plain model. 20,000 cycles of updates in 80% of the cycles, most on
+       four counters so that every forwarding distance occurs, clears, reads while updates are in flight (each
+       must equal the model after one of the seven most recent updates), preloads next to the carries out of bits 15,
+       31 and 43, and a final read of every counter.
    * - ``csr_mac``, ``csr_time``, ``csr_reset``, ``csr_status``, ``csr_all``
      - MAC configuration crossing, time registers and time stamp pops, core reset with an access in the first
        cycle, status after reset, everything in one run.

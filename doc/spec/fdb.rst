@@ -83,8 +83,11 @@ one cycle. When they fall in different sets of the same bank, the destination se
 source set in the next cycle, and the intake takes no header in that extra cycle. The VLAN table is read
 in the last read cycle of the frame.
 
-The read data is registered, the four ways of each set are compared in the next stage, and the result is
-formed and registered in the stage after that.
+Both tables answer two cycles after the read, because their address, enables and write data are
+registered in front of the RAM macros, with one copy of the address for every eight macros. Their read
+data is then registered, the four ways of each set are compared in the next stage, and the result is
+formed and registered in the stage after that. When one bank is read twice, the destination word arrives
+while the source read is still in flight and is held until the source word joins it.
 
 .. list-table::
    :header-rows: 1
@@ -93,10 +96,10 @@ formed and registered in the stage after that.
      - Result latency
      - Intake rate
    * - Destination and source in different banks, or in one set
-     - 6 cycles
+     - 7 cycles
      - One header per cycle (533 Mpps)
    * - Destination and source in different sets of one bank
-     - 7 cycles
+     - 8 cycles
      - One header per two cycles (266 Mpps)
 
 The latency counts from the cycle in which the header handshake completes to the cycle in which
@@ -159,8 +162,11 @@ It is then limited to the VLAN members and to ports below ``NUM_PORTS``, and the
 Note that the link-local mask is limited to the members too.
 
 ``LEARN`` is set when the VLAN entry is valid, its learning enable is set, the source address is unicast
-(``SA[40]`` clear) and the header is not marked ``ALK_HDR_SHORT``. It does not depend on the drop decision.
-``PORT``, ``DA``, ``SA``, ``VID``, ``PCP``, ``DEI``, ``EXPRESS`` and ``TS`` are copied from the header.
+(``SA[40]`` clear), the header is not marked ``ALK_HDR_SHORT`` and the station is new or has moved: the
+source key is not in the table, or its entry is dynamic and holds another port than the ingress port. A
+known station on its own port, or one on a static entry, only sets its activity bit, so it costs no learn
+queue entry. ``LEARN`` does not depend on the drop decision. ``PORT``, ``DA``, ``SA``, ``VID``, ``PCP``,
+``DEI``, ``EXPRESS``, ``TS``, ``TSNS`` and ``EPOCH`` are copied from the header.
 
 A destination or source match sets the activity bit of the entry, except for a header marked
 ``ALK_HDR_SHORT``. Setting it costs no MAC table access.
@@ -171,8 +177,8 @@ Tables
 VLAN table
 ----------
 
-4,096 entries of 18 bits, indexed by VID, in one single-port RAM. The lookup reads it once per frame.
-Table access uses the cycles in which no frame reads it.
+4,096 entries of 18 bits, indexed by VID, in one single-port RAM that answers two cycles after a read. The
+lookup reads it once per frame. Table access uses the cycles in which no frame reads it.
 
 .. list-table::
    :header-rows: 1
@@ -228,12 +234,16 @@ Maintenance steps
 =================
 
 Each bank has its own engine for the accesses that are not lookups: learns, sweep visits and table access
-commands. An op reads its set in a cycle the lookups leave free, registers the data, compares and decides
-in the next stage, and in the finish stage writes the set back (in a free cycle) if it changed it. The
-activity bits of the set are read and written at the same steps. A new op may read while the previous one
-is being compared or finished, but never while an older op of the same set is still in flight, so every op
-sees the writes of the ops before it. An op finishes only when the events of the previous op have been
-sent.
+commands. An op reads its set in a cycle the lookups leave free and gets the data two cycles later. It
+compares and decides in the next stage, and in the finish stage writes the set back (in a free cycle) if
+it changed it. The activity bits of the set are read when the data arrives, and their writes land a cycle
+after the finish stage, still before any later read of that set. The read data cannot wait, so a skid
+register beside the compare stage takes it while that stage is held. A read is issued only when at most
+one earlier op still needs the compare stage or the skid register, which keeps up to two reads in flight.
+An op never reads while an older op of the same set is still in flight, so every op sees the writes of the
+ops before it. An op finishes only when the events of the previous op have been sent.
+The bound checker asserts that no more than two ops are ever in the read steps, the compare stage and the
+skid register together, and that read data never finds the skid register occupied.
 
 When several requests wait, a table access command goes first, then a sweep visit, then the learn queue.
 
@@ -268,8 +278,7 @@ then has one of these outcomes:
 
 Two learns of one new station from two ports therefore leave one entry, on the port learned last.
 
-A learn needs one free bank cycle if it only refreshes and two if it writes. The engine issues at most one
-read every two cycles. Under a storm of new stations that all hash to one bank at 238 Mpps, the lookups
+A learn needs one free bank cycle if it only refreshes and two if it writes. Under a storm of new stations that all hash to one bank at 238 Mpps, the lookups
 use two of every 2.24 cycles of that bank, so most learns are dropped and counted, and the stations are
 learned from their later frames. The lookups keep their full rate in every case.
 
@@ -371,13 +380,13 @@ Measured results
    * - 238 Mpps, every frame a refresh learn of a known station
      - No learn dropped
    * - 238 Mpps, a new station in every frame, all keys in bank 0, 256 stations
-     - No lookup delayed beyond 2 cycles, 56 learned and 200 dropped in the first round, all
+     - No lookup delayed beyond 2 cycles, 57 learned and 199 dropped in the first round, all
        learned from later frames, no key stored twice
    * - 238 Mpps, a new station in every frame, keys in both banks, 600 stations
-     - 0 to 8 learns dropped, depending on the seed
+     - No learn dropped, on the test's seed and on seeds 2 to 7
 
-The last case loads each bank to about 90 percent, so bursts can overflow a learn queue. The stations
-whose learn was dropped are learned from their next frame.
+The last case loads each bank to about 90 percent, so bursts could overflow a learn queue. A station whose
+learn is dropped is learned from its next frame.
 
 Synthesis of the 16-port unit for the ASAP7 slow corner gives 73,183 cells, of which 15,218 are registers
 (8,192 of them activity bits), and 180 RAM macros. By the layout estimate of synthesis the 1.875 ns clock

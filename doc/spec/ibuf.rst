@@ -41,6 +41,9 @@ Port                  Dir   Width                          Description
 ``pfc_req``           out   8                              per-class request in the MAC domain
 ``cfg_*``             in    see below                      admission and flow control settings
 ``evt_drop``          out   1                              one pulse per frame dropped by admission
+``evt_drop_class``    out   3                              class of that frame, valid with ``evt_drop``
+``evt_pfc``           out   1                              pulse: a PFC request of some class was raised
+``evt_pause``         out   1                              pulse: a PAUSE request was raised
 ``init_done``         out   1                              high once the reset sweep has finished
 ===================== ===== ============================== =====================================================
 
@@ -63,8 +66,15 @@ reference counts      1,024 x 5      ``alk_ram_1r1w``     copies still to send, 
 ===================== ============== ==================== ===============================================
 
 Each VOQ keeps its head and tail descriptor, its head cell number, the
-position of that cell in its frame and the first and last flags in flops, so
-that a grant needs no RAM read before the cell address is known.
+position of that cell in its frame, the first and last flags and a flag for
+more than one queued descriptor in flops, so that a grant needs no RAM read
+before the cell address is known.
+
+The descriptor and descriptor link arrays are built with the input register
+of the RAM wrapper. The descriptor of a grant is chosen among all VOQs in the
+grant cycle, and the register lets that choice reach the macros without
+driving their pins in the same cycle. Both arrays therefore answer two cycles
+after a read.
 
 Slot schedule
 -------------
@@ -78,15 +88,20 @@ crossbar can take.
 Phase Cell RAM                         Other fixed uses
 ===== ================================ ==================================================
 0                                      VOQ update after the grant, descriptor release
-1     read word 1 of the cell in send  descriptor read for the next frame of the VOQ
-2                                      end of copy, reference count read
+1     read word 1 of the cell in send  VOQ head moves on to its next frame
+2                                      end of copy, reference count read, descriptor
+                                       read for the next frame of the VOQ
 3     write one staged word            reference count write back
 5     read word 0 of the next cell
-7     write one staged word            grant, cell link read, no descriptor enqueue
+7     write one staged word            grant, cell link, descriptor and descriptor
+                                       link read, no descriptor enqueue
 ===== ================================ ==================================================
 
 Descriptors are not enqueued at phases 7 and 0, the cycles in which a grant
-reads and updates the VOQ state.
+reads and updates the VOQ state. An enqueue at phase 1 can meet the move of
+the head to the next frame of the same VOQ. It changes only the tail, the
+link behind it and the flag for more than one descriptor, so both take
+effect.
 
 Receive path
 ------------
@@ -96,7 +111,7 @@ passed to a four-entry staging FIFO when its fourth beat or the frame's last
 beat arrives, and the staging FIFO writes one word at each of phases 3 and 7.
 A new cell is taken from the free list at the first beat of the frame and at
 every eighth beat after it, and the link from the previous cell is written in
-the same cycle.
+the next cycle.
 
 The staging FIFO cannot fill as long as every frame of ``b`` beats, together
 with the idle cycles up to the next frame, spans at least ``4*ceil(b/4)``
@@ -119,6 +134,10 @@ Verdicts
 --------
 
 Verdicts enter a 16-entry FIFO and are matched with frame records in order.
+A frame shorter than 64 bytes (a runt) gets no verdict, because the receive
+unit sends no header for it. Its record is marked as a runt, it is taken
+without a verdict and its chain is freed, with ``evt_drop`` low, so runts at
+line rate leave the verdict FIFO untouched.
 A frame is processed once its verdict has arrived and its last word has left
 the staging FIFO, so a cell is never granted before it is in the RAM. The
 engine takes the frame in cycle ``s``, evaluates the admission rules on the
@@ -178,15 +197,19 @@ dropped by rules 2 and 3, which the flow control thresholds must keep from
 happening. A dropped frame is dropped whole, and ``evt_drop`` pulses once for
 it in the cycle after the decision.
 
-On acceptance ``C[c]`` and ``C`` grow by ``n``, ``D[c]`` and ``D`` by ``k``,
-and ``Q[o][c]`` by ``n`` for every destination, all visible from the cycle
-after the decision. The counts shrink as follows.
+On acceptance ``C[c]`` and ``C`` grow by ``n`` and ``D[c]`` and ``D`` by ``k``,
+visible from the cycle after the decision. ``Q[o][c]`` grows by ``n`` for
+every destination, visible from the second cycle after the decision, because
+the 128 VOQ counters are updated from registers. The next frame is checked
+three cycles after a decision at the earliest, so it always sees all of them.
+The counts shrink as follows.
 
 * ``Q[o][c]`` drops by one from the second cycle after each grant of the VOQ.
 * ``D[c]`` and ``D`` drop by one from the second cycle after the grant of a
   copy's last cell.
-* ``C[c]`` and ``C`` drop by ``n`` from the 13th cycle after the grant of the
-  last cell of the last copy, once its second word has been read.
+* ``C[c]`` and ``C`` drop by ``n`` from the 14th cycle after the grant of the
+  last cell of the last copy, once its second word has been read and its
+  reference count has reached zero.
 
 The guarantees hold only for a consistent configuration. The cell maximums of
 the lossy classes and the cells that lossless classes can reach before their
@@ -226,9 +249,12 @@ For every VOQ the four outputs are combinational functions of flops.
 * ``elig_after`` is set when the head cell does not end its frame, or when it
   does and the VOQ holds another frame and ``obuf_ready`` is high.
 
-``obuf_ready`` is registered once. A grant in cycle ``G`` and a change of
-``obuf_ready`` in cycle ``t`` are both reflected in the outputs from cycles
-``G+2`` and ``t+2``. Every class is its own lane, so the cells of one VOQ
+``obuf_ready`` is registered once, and a change of it in cycle ``t`` is
+reflected in the outputs from cycle ``t+2``. A grant in cycle ``G`` is
+reflected from ``G+2``, or from ``G+3`` when the granted cell ends its frame
+and the VOQ holds another frame, because the head of that frame comes from
+the descriptor link. The scheduler samples the outputs only at phase 0, so
+both are in place by its next sample. Every class is its own lane, so the cells of one VOQ
 leave in order and one frame at a time, while VOQs of one output interleave
 freely.
 
@@ -243,8 +269,11 @@ Cycle        Action
 ============ =======================================================================
 ``G``        head cache read, next cell link or next descriptor link read,
              descriptor read for the cell header
-``G+1``      VOQ head updated, descriptor released if the cell ends the copy
-``G+3``      first cell number of the VOQ's next frame loaded
+``G+1``      VOQ head updated or VOQ emptied, descriptor released if the cell
+             ends the copy
+``G+2``      descriptor fields taken for the cell header, VOQ head moved on to
+             the next frame if the cell ends its frame
+``G+5``      first cell number of the VOQ's next frame loaded
 ``G+6``      word 0 read
 ``G+8``      beat 0 with ``m_cell_first`` and ``m_cell_hdr``
 ``G+10``     word 1 read
@@ -272,6 +301,11 @@ in the MAC domain and leave through a flop reset by ``port_rst_mac``. A
 change therefore reaches ``pfc_req`` one core cycle and two to three MAC
 cycles after the counts cross.
 
+For the counters, ``evt_pfc`` pulses one core cycle after a cycle in which
+some bit of the core-side request rose in PFC mode, and ``evt_pause`` after
+one in which the request rose in PAUSE mode. A switch of the mode that raises
+bits counts as a raise in the new mode.
+
 The XOFF levels must leave room for every frame that can arrive during the
 round trip, in cells and in descriptors. A 64 B frame flooded to fifteen
 outputs takes one cell and fifteen descriptors, so the descriptor threshold
@@ -293,16 +327,19 @@ Input                                Width   Meaning
 ``cfg_voq_alpha``                    4       shift of the VOQ limit
 ==================================== ======= ==========================================
 
-Settings are used as they are in each cycle. A change takes effect for the
-next frame that is checked and at the next flow control evaluation.
+Settings are used as they are in each cycle, except ``cfg_voq_alpha``, which
+is registered once because it reaches sixteen compares. A change takes effect
+for the next frame that is checked and at the next flow control evaluation.
 
 Reset
 -----
 
-``rst`` clears all control state and discards every stored frame. After its
-release a sweep links all 1,024 cells into the free list and writes all 2,048
-descriptor numbers into the pool. ``init_done`` rises 2,048 cycles after the
-release. Beats and verdicts are ignored until then, and the first beat can
+``rst`` clears all control state and discards every stored frame. The buffer
+registers ``rst`` once and resets itself from that copy, so that the core
+reset drives one flop per buffer, and every reset action takes place a cycle
+after ``rst``. After the release a sweep links all 1,024 cells into the free
+list and writes all 2,048 descriptor numbers into the pool. ``init_done``
+rises 2,049 cycles after the release. Beats and verdicts are ignored until then, and the first beat can
 arrive in the first cycle in which ``init_done`` is high.
 
 ``port_rst_mac`` clears ``pfc_req`` while it is asserted and touches nothing
@@ -318,6 +355,9 @@ to 2,048, and that every cell is allocated once and freed once (a shadow of
 the chain links walks each chain as it is freed). It also checks that no
 FIFO overflows, that grants come at phase 7 and name an eligible VOQ, and
 that every granted cell leaves exactly eight cycles later for eight cycles.
+It checks that the flag for more than one descriptor equals the comparison
+of head and tail in every valid VOQ, and that the free cell count kept for
+the VOQ limit is always ``1024 - C``.
 
 The unit testbench drives random frames and verdicts, grants eligible VOQs at
 random as a scheduler would, and checks every delivered cell against its own

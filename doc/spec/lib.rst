@@ -15,10 +15,12 @@ Modules
      - Purpose
    * - ``alk_ram_sp``
      - Single-port RAM. Read data appears in the cycle after ``en`` with ``we`` low and holds until the next
-       read.
+       read. With ``INPUT_REG`` set, the request is registered first and read data appears two cycles after
+       it.
    * - ``alk_ram_1r1w``
      - One read and one write port on one clock. Read data appears in the cycle after ``ren``. A read of the
-       address written in the same cycle returns the old word.
+       address written in the same cycle returns the old word. With ``INPUT_REG`` set, the request is
+       registered first and read data appears two cycles after it.
    * - ``alk_sync_bit``
      - Two-flop synchronizer for levels. It has no reset.
    * - ``alk_sync_reset``
@@ -53,6 +55,11 @@ write port. The shape with the smallest total macro area in the PDK's LEF is cho
 macros on a tie. Rows are selected by the upper address bits and columns are padded to the macro width. The
 simulation models of the macros in ``rtl/lib/asap7`` are written from the pin lists of the LEF files and
 follow the behaviour above. The structural check reads port-only declarations of the same macros instead.
+
+With ``INPUT_REG`` set, the address, enables and write data are registered in front of the macros, with one
+copy of the address and write enable for every ``GROUP`` (8) macros and one copy of the enable for every
+``GROUP`` macros of a row, each kept apart in synthesis, so no register drives the address pins of a whole
+tiling. The behavioural array registers the same inputs once.
 
 Examples of the mapping:
 
@@ -210,7 +217,9 @@ Structure
    * - Module
      - Contents
    * - ``alk_list_timer_view``
-     - The view time pipeline.
+     - The view time pipeline. It forms the stepped view beside the plain one in 16-bit parts, each with
+       and without a carry in, and takes ``step_offset`` through a register, so the offset must hold from
+       the cycle after the step request until the step applies, as ``alk_time`` keeps it.
    * - ``alk_list_timer_change``
      - Admin parameters taken at a commit, the change time, the position after a step or a time set, and
        the calculator client.
@@ -220,7 +229,9 @@ Structure
    * - ``alk_list_timer_status``
      - ``pending`` and the operational parameters seen by software.
    * - ``alk_list_timer_add``
-     - Two-stage 64-bit adder with a registered carry. The change unit and the sequencer have one each.
+     - Two-stage 64-bit adder. The first stage adds 16-bit parts, each upper one with and without a carry
+       in, and the second joins them by a chain of selects. A subtraction is issued with the subtrahend
+       already inverted. The change unit and the sequencer have one each.
 
 The change unit alters the sequencer's state only under a lock. It raises the lock request, the sequencer
 grants it while waiting and neither prepares nor offers a cycle until the request falls. Under the lock the

@@ -174,7 +174,7 @@ module alk_csr_cnt_walk_chk #(
 
 endmodule
 
-// counter pipeline: one read at a time, answered three cycles after it takes the port
+// counter pipeline: one read at a time, answered four cycles after it takes the port
 module alk_csr_cnt_ram_chk #(
     parameter DEPTH  = 1024,
     parameter ADDR_W = 10
@@ -186,8 +186,8 @@ module alk_csr_cnt_ram_chk #(
     input logic              rd_take,
     input logic              rd_valid,
     input logic              op_valid,
-    input logic              v3_reg,
-    input logic [ADDR_W-1:0] a3_reg
+    input logic              write_valid,
+    input logic [ADDR_W-1:0] write_addr
 );
 
   a_one_read :
@@ -195,15 +195,15 @@ module alk_csr_cnt_ram_chk #(
   else $error("counter read started while another waits");
 
   a_read_answer :
-  assert property (@(posedge clk) disable iff (rst) rd_take |-> ##3 rd_valid)
-  else $error("counter read not answered three cycles after it took the port");
+  assert property (@(posedge clk) disable iff (rst) rd_take |-> ##4 rd_valid)
+  else $error("counter read not answered four cycles after it took the port");
 
   a_read_after_ops :
   assert property (@(posedge clk) disable iff (rst) rd_take |-> !op_valid)
   else $error("counter read took the port from an update");
 
   a_write_range :
-  assert property (@(posedge clk) disable iff (rst) v3_reg |-> a3_reg < DEPTH)
+  assert property (@(posedge clk) disable iff (rst) write_valid |-> write_addr < DEPTH)
   else $error("counter write beyond the group");
 
 endmodule
@@ -260,6 +260,6 @@ bind alk_csr_cnt_ram alk_csr_cnt_ram_chk #(
     .rd_take       (rd_take),
     .rd_valid      (rd_valid),
     .op_valid      (op_valid),
-    .v3_reg        (v3_reg),
-    .a3_reg        (a3_reg)
+    .write_valid   (valid_reg[4]),
+    .write_addr    (addr_reg[4*ADDR_W+:ADDR_W])
 );

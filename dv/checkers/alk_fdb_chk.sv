@@ -148,7 +148,11 @@ module alk_fdb_bank_chk #(
     input logic [                SET_W-1:0] ram_addr,
     input logic [4*(`ALK_MACE_VALID+1)-1:0] ram_wdata,
     input logic                             evt_learn_pending,
-    input logic                             evt_drop_pending
+    input logic                             evt_drop_pending,
+    input logic                             d_valid,
+    input logic                             d2_valid,
+    input logic                             c_valid,
+    input logic                             skid_valid
 );
 
   localparam int ENTRY_W = `ALK_MACE_VALID + 1;
@@ -177,6 +181,13 @@ module alk_fdb_bank_chk #(
   a_lookup_first :
   assert property (@(posedge clk) disable iff (rst) lk_en && !init_valid |->
       ram_en && !ram_we && ram_addr == lk_set);
+
+  // read data always finds the skid register empty, at most two reads wait for a place
+  a_skid_free :
+  assert property (@(posedge clk) disable iff (rst) !(skid_valid && d2_valid));
+  a_ops_in_flight :
+  assert property (@(posedge clk) disable iff (rst)
+      int'(d_valid) + int'(d2_valid) + int'(c_valid) + int'(skid_valid) <= 2);
 
   // a learn is either written or dropped, never both
   a_one_outcome :
@@ -221,5 +232,9 @@ bind alk_fdb_bank alk_fdb_bank_chk #(
     .ram_addr         (ram_addr),
     .ram_wdata        (ram_wdata),
     .evt_learn_pending(evt_learn_pending),
-    .evt_drop_pending (evt_drop_pending)
+    .evt_drop_pending (evt_drop_pending),
+    .d_valid          (d_valid_reg),
+    .d2_valid         (d2_valid_reg),
+    .c_valid          (c_valid_reg),
+    .skid_valid       (skid_valid_reg)
 );

@@ -105,7 +105,8 @@ module alk_ibuf_chk #(
       m_cell_valid
   ));
 
-  // a grant shows in the VOQ's bits two cycles later
+  // A grant shows in the VOQ's bits two cycles later. The head of the next frame comes from a
+  // link read that answers a cycle later, so a grant that ends a frame shows after three.
   property p_grant_continues;
     int v;
     (grant_valid && !head_last[{grant_out, grant_class}],
@@ -117,7 +118,7 @@ module alk_ibuf_chk #(
     int v;
     (grant_valid && head_last[{grant_out, grant_class}],
     v = {grant_out, grant_class}
-    ) |-> ##2 head_first[v] || (!elig[v] && !head_last[v]);
+    ) |-> ##3 head_first[v] || (!elig[v] && !head_last[v]);
   endproperty
 
   a_grant_continues :
@@ -223,4 +224,66 @@ bind alk_ibuf alk_ibuf_chk #(
     .enq_valid       (u_voq.enq_valid),
     .enq_ready       (u_voq.enq_ready),
     .take_valid      (u_voq.take_valid)
+);
+
+module alk_ibuf_voq_chk #(
+    parameter int NV     = 128,
+    parameter int DESC_W = 11
+) (
+    input logic              clk,
+    input logic              rst,
+    input logic [    NV-1:0] valid_reg,
+    input logic [    NV-1:0] more_reg,
+    input logic [DESC_W-1:0] head_reg [NV],
+    input logic [DESC_W-1:0] tail_reg [NV]
+);
+
+  // the kept flag says whether a queue holds more than its head descriptor
+  logic [NV-1:0] more_wrong;
+
+  always_comb begin
+    for (int v = 0; v < NV; v++) begin
+      more_wrong[v] = valid_reg[v] && (more_reg[v] != (head_reg[v] != tail_reg[v]));
+    end
+  end
+
+  a_more_matches :
+  assert property (@(posedge clk) disable iff (rst) more_wrong == '0);
+
+endmodule
+
+bind alk_ibuf_voq alk_ibuf_voq_chk #(
+    .NV    (NV),
+    .DESC_W(DESC_W)
+) u_alk_ibuf_voq_chk (
+    .clk      (clk),
+    .rst      (rst),
+    .valid_reg(valid_reg),
+    .more_reg (more_reg),
+    .head_reg (head_reg),
+    .tail_reg (tail_reg)
+);
+
+module alk_ibuf_admit_chk #(
+    parameter int CC_W = 11
+) (
+    input logic            clk,
+    input logic            rst,
+    input logic [CC_W-1:0] total_cells_reg,
+    input logic [CC_W-1:0] uncommitted_reg
+);
+
+  // the free count kept for the VOQ limit always complements the held count
+  a_uncommitted :
+  assert property (@(posedge clk) disable iff (rst) int'(total_cells_reg) + int'(uncommitted_reg) == 1024);
+
+endmodule
+
+bind alk_ibuf_admit alk_ibuf_admit_chk #(
+    .CC_W(CC_W)
+) u_alk_ibuf_admit_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .total_cells_reg(total_cells_reg),
+    .uncommitted_reg(uncommitted_reg)
 );

@@ -599,9 +599,11 @@
                       preload + 2));
     end
 
-    // walked group: port 0 transmitted octets, preloaded while the walk is far from it
+    // walked group: port 0 transmitted octets, preloaded while the walk is far from it and after
+    // a whole walk has taken the increments of the bursts above into the RAM
     addr = `ALK_CNT_TX_OCTETS;
     preload = 64'h0000_0002_FFF0_0000;
+    wait_drain();
     do begin
       @(negedge clk_core);
       walk_at = dut.u_counters.u_port_walk.walk_reg;

@@ -93,3 +93,9 @@ csr_runt_16_FILES := dv/csr/tb_csr.f
 csr_runt_16_TOP   := tb_csr
 csr_runt_16_SEED  := 16
 csr_runt_16_ARGS  := -G NUM_PORTS=16 +test=runt
+
+TESTS += csr_cnt_ram
+csr_cnt_ram_FILES := dv/csr/tb_csr_cnt_ram.f
+csr_cnt_ram_TOP   := tb_csr_cnt_ram
+csr_cnt_ram_SEED  := 17
+csr_cnt_ram_ARGS  :=

@@ -202,7 +202,10 @@ module tb_fdb;
       return;
     end
     v = model_vlan[vid];
-    learn = v.learn && !sa[40] && !short_frame;
+    // only a new station or one heard on another port asks for a learn
+    learn = v.learn && !sa[40] && !short_frame &&
+        !(model_fdb.exists({vid, sa}) &&
+          (model_fdb[{vid, sa}].is_static || model_fdb[{vid, sa}].mask == (16'd1 << port)));
     if (!v.members[port]) begin
       reason = `ALK_DROP_NOT_MEMBER;
       return;
@@ -247,6 +250,8 @@ module tb_fdb;
     bit express;
     bit short_frame;
     bit [79:0] ts;
+    bit [63:0] tsns;
+    bit [3:0] epoch;
     bit [15:0] etype;
     bit is_tagged;
     longint release_at;
@@ -273,6 +278,8 @@ module tb_fdb;
     d[`ALK_HDR_EXPRESS] = h.express;
     d[`ALK_HDR_SHORT] = h.short_frame;
     d[`ALK_HDR_TS] = h.ts;
+    d[`ALK_HDR_TSNS] = h.tsns;
+    d[`ALK_HDR_EPOCH] = h.epoch;
     return d;
   endfunction
 
@@ -288,6 +295,8 @@ module tb_fdb;
     h.express = $urandom;
     h.short_frame = short_frame;
     h.ts = {$urandom, $urandom, $urandom};
+    h.tsns = {$urandom, $urandom};
+    h.epoch = h.tsns[3:0] ^ h.tsns[35:32];
     h.etype = $urandom;
     h.is_tagged = $urandom;
     h.release_at = release_at;
@@ -375,6 +384,14 @@ module tb_fdb;
   bit check_results = 1'b1;
   int result_errors = 0;
 
+  // Without model learning the model does not know which learns landed, so a station it
+  // takes as new may already be known; the tests count those flags per round instead.
+  function automatic bit learn_wrong(logic got, bit expected);
+    if (model_learning) return got !== expected;
+    return got === 1'bx || (got && !expected);
+  endfunction
+  int learn_flags = 0;
+
   always @(posedge clk) begin
     hdr_t h;
     bit drop;
@@ -388,6 +405,7 @@ module tb_fdb;
       end else begin
         h = taken_q.pop_front();
         results_seen++;
+        if (m_res_data[`ALK_RES_LEARN]) learn_flags++;
         model_result(h.port, h.da, h.sa, h.vid, h.short_frame, drop, reason, mask, learn);
         if (check_results) begin
           checks++;
@@ -395,8 +413,9 @@ module tb_fdb;
               m_res_data[`ALK_RES_SA] !== h.sa || m_res_data[`ALK_RES_VID] !== h.vid ||
               m_res_data[`ALK_RES_PCP] !== h.pcp || m_res_data[`ALK_RES_DEI] !== h.dei ||
               m_res_data[`ALK_RES_EXPRESS] !== h.express || m_res_data[`ALK_RES_TS] !== h.ts ||
+              m_res_data[`ALK_RES_TSNS] !== h.tsns || m_res_data[`ALK_RES_EPOCH] !== h.epoch ||
               m_res_data[`ALK_RES_DROP] !== drop || m_res_data[`ALK_RES_REASON] !== reason ||
-              m_res_data[`ALK_RES_MASK] !== mask || m_res_data[`ALK_RES_LEARN] !== learn) begin
+              m_res_data[`ALK_RES_MASK] !== mask || learn_wrong(m_res_data[`ALK_RES_LEARN], learn)) begin
             result_errors++;
             fail($sformatf(
                  "result port %0d da %h sa %h vid %0d: got drop %0d reason %0d mask %h learn %0d, expected drop %0d reason %0d mask %h learn %0d",
@@ -671,7 +690,7 @@ module tb_fdb;
           send(home[i], BROADCAST, station[i], 12'd1, t);
         end
       end else begin
-        // 238 Mpps, every frame asking for a learn that only refreshes
+        // 238 Mpps from stations already learned on their ports, so no learn is asked for
         for (int i = 0; i < 500; i++) begin
           a = $urandom % station.size();
           d = $urandom % station.size();
@@ -781,6 +800,81 @@ module tb_fdb;
     bit [12:0] idx;
     foreach (idle[i]) void'(model_delete(idle[i], 12'd1, idx));
   endfunction
+
+  task automatic test_learn_known();
+    bit [47:0] station[$];
+    int home[$];
+    int flags_before;
+    int learns_before;
+    int expected;
+    int a;
+    longint t;
+
+    auto_learn = 1'b1;
+    model_learning = 1'b1;
+
+    for (int i = 0; i < 48; i++) begin
+      station.push_back(random_unicast());
+      home.push_back($urandom % N);
+    end
+    t = cycle + 4;
+    foreach (station[i]) begin
+      t += 4 + $urandom % 4;
+      send(home[i], BROADCAST, station[i], 12'd1, t);
+    end
+    quiesce();
+    check(learn_flags == 48 && n_learn == 48, $sformatf(
+          "first frames: %0d learn flags, %0d learns, expected 48", learn_flags, n_learn));
+
+    // known stations on their own ports at full rate ask for nothing
+    flags_before = learn_flags;
+    learns_before = n_learn;
+    t = cycle + 4;
+    for (int i = 0; i < 600; i++) begin
+      a = $urandom % station.size();
+      send(home[a], station[$urandom % station.size()], station[a], 12'd1, t + (i * 56) / 25);
+    end
+    quiesce();
+    check(learn_flags == flags_before && n_learn == learns_before, $sformatf(
+          "known stations: %0d learn flags, %0d learns", learn_flags - flags_before,
+          n_learn - learns_before));
+
+    // each moved or new station asks once, the known ones around it still not
+    flags_before = learn_flags;
+    learns_before = n_learn;
+    expected = 0;
+    t = cycle + 4;
+    for (int i = 0; i < 96; i++) begin
+      t += 6 + $urandom % 4;
+      a = $urandom % station.size();
+      case (i % 4)
+        0: begin
+          home[a] = (home[a] + 1 + $urandom % (N - 1)) % N;
+          send(home[a], BROADCAST, station[a], 12'd1, t);
+          expected++;
+          quiesce(20);
+          t = cycle + 4;
+        end
+        1: begin
+          station.push_back(random_unicast());
+          home.push_back($urandom % N);
+          send(home[$], BROADCAST, station[$], 12'd1, t);
+          expected++;
+          quiesce(20);
+          t = cycle + 4;
+        end
+        default: send(home[a], BROADCAST, station[a], 12'd1, t);
+      endcase
+    end
+    quiesce();
+    check(learn_flags - flags_before == expected, $sformatf(
+          "moves and new stations: %0d learn flags, expected %0d", learn_flags - flags_before,
+          expected));
+    check(n_learn - learns_before == expected, $sformatf(
+          "moves and new stations: %0d learns, expected %0d", n_learn - learns_before, expected));
+    check(n_learn_drop == 0, $sformatf("%0d learns dropped", n_learn_drop));
+    foreach (station[i]) csr_lookup_check(station[i], 12'd1);
+  endtask
 
   task automatic test_csr();
     bit [1:0] st;
@@ -971,6 +1065,8 @@ module tb_fdb;
     learn_delay_max = 20;
     for (int round = 0; round < 3; round++) begin
       // two rounds at 238 Mpps, one frame every 2.24 cycles, then one at a gentle rate
+      int flags_before = learn_flags;
+      int unknown = stations - n_learn;
       max_wait = 0;
       start = cycle + 4;
       foreach (station[i]) begin
@@ -978,6 +1074,9 @@ module tb_fdb;
         send(i % N, dest, station[i], 12'd1, t);
       end
       quiesce();
+      check(learn_flags - flags_before == unknown, $sformatf(
+            "round %0d: %0d learn flags for %0d stations not yet learned", round,
+            learn_flags - flags_before, unknown));
       if (round < 2) begin
         check(max_wait <= 2, $sformatf("round %0d: a header waited %0d cycles", round, max_wait));
         check(last_take - first_take <= (stations * 56) / 25 + 4, $sformatf(
@@ -1017,12 +1116,17 @@ module tb_fdb;
     learn_delay_max = 20;
     for (int i = 0; i < stations; i++) station.push_back(random_unicast());
     for (int round = 0; round < 2; round++) begin
+      int flags_before = learn_flags;
+      int unknown = stations - n_learn;
       t = cycle + 4;
       foreach (station[i]) begin
         send(i % N, random_unicast(), station[i], 12'd1,
              (round == 0) ? t + (i * 56) / 25 : t + i * 16);
       end
       quiesce();
+      check(learn_flags - flags_before == unknown, $sformatf(
+            "round %0d: %0d learn flags for %0d stations not yet learned", round,
+            learn_flags - flags_before, unknown));
       if (round == 0) begin
         drops = n_learn_drop;
         $display("balanced: %0d learned, %0d dropped at line rate", n_learn, n_learn_drop);
@@ -1142,6 +1246,7 @@ module tb_fdb;
     case (test_name)
       "forward": test_forward();
       "learn": test_learn();
+      "learn_known": test_learn_known();
       "age": test_age();
       "csr": test_csr();
       "race": test_race();

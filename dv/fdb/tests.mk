@@ -56,3 +56,9 @@ fdb_reset_FILES := $(FDB_TB_FILES)
 fdb_reset_TOP   := tb_fdb
 fdb_reset_SEED  := 29
 fdb_reset_ARGS  := +test=reset
+
+TESTS += fdb_learn_known
+fdb_learn_known_FILES := $(FDB_TB_FILES)
+fdb_learn_known_TOP   := tb_fdb
+fdb_learn_known_SEED  := 30
+fdb_learn_known_ARGS  := +test=learn_known

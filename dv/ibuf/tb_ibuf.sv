@@ -83,6 +83,15 @@ module tb_ibuf;
   logic [`ALK_CH_W-1:0] m_cell_hdr;
   logic [NC-1:0] pfc_req;
   logic evt_drop;
+  logic [2:0] evt_drop_class;
+  logic evt_pfc;
+  logic evt_pause;
+  int exp_drop_class[8];
+  int got_drop_class[8];
+  int got_pfc_events = 0;
+  int got_pause_events = 0;
+  int mac_raises = 0;
+  logic [7:0] pfc_seen = '0;
   logic init_done;
 
   // configuration
@@ -162,6 +171,9 @@ module tb_ibuf;
       .cfg_de_limit     (11'(de_limit)),
       .cfg_voq_alpha    (4'(voq_alpha)),
       .evt_drop         (evt_drop),
+      .evt_drop_class   (evt_drop_class),
+      .evt_pfc          (evt_pfc),
+      .evt_pause        (evt_pause),
       .init_done        (init_done)
   );
 
@@ -253,6 +265,7 @@ module tb_ibuf;
       hits_trunc++;
       f.outcome = DROPPED;
       exp_drops++;
+      exp_drop_class[c]++;
       if (!lossy) lossless_drops++;
       m_used -= f.alloc;
       return;
@@ -276,6 +289,7 @@ module tb_ibuf;
     if (no_desc || (lossy && (fail_cell || fail_desc))) begin
       f.outcome = DROPPED;
       exp_drops++;
+      exp_drop_class[c]++;
       if (!lossy) lossless_drops++;
       m_used -= f.alloc;
       if (!exact_mode) begin
@@ -475,6 +489,16 @@ module tb_ibuf;
     pfc_mac <= pfc_req[pfc_class];
   end
 
+  // requests raised, as the MAC sees them
+  // the synchronizer may start from drawn values, so its first cycles are not counted
+  int mac_settle = 0;
+  always @(posedge mac_clk) begin
+    if (port_rst_mac || rst) mac_settle = 0;
+    else if (mac_settle < 8) mac_settle++;
+    if (mac_settle == 8 && |(pfc_req & ~pfc_seen)) mac_raises++;
+    pfc_seen <= pfc_req;
+  end
+
   function automatic bit sender_paused();
     if (!honour_pfc || !pfc_mac) return 1'b0;
     return ($realtime - pfc_rise_time) >= pfc_reaction * 6.4;
@@ -543,6 +567,13 @@ module tb_ibuf;
         automatic frame_t f = frames[verdict_idx];
         automatic logic [`ALK_VER_W-1:0] v = '0;
         automatic int my_epoch = epoch;
+        // a runt has no lookup, so no verdict comes for it
+        if (f.len < 64) begin
+          f.verdict_sent = 1'b1;
+          verdict_idx++;
+          model_process();
+          continue;
+        end
         repeat ($urandom_range(verdict_delay_max)) @(posedge clk);
         if (my_epoch != epoch || rst) continue;
         v[`ALK_VER_DROP] = f.vdrop;
@@ -569,7 +600,12 @@ module tb_ibuf;
       grant_valid <= 1'b0;
     end else begin
       cyc++;
-      if (evt_drop) got_drops++;
+      if (evt_drop) begin
+        got_drops++;
+        got_drop_class[evt_drop_class]++;
+      end
+      if (evt_pfc) got_pfc_events++;
+      if (evt_pause) got_pause_events++;
       if (verbose && dut.s_beat_valid)
         $display(
             "%0d: beat last %0b keep %h stage %0d", cyc, s_beat_last, s_beat_keep, stage_count
@@ -757,6 +793,12 @@ module tb_ibuf;
     `CHECK(dut.elig == '0, ("eligible VOQ left after drain"))
     `CHECK(got_drops == exp_drops,
            ("evt_drop pulsed %0d times, model expects %0d", got_drops, exp_drops))
+    for (int c = 0; c < NC; c++)
+      `CHECK(got_drop_class[c] == exp_drop_class[c],
+             ("class %0d: %0d drop events, model expects %0d", c, got_drop_class[c], exp_drop_class[c]))
+    // a request seen at the MAC was counted in the core
+    `CHECK(mac_raises == 0 || got_pfc_events + got_pause_events > 0,
+           ("%0d requests raised at the MAC, no pfc or pause event", mac_raises))
     `CHECK(copies_delivered == copies_expected,
            ("%0d copies delivered, %0d expected", copies_delivered, copies_expected))
   endtask

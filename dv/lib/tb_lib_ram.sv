@@ -1,9 +1,10 @@
 `timescale 1ns / 1ps
 
 module tb_lib_ram_sp_case #(
-    parameter int DEPTH  = 256,
-    parameter int WIDTH  = 32,
-    parameter int ADDR_W = 8
+    parameter int DEPTH     = 256,
+    parameter int WIDTH     = 32,
+    parameter int ADDR_W    = 8,
+    parameter int INPUT_REG = 0
 ) (
     input  logic clk,
     input  logic run,
@@ -26,7 +27,8 @@ module tb_lib_ram_sp_case #(
   alk_ram_sp #(
       .DEPTH (DEPTH),
       .WIDTH (WIDTH),
-      .ADDR_W(ADDR_W)
+      .ADDR_W   (ADDR_W),
+      .INPUT_REG(INPUT_REG)
   ) dut (
       .clk  (clk),
       .en   (en),
@@ -42,7 +44,27 @@ module tb_lib_ram_sp_case #(
     return word;
   endfunction
 
-  // read data arrives the cycle after the read and holds until the next one
+  // the model sees the request when the array does, a cycle later behind the input register
+  logic              en_seen;
+  logic              we_seen;
+  logic [ADDR_W-1:0] addr_seen;
+  logic [ WIDTH-1:0] wdata_seen;
+
+  if (INPUT_REG) begin : g_delay
+    always @(posedge clk) begin
+      en_seen    <= en;
+      we_seen    <= we;
+      addr_seen  <= addr;
+      wdata_seen <= wdata;
+    end
+  end else begin : g_direct
+    assign en_seen    = en;
+    assign we_seen    = we;
+    assign addr_seen  = addr;
+    assign wdata_seen = wdata;
+  end
+
+  // read data arrives the cycle after the array sees the read and holds until the next one
   always @(posedge clk) begin
     if (read_pending && expect_known) begin
       if (rdata !== expect_data) begin
@@ -51,14 +73,14 @@ module tb_lib_ram_sp_case #(
       end
       checks++;
     end
-    if (en && !we) begin
+    if (en_seen && !we_seen) begin
       read_pending <= 1'b1;
-      expect_data  <= model[addr];
-      expect_known <= written[addr];
+      expect_data  <= model[addr_seen];
+      expect_known <= written[addr_seen];
     end
-    if (en && we) begin
-      model[addr]   <= wdata;
-      written[addr] <= 1'b1;
+    if (en_seen && we_seen) begin
+      model[addr_seen]   <= wdata_seen;
+      written[addr_seen] <= 1'b1;
     end
   end
 
@@ -79,9 +101,10 @@ module tb_lib_ram_sp_case #(
 endmodule
 
 module tb_lib_ram_1r1w_case #(
-    parameter int DEPTH  = 256,
-    parameter int WIDTH  = 32,
-    parameter int ADDR_W = 8
+    parameter int DEPTH     = 256,
+    parameter int WIDTH     = 32,
+    parameter int ADDR_W    = 8,
+    parameter int INPUT_REG = 0
 ) (
     input  logic clk,
     input  logic run,
@@ -106,7 +129,8 @@ module tb_lib_ram_1r1w_case #(
   alk_ram_1r1w #(
       .DEPTH (DEPTH),
       .WIDTH (WIDTH),
-      .ADDR_W(ADDR_W)
+      .ADDR_W   (ADDR_W),
+      .INPUT_REG(INPUT_REG)
   ) dut (
       .clk  (clk),
       .ren  (ren),
@@ -123,6 +147,28 @@ module tb_lib_ram_1r1w_case #(
     return word;
   endfunction
 
+  logic              ren_seen;
+  logic              wen_seen;
+  logic [ADDR_W-1:0] raddr_seen;
+  logic [ADDR_W-1:0] waddr_seen;
+  logic [ WIDTH-1:0] wdata_seen;
+
+  if (INPUT_REG) begin : g_delay
+    always @(posedge clk) begin
+      ren_seen   <= ren;
+      wen_seen   <= wen;
+      raddr_seen <= raddr;
+      waddr_seen <= waddr;
+      wdata_seen <= wdata;
+    end
+  end else begin : g_direct
+    assign ren_seen   = ren;
+    assign wen_seen   = wen;
+    assign raddr_seen = raddr;
+    assign waddr_seen = waddr;
+    assign wdata_seen = wdata;
+  end
+
   // a read of the address written in the same cycle returns the old word
   always @(posedge clk) begin
     if (read_pending && expect_known) begin
@@ -132,15 +178,15 @@ module tb_lib_ram_1r1w_case #(
       end
       checks++;
     end
-    if (ren) begin
+    if (ren_seen) begin
       read_pending <= 1'b1;
-      expect_data  <= model[raddr];
-      expect_known <= written[raddr];
-      if (wen && waddr == raddr && written[raddr]) collisions++;
+      expect_data  <= model[raddr_seen];
+      expect_known <= written[raddr_seen];
+      if (wen_seen && waddr_seen == raddr_seen && written[raddr_seen]) collisions++;
     end
-    if (wen) begin
-      model[waddr]   <= wdata;
-      written[waddr] <= 1'b1;
+    if (wen_seen) begin
+      model[waddr_seen]   <= wdata_seen;
+      written[waddr_seen] <= 1'b1;
     end
   end
 
@@ -168,7 +214,7 @@ endmodule
 
 module tb_lib_ram;
 
-  localparam int CASES = 7;
+  localparam int CASES = 11;
 
   logic clk = 1'b0;
   logic run;
@@ -255,6 +301,54 @@ module tb_lib_ram;
       .errors(errors[6])
   );
 
+  tb_lib_ram_sp_case #(
+      .DEPTH    (2048),
+      .WIDTH    (256),
+      .ADDR_W   (11),
+      .INPUT_REG(1)
+  ) u_sp_cells_reg (
+      .clk   (clk),
+      .run   (run),
+      .checks(checks[7]),
+      .errors(errors[7])
+  );
+
+  tb_lib_ram_sp_case #(
+      .DEPTH    (1024),
+      .WIDTH    (312),
+      .ADDR_W   (10),
+      .INPUT_REG(1)
+  ) u_sp_table_reg (
+      .clk   (clk),
+      .run   (run),
+      .checks(checks[8]),
+      .errors(errors[8])
+  );
+
+  tb_lib_ram_1r1w_case #(
+      .DEPTH    (2048),
+      .WIDTH    (29),
+      .ADDR_W   (11),
+      .INPUT_REG(1)
+  ) u_1r1w_desc_reg (
+      .clk   (clk),
+      .run   (run),
+      .checks(checks[9]),
+      .errors(errors[9])
+  );
+
+  tb_lib_ram_1r1w_case #(
+      .DEPTH    (32),
+      .WIDTH    (16),
+      .ADDR_W   (5),
+      .INPUT_REG(1)
+  ) u_1r1w_small_reg (
+      .clk   (clk),
+      .run   (run),
+      .checks(checks[10]),
+      .errors(errors[10])
+  );
+
   initial begin
     int total_errors;
     run = 1'b0;
@@ -271,7 +365,8 @@ module tb_lib_ram;
         total_errors++;
       end
     end
-    if (u_1r1w_wide.collisions == 0 || u_1r1w_small.collisions == 0) begin
+    if (u_1r1w_wide.collisions == 0 || u_1r1w_small.collisions == 0 ||
+        u_1r1w_small_reg.collisions == 0) begin
       $error("no same-address read and write was exercised");
       total_errors++;
     end

@@ -23,53 +23,82 @@ module alk_csr_cnt_ram #(
 );
 
   localparam W = LANES * 64;
+  // a lane is added in three parts in stages 2, 3 and 4, each with the registered carry of the part
+  // below, to keep every carry chain within a stage short
+  localparam LO_W = 16;
+  localparam MID_W = 24;
+  localparam TOP_W = 64 - LO_W - MID_W;
+  localparam MID_LSB = LO_W;
+  localparam TOP_LSB = LO_W + MID_W;
+  // updates ahead whose writes a read can miss
+  localparam NEAR = 5;
   localparam integer LAST_INT = DEPTH - 1;
   localparam [ADDR_W-1:0] LAST = LAST_INT[ADDR_W-1:0];
   localparam SWEEP_ON = (SWEEP != 0);
 
   // arbitration of the read port
-  reg                    rd_pending_reg;
-  reg                    sweep_reg;
-  reg  [     ADDR_W-1:0] sweep_addr_reg;
-  wire                   rd_take;
-  wire                   sweep_take;
-  wire                   s0_valid;
-  wire [     ADDR_W-1:0] s0_addr;
-  wire                   s0_zero;
-  wire [LANES*INC_W-1:0] s0_inc;
-  wire [          W-1:0] ram_rdata;
+  reg                        rd_pending_reg;
+  reg                        sweep_reg;
+  reg  [         ADDR_W-1:0] sweep_addr_reg;
+  wire                       rd_take;
+  wire                       sweep_take;
+  wire                       s0_valid;
+  wire [         ADDR_W-1:0] s0_addr;
+  wire                       s0_zero;
+  wire [    LANES*INC_W-1:0] s0_inc;
+  wire [              W-1:0] ram_rdata;
 
-  // pipeline stages
-  reg                    v1_reg;
-  reg  [     ADDR_W-1:0] a1_reg;
-  reg                    z1_reg;
-  reg                    rd1_reg;
-  reg  [LANES*INC_W-1:0] inc1_reg;
-  reg                    v2_reg;
-  reg  [     ADDR_W-1:0] a2_reg;
-  reg                    z2_reg;
-  reg                    rd2_reg;
-  reg  [LANES*INC_W-1:0] inc2_reg;
-  reg  [          W-1:0] base2_reg;
-  reg                    fwd3_reg;
-  reg                    fwd4_reg;
-  reg                    fwd5_reg;
-  reg                    v3_reg;
-  reg  [     ADDR_W-1:0] a3_reg;
-  reg                    z3_reg;
-  reg                    hi_from4_reg;
-  reg  [   LANES*32-1:0] lo3_reg;
-  reg  [      LANES-1:0] carry3_reg;
-  reg  [   LANES*32-1:0] hi_base3_reg;
-  reg                    v4_reg;
-  reg  [     ADDR_W-1:0] a4_reg;
-  reg  [          W-1:0] val4_reg;
-  reg  [          W-1:0] val5_reg;
-  wire [   LANES*33-1:0] lo_sum;
-  wire [   LANES*32-1:0] hi_base;
-  wire [          W-1:0] wdata;
+  // stage s of an update is held in bit s of these; the RAM registers its inputs, so stage 0
+  // is held one cycle before the read data arrives in stage 1
+  reg  [           NEAR+1:0] valid_reg;
+  reg  [(NEAR+2)*ADDR_W-1:0] addr_reg;
+  reg  [                4:0] zero_reg;
+  reg  [                2:0] read_reg;
+  reg  [    LANES*INC_W-1:0] inc0_reg;
+  reg  [    LANES*INC_W-1:0] inc1_reg;
+  reg  [    LANES*INC_W-1:0] inc2_reg;
+  reg  [              W-1:0] base2_reg;
+
+  // choice of the base of each part, one-hot, made in stage 1: the update k ahead (1 to NEAR) or
+  // the RAM word; for the middle and top parts the update just ahead is taken a stage later
+  wire [             NEAR:1] near;
+  wire [             NEAR:1] pick;
+  reg  [             NEAR:1] lo_sel_reg;
+  reg                        lo_ram_sel_reg;
+  reg  [             NEAR:2] mid_sel_reg;
+  reg                        mid_ram_sel_reg;
+  reg                        mid_near2_reg;
+  reg                        mid_near_reg;
+  reg  [             NEAR:2] top_sel2_reg;
+  reg                        top_ram_sel2_reg;
+  reg  [             NEAR:2] top_sel_reg;
+  reg                        top_ram_sel_reg;
+  reg                        top_near2_reg;
+  reg                        top_near3_reg;
+  reg                        top_near_reg;
+
+  // parts in flight
+  reg  [     LANES*LO_W-1:0] lo3_reg;
+  reg  [          LANES-1:0] lo_carry3_reg;
+  reg  [    LANES*MID_W-1:0] mid_base3_reg;
+  reg  [    LANES*TOP_W-1:0] top_ram3_reg;
+  reg  [    LANES*MID_W-1:0] inc_mid3_reg;
+  reg  [    LANES*TOP_W-1:0] inc_top3_reg;
+  reg  [     LANES*LO_W-1:0] lo4_reg;
+  reg  [    LANES*MID_W-1:0] mid4_reg;
+  reg  [          LANES-1:0] mid_carry4_reg;
+  reg  [    LANES*TOP_W-1:0] top_base4_reg;
+  reg  [    LANES*TOP_W-1:0] inc_top4_reg;
+
+  // written words of the updates in stages 5 to 8
+  reg  [              W-1:0] val5_reg;
+  reg  [              W-1:0] val6_reg;
+  reg  [              W-1:0] val7_reg;
+  reg  [    LANES*TOP_W-1:0] val8_top_reg;
+  wire [              W-1:0] wdata;
 
   genvar l;
+  genvar k;
 
   // events first, then a waiting register read, then the clear sweep
   assign rd_take = rd_pending_reg && !op_valid;
@@ -79,7 +108,7 @@ module alk_csr_cnt_ram #(
   assign s0_zero = op_valid ? op_zero : 1'b1;
   assign s0_inc = op_valid ? op_inc : {(LANES * INC_W) {1'b0}};
   assign rd_blocked = rd_pending_reg && op_valid;
-  assign clearing = sweep_reg || (v1_reg && z1_reg) || (v2_reg && z2_reg) || (v3_reg && z3_reg);
+  assign clearing = sweep_reg || |(valid_reg[4:0] & zero_reg);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -105,95 +134,159 @@ module alk_csr_cnt_ram #(
   end
 
   alk_ram_1r1w #(
-      .DEPTH (DEPTH),
-      .WIDTH (W),
-      .ADDR_W(ADDR_W)
+      .DEPTH    (DEPTH),
+      .WIDTH    (W),
+      .ADDR_W   (ADDR_W),
+      .INPUT_REG(1)
   ) u_ram (
       .clk  (clk),
       .ren  (s0_valid || rd_take),
       .raddr(s0_addr),
       .rdata(ram_rdata),
-      .wen  (v3_reg),
-      .waddr(a3_reg),
+      .wen  (valid_reg[4]),
+      .waddr(addr_reg[4*ADDR_W+:ADDR_W]),
       .wdata(wdata)
   );
 
-  // stage 1: read data arrives; the ops now in stages 2 to 4 are the ones its read could not see
+  // stage registers
   always @(posedge clk) begin
     if (rst) begin
-      v1_reg   <= 1'b0;
-      z1_reg   <= 1'b0;
-      rd1_reg  <= 1'b0;
-      v2_reg   <= 1'b0;
-      z2_reg   <= 1'b0;
-      rd2_reg  <= 1'b0;
-      fwd3_reg <= 1'b0;
-      fwd4_reg <= 1'b0;
-      fwd5_reg <= 1'b0;
+      valid_reg <= {(NEAR + 2) {1'b0}};
+      zero_reg  <= 5'd0;
+      read_reg  <= 3'd0;
     end else begin
-      v1_reg   <= s0_valid;
-      z1_reg   <= s0_zero;
-      rd1_reg  <= rd_take;
-      v2_reg   <= v1_reg;
-      z2_reg   <= z1_reg;
-      rd2_reg  <= rd1_reg;
-      fwd3_reg <= v1_reg && v2_reg && (a2_reg == a1_reg);
-      fwd4_reg <= v1_reg && v3_reg && (a3_reg == a1_reg);
-      fwd5_reg <= v1_reg && v4_reg && (a4_reg == a1_reg);
+      valid_reg <= {valid_reg[NEAR:0], s0_valid};
+      zero_reg  <= {zero_reg[3:0], s0_zero};
+      read_reg  <= {read_reg[1:0], rd_take};
     end
-    a1_reg    <= s0_addr;
-    inc1_reg  <= s0_inc;
-    a2_reg    <= a1_reg;
+    addr_reg  <= {addr_reg[(NEAR+1)*ADDR_W-1:0], s0_addr};
+    inc0_reg  <= s0_inc;
+    inc1_reg  <= inc0_reg;
     inc2_reg  <= inc1_reg;
     base2_reg <= ram_rdata;
   end
 
-  // stage 2: low word from the youngest copy, stage 3: high word with the registered carry
+  // stage 1: the read misses the writes of the NEAR updates ahead, now in stages 2 to NEAR+1
+  generate
+    for (k = 1; k <= NEAR; k = k + 1) begin : g_near
+      assign near[k] = valid_reg[k+1] && (addr_reg[(k+1)*ADDR_W+:ADDR_W] == addr_reg[ADDR_W+:ADDR_W]);
+    end
+  endgenerate
+
+  // the middle and top parts take the update just ahead later, over whatever is picked here
+  assign pick = youngest(near);
+
+  always @(posedge clk) begin
+    lo_sel_reg       <= pick & {NEAR{!zero_reg[1]}};
+    lo_ram_sel_reg   <= !zero_reg[1] && !(|near);
+    mid_sel_reg      <= pick[NEAR:2] & {(NEAR - 1) {!zero_reg[1]}};
+    mid_ram_sel_reg  <= !zero_reg[1] && !(|near[NEAR:2]);
+    mid_near2_reg    <= !zero_reg[1] && near[1];
+    mid_near_reg     <= mid_near2_reg;
+    top_sel2_reg     <= pick[NEAR:2] & {(NEAR - 1) {!zero_reg[1]}};
+    top_ram_sel2_reg <= !zero_reg[1] && !(|near[NEAR:2]);
+    top_sel_reg      <= top_sel2_reg;
+    top_ram_sel_reg  <= top_ram_sel2_reg;
+    top_near2_reg    <= !zero_reg[1] && near[1];
+    top_near3_reg    <= top_near2_reg;
+    top_near_reg     <= top_near3_reg;
+  end
+
+  // the lowest set bit of the matches, at its own position
+  function [NEAR:1] youngest;
+    input [NEAR:1] hits;
+    integer i;
+    reg seen;
+    begin
+      youngest = {NEAR{1'b0}};
+      seen = 1'b0;
+      for (i = 1; i <= NEAR; i = i + 1) begin
+        if (hits[i] && !seen) begin
+          youngest[i] = 1'b1;
+          seen = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // stage 2: low part, stage 3: middle part, stage 4: top part and the write
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
-      wire [31:0] base_lo;
-      wire [31:0] hi_capture;
+      wire [     63:0] inc_full;
+      wire [ LO_W-1:0] lo_base;
+      wire [   LO_W:0] lo_sum;
+      wire [MID_W-1:0] mid_capture;
+      wire [MID_W-1:0] mid_base;
+      wire [  MID_W:0] mid_sum;
+      wire [TOP_W-1:0] top_capture;
+      wire [TOP_W-1:0] top_base;
 
-      assign base_lo = z2_reg ? 32'd0 :
-          fwd3_reg ? lo3_reg[l*32+:32] :
-          fwd4_reg ? val4_reg[l*64+:32] :
-          fwd5_reg ? val5_reg[l*64+:32] :
-          base2_reg[l*64+:32];
-      assign hi_capture = z2_reg ? 32'd0 :
-          fwd4_reg ? val4_reg[l*64+32+:32] :
-          fwd5_reg ? val5_reg[l*64+32+:32] :
-          base2_reg[l*64+32+:32];
-      assign lo_sum[l*33+:33] = {1'b0, base_lo} + {{(33 - INC_W) {1'b0}}, inc2_reg[l*INC_W+:INC_W]};
+      assign inc_full = {{(64 - INC_W) {1'b0}}, inc2_reg[l*INC_W+:INC_W]};
+
+      // bases in stage 2 from the updates 1 to 5 ahead, in stages 3, 4, 5, 6 and 7
+      assign lo_base = (lo3_reg[l*LO_W+:LO_W] & {LO_W{lo_sel_reg[1]}}) |
+          (lo4_reg[l*LO_W+:LO_W] & {LO_W{lo_sel_reg[2]}}) |
+          (val5_reg[l*64+:LO_W] & {LO_W{lo_sel_reg[3]}}) |
+          (val6_reg[l*64+:LO_W] & {LO_W{lo_sel_reg[4]}}) |
+          (val7_reg[l*64+:LO_W] & {LO_W{lo_sel_reg[5]}}) |
+          (base2_reg[l*64+:LO_W] & {LO_W{lo_ram_sel_reg}});
+      assign mid_capture = (mid4_reg[l*MID_W+:MID_W] & {MID_W{mid_sel_reg[2]}}) |
+          (val5_reg[l*64+MID_LSB+:MID_W] & {MID_W{mid_sel_reg[3]}}) |
+          (val6_reg[l*64+MID_LSB+:MID_W] & {MID_W{mid_sel_reg[4]}}) |
+          (val7_reg[l*64+MID_LSB+:MID_W] & {MID_W{mid_sel_reg[5]}}) |
+          (base2_reg[l*64+MID_LSB+:MID_W] & {MID_W{mid_ram_sel_reg}});
+      assign lo_sum = {1'b0, lo_base} + {1'b0, inc_full[LO_W-1:0]};
 
       always @(posedge clk) begin
-        lo3_reg[l*32+:32]      <= lo_sum[l*33+:32];
-        carry3_reg[l]          <= lo_sum[l*33+32];
-        hi_base3_reg[l*32+:32] <= hi_capture;
+        lo3_reg[l*LO_W+:LO_W]         <= lo_sum[LO_W-1:0];
+        lo_carry3_reg[l]              <= lo_sum[LO_W];
+        mid_base3_reg[l*MID_W+:MID_W] <= mid_capture;
+        top_ram3_reg[l*TOP_W+:TOP_W]  <= base2_reg[l*64+TOP_LSB+:TOP_W];
+        inc_mid3_reg[l*MID_W+:MID_W]  <= inc_full[MID_LSB+:MID_W];
+        inc_top3_reg[l*TOP_W+:TOP_W]  <= inc_full[TOP_LSB+:TOP_W];
       end
 
-      assign hi_base[l*32+:32] = hi_from4_reg ? val4_reg[l*64+32+:32] : hi_base3_reg[l*32+:32];
-      assign wdata[l*64+:64]   = {hi_base[l*32+:32] + {31'd0, carry3_reg[l]}, lo3_reg[l*32+:32]};
+      // stage 3: the update just ahead is in stage 4; top bases from the updates 2 to 5 ahead,
+      // in stages 5 to 8
+      assign mid_base = mid_near_reg ? mid4_reg[l*MID_W+:MID_W] : mid_base3_reg[l*MID_W+:MID_W];
+      assign mid_sum = {1'b0, mid_base} + {1'b0, inc_mid3_reg[l*MID_W+:MID_W]} +
+          {{MID_W{1'b0}}, lo_carry3_reg[l]};
+      assign top_capture = (val5_reg[l*64+TOP_LSB+:TOP_W] & {TOP_W{top_sel_reg[2]}}) |
+          (val6_reg[l*64+TOP_LSB+:TOP_W] & {TOP_W{top_sel_reg[3]}}) |
+          (val7_reg[l*64+TOP_LSB+:TOP_W] & {TOP_W{top_sel_reg[4]}}) |
+          (val8_top_reg[l*TOP_W+:TOP_W] & {TOP_W{top_sel_reg[5]}}) |
+          (top_ram3_reg[l*TOP_W+:TOP_W] & {TOP_W{top_ram_sel_reg}});
+
+      always @(posedge clk) begin
+        lo4_reg[l*LO_W+:LO_W]         <= lo3_reg[l*LO_W+:LO_W];
+        mid4_reg[l*MID_W+:MID_W]      <= mid_sum[MID_W-1:0];
+        mid_carry4_reg[l]             <= mid_sum[MID_W];
+        top_base4_reg[l*TOP_W+:TOP_W] <= top_capture;
+        val8_top_reg[l*TOP_W+:TOP_W]  <= val7_reg[l*64+TOP_LSB+:TOP_W];
+        inc_top4_reg[l*TOP_W+:TOP_W]  <= inc_top3_reg[l*TOP_W+:TOP_W];
+      end
+
+      // stage 4: the update just ahead is in stage 5
+      assign top_base = top_near_reg ? val5_reg[l*64+TOP_LSB+:TOP_W] :
+          top_base4_reg[l*TOP_W+:TOP_W];
+      assign wdata[l*64+:64] = {
+        top_base + inc_top4_reg[l*TOP_W+:TOP_W] + {{(TOP_W - 1) {1'b0}}, mid_carry4_reg[l]},
+        mid4_reg[l*MID_W+:MID_W],
+        lo4_reg[l*LO_W+:LO_W]
+      };
     end
   endgenerate
 
   always @(posedge clk) begin
     if (rst) begin
-      v3_reg   <= 1'b0;
-      z3_reg   <= 1'b0;
-      v4_reg   <= 1'b0;
       rd_valid <= 1'b0;
     end else begin
-      v3_reg   <= v2_reg;
-      z3_reg   <= z2_reg;
-      v4_reg   <= v3_reg;
-      rd_valid <= rd2_reg;
+      rd_valid <= read_reg[2];
     end
-    a3_reg       <= a2_reg;
-    hi_from4_reg <= fwd3_reg && !z2_reg;
-    a4_reg       <= a3_reg;
-    val4_reg     <= wdata;
-    val5_reg     <= val4_reg;
-    if (rd2_reg) begin
+    val5_reg <= wdata;
+    val6_reg <= val5_reg;
+    val7_reg <= val6_reg;
+    if (read_reg[2]) begin
       rd_data <= base2_reg;
     end
   end

@@ -103,7 +103,7 @@
 // transmission selection words per port, 0x40 apart
 `define ALK_CSR_TSEL_BASE       16'h4800
 `define ALK_CSR_TSEL_STRIDE     16'h0040
-`define ALK_CSR_TSEL_WORDS      12
+`define ALK_CSR_TSEL_WORDS      `ALK_TSEL_CFG_WORDS
 `define ALK_CSR_TSEL_STATUS     6'h30
 
 // counters, per port 0x80 apart, then the fdb ones, then the window onto every counter

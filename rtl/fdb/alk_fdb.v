@@ -58,7 +58,9 @@ module alk_fdb #(
   localparam FO_EXPRESS = FO_DEI + 1;
   localparam FO_SHORT = FO_EXPRESS + 1;
   localparam FO_TS = FO_SHORT + 1;
-  localparam FRAME_W = FO_TS + `ALK_TIME_W;
+  localparam FO_TSNS = FO_TS + `ALK_TIME_W;
+  localparam FO_EPOCH = FO_TSNS + `ALK_STIME_W;
+  localparam FRAME_W = FO_EPOCH + `ALK_EPOCH_W;
 
 
   genvar b;
@@ -101,7 +103,7 @@ module alk_fdb #(
   reg  [    SET_W-1:0] s2_da_set_reg;
   reg                  s2_sa_bank_reg;
   reg  [    SET_W-1:0] s2_sa_set_reg;
-  wire                 s2_two_cycle;
+  reg                  s2_two_cycle_reg;
   wire                 stall;
   wire                 last_issue;
   wire                 take;
@@ -111,8 +113,7 @@ module alk_fdb #(
   reg  [    HDR_W-1:0] hdr_pick;
   wire [  FRAME_W-1:0] hdr_frame;
 
-  assign s2_two_cycle = (s2_da_bank_reg == s2_sa_bank_reg) && (s2_da_set_reg != s2_sa_set_reg);
-  assign stall = s2_valid_reg && s2_two_cycle && !s2_phase_reg;
+  assign stall = s2_valid_reg && s2_two_cycle_reg && !s2_phase_reg;
   assign last_issue = s2_valid_reg && !stall;
   assign take = init_done && !rst && !stall;
 
@@ -139,6 +140,8 @@ module alk_fdb #(
   end
 
   assign hdr_frame = {
+    hdr_pick[`ALK_HDR_EPOCH],
+    hdr_pick[`ALK_HDR_TSNS],
     hdr_pick[`ALK_HDR_TS],
     hdr_pick[`ALK_HDR_SHORT],
     hdr_pick[`ALK_HDR_EXPRESS],
@@ -186,12 +189,14 @@ module alk_fdb #(
 
   always @(posedge clk) begin
     if (!stall) begin
-      s1_frame_reg   <= hdr_frame;
-      s2_frame_reg   <= s1_frame_reg;
+      s1_frame_reg <= hdr_frame;
+      s2_frame_reg <= s1_frame_reg;
       s2_da_bank_reg <= da_bank;
-      s2_da_set_reg  <= da_set;
+      s2_da_set_reg <= da_set;
       s2_sa_bank_reg <= sa_bank;
-      s2_sa_set_reg  <= sa_set;
+      s2_sa_set_reg <= sa_set;
+      // sets compared a stage early, so the stall and the table enables come from flops
+      s2_two_cycle_reg <= (da_bank == sa_bank) && (da_set != sa_set);
     end
   end
 
@@ -204,17 +209,11 @@ module alk_fdb #(
   generate
     for (b = 0; b < 2; b = b + 1) begin : g_lookup
       assign lk_en[b] = s2_valid_reg && (s2_phase_reg ? (s2_sa_bank_reg == b) :
-          ((s2_da_bank_reg == b) || (!s2_two_cycle && s2_sa_bank_reg == b)));
+          ((s2_da_bank_reg == b) || (!s2_two_cycle_reg && s2_sa_bank_reg == b)));
       assign lk_set[b*SET_W+:SET_W] = (!s2_phase_reg && s2_da_bank_reg == b) ? s2_da_set_reg :
           s2_sa_set_reg;
     end
   endgenerate
-
-  always @(posedge clk) begin
-    if (s2_valid_reg && s2_phase_reg) begin
-      hold_word_reg <= rd_word[s2_da_bank_reg*WORD_W+:WORD_W];
-    end
-  end
 
   // read return
   reg                s3_valid_reg;
@@ -236,23 +235,28 @@ module alk_fdb #(
 
   always @(posedge clk) begin
     s3_frame_reg <= s2_frame_reg;
-    s3_two_cycle_reg <= s2_two_cycle;
+    s3_two_cycle_reg <= s2_two_cycle_reg;
     s3_da_bank_reg <= s2_da_bank_reg;
     s3_da_set_reg <= s2_da_set_reg;
     s3_sa_bank_reg <= s2_sa_bank_reg;
     s3_sa_set_reg <= s2_sa_set_reg;
   end
 
-  // compare inputs
+  // The table answers two cycles after the read, so the DA word of a frame that read one bank
+  // twice is here while its SA read is still in flight.
   reg               s4_valid_reg;
   reg [FRAME_W-1:0] s4_frame_reg;
-  reg [ WORD_W-1:0] s4_da_word_reg;
-  reg [ WORD_W-1:0] s4_sa_word_reg;
-  reg [ VLAN_W-1:0] s4_vlan_reg;
+  reg               s4_two_cycle_reg;
   reg               s4_da_bank_reg;
   reg [  SET_W-1:0] s4_da_set_reg;
   reg               s4_sa_bank_reg;
   reg [  SET_W-1:0] s4_sa_set_reg;
+
+  always @(posedge clk) begin
+    if (s3_valid_reg && s3_two_cycle_reg) begin
+      hold_word_reg <= rd_word[s3_da_bank_reg*WORD_W+:WORD_W];
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -264,58 +268,19 @@ module alk_fdb #(
 
   always @(posedge clk) begin
     s4_frame_reg <= s3_frame_reg;
-    s4_da_word_reg <= s3_two_cycle_reg ? hold_word_reg : rd_word[s3_da_bank_reg*WORD_W+:WORD_W];
-    s4_sa_word_reg <= rd_word[s3_sa_bank_reg*WORD_W+:WORD_W];
-    s4_vlan_reg <= vlan_rdata;
+    s4_two_cycle_reg <= s3_two_cycle_reg;
     s4_da_bank_reg <= s3_da_bank_reg;
     s4_da_set_reg <= s3_da_set_reg;
     s4_sa_bank_reg <= s3_sa_bank_reg;
     s4_sa_set_reg <= s3_sa_set_reg;
   end
 
-  // four-way compare
-  reg  [        3:0] da_match;
-  reg  [        3:0] sa_match;
-  reg  [ MASK_W-1:0] da_mask;
-  reg  [        1:0] da_way;
-  reg  [        1:0] sa_way;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the SA side needs only the key, the DA side also the mask
-  wire [ENTRY_W-1:0] da_entry [0:3];
-  wire [ENTRY_W-1:0] sa_entry [0:3];
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  generate
-    for (b = 0; b < 4; b = b + 1) begin : g_way
-      assign da_entry[b] = s4_da_word_reg[b*ENTRY_W+:ENTRY_W];
-      assign sa_entry[b] = s4_sa_word_reg[b*ENTRY_W+:ENTRY_W];
-    end
-  endgenerate
-
-  always @(*) begin
-    da_mask = {MASK_W{1'b0}};
-    for (w = 0; w < 4; w = w + 1) begin
-      da_match[w] = da_entry[w][`ALK_MACE_VALID] &&
-          (da_entry[w][`ALK_MACE_MAC] == s4_frame_reg[FO_DA+:48]) &&
-          (da_entry[w][`ALK_MACE_VID] == s4_frame_reg[FO_VID+:12]);
-      sa_match[w] = sa_entry[w][`ALK_MACE_VALID] &&
-          (sa_entry[w][`ALK_MACE_MAC] == s4_frame_reg[FO_SA+:48]) &&
-          (sa_entry[w][`ALK_MACE_VID] == s4_frame_reg[FO_VID+:12]);
-      da_mask = da_mask | (da_entry[w][`ALK_MACE_MASK] & {MASK_W{da_match[w]}});
-    end
-    da_way = da_match[0] ? 2'd0 : (da_match[1] ? 2'd1 : (da_match[2] ? 2'd2 : 2'd3));
-    sa_way = sa_match[0] ? 2'd0 : (sa_match[1] ? 2'd1 : (sa_match[2] ? 2'd2 : 2'd3));
-  end
-
+  // compare inputs
   reg               s5_valid_reg;
   reg [FRAME_W-1:0] s5_frame_reg;
-  reg               s5_da_hit_reg;
-  reg [        1:0] s5_da_way_reg;
-  reg [ MASK_W-1:0] s5_da_mask_reg;
-  reg               s5_sa_hit_reg;
-  reg [        1:0] s5_sa_way_reg;
+  reg [ WORD_W-1:0] s5_da_word_reg;
+  reg [ WORD_W-1:0] s5_sa_word_reg;
   reg [ VLAN_W-1:0] s5_vlan_reg;
-  reg               s5_link_local_reg;
   reg               s5_da_bank_reg;
   reg [  SET_W-1:0] s5_da_set_reg;
   reg               s5_sa_bank_reg;
@@ -331,17 +296,93 @@ module alk_fdb #(
 
   always @(posedge clk) begin
     s5_frame_reg <= s4_frame_reg;
-    s5_da_hit_reg <= |da_match;
-    s5_da_way_reg <= da_way;
-    s5_da_mask_reg <= da_mask;
-    s5_sa_hit_reg <= |sa_match;
-    s5_sa_way_reg <= sa_way;
-    s5_vlan_reg <= s4_vlan_reg;
-    s5_link_local_reg <= s4_frame_reg[FO_DA+4+:44] == 44'h0180C200000;
+    s5_da_word_reg <= s4_two_cycle_reg ? hold_word_reg : rd_word[s4_da_bank_reg*WORD_W+:WORD_W];
+    s5_sa_word_reg <= rd_word[s4_sa_bank_reg*WORD_W+:WORD_W];
+    s5_vlan_reg <= vlan_rdata;
     s5_da_bank_reg <= s4_da_bank_reg;
     s5_da_set_reg <= s4_da_set_reg;
     s5_sa_bank_reg <= s4_sa_bank_reg;
     s5_sa_set_reg <= s4_sa_set_reg;
+  end
+
+  // four-way compare
+  reg  [        3:0] da_match;
+  reg  [        3:0] sa_match;
+  reg  [ MASK_W-1:0] da_mask;
+  reg  [        1:0] da_way;
+  reg  [        1:0] sa_way;
+  reg  [        3:0] sa_stays;
+  wire [ MASK_W-1:0] sa_source;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the SA side needs only the key, the DA side also the mask
+  wire [ENTRY_W-1:0] da_entry  [0:3];
+  wire [ENTRY_W-1:0] sa_entry  [0:3];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    for (b = 0; b < 4; b = b + 1) begin : g_way
+      assign da_entry[b] = s5_da_word_reg[b*ENTRY_W+:ENTRY_W];
+      assign sa_entry[b] = s5_sa_word_reg[b*ENTRY_W+:ENTRY_W];
+    end
+  endgenerate
+
+  // a station already known on this port, or a static one, needs no learn
+  assign sa_source = {{(MASK_W - 1) {1'b0}}, 1'b1} << s5_frame_reg[FO_PORT+:PORT_W];
+
+  always @(*) begin
+    da_mask = {MASK_W{1'b0}};
+    for (w = 0; w < 4; w = w + 1) begin
+      da_match[w] = da_entry[w][`ALK_MACE_VALID] &&
+          (da_entry[w][`ALK_MACE_MAC] == s5_frame_reg[FO_DA+:48]) &&
+          (da_entry[w][`ALK_MACE_VID] == s5_frame_reg[FO_VID+:12]);
+      sa_match[w] = sa_entry[w][`ALK_MACE_VALID] &&
+          (sa_entry[w][`ALK_MACE_MAC] == s5_frame_reg[FO_SA+:48]) &&
+          (sa_entry[w][`ALK_MACE_VID] == s5_frame_reg[FO_VID+:12]);
+      sa_stays[w] = sa_match[w] &&
+          (sa_entry[w][`ALK_MACE_STATIC] || (sa_entry[w][`ALK_MACE_MASK] == sa_source));
+      da_mask = da_mask | (da_entry[w][`ALK_MACE_MASK] & {MASK_W{da_match[w]}});
+    end
+    da_way = da_match[0] ? 2'd0 : (da_match[1] ? 2'd1 : (da_match[2] ? 2'd2 : 2'd3));
+    sa_way = sa_match[0] ? 2'd0 : (sa_match[1] ? 2'd1 : (sa_match[2] ? 2'd2 : 2'd3));
+  end
+
+  reg               s6_valid_reg;
+  reg [FRAME_W-1:0] s6_frame_reg;
+  reg               s6_da_hit_reg;
+  reg [        1:0] s6_da_way_reg;
+  reg [ MASK_W-1:0] s6_da_mask_reg;
+  reg               s6_sa_hit_reg;
+  reg               s6_sa_known_reg;
+  reg [        1:0] s6_sa_way_reg;
+  reg [ VLAN_W-1:0] s6_vlan_reg;
+  reg               s6_link_local_reg;
+  reg               s6_da_bank_reg;
+  reg [  SET_W-1:0] s6_da_set_reg;
+  reg               s6_sa_bank_reg;
+  reg [  SET_W-1:0] s6_sa_set_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s6_valid_reg <= 1'b0;
+    end else begin
+      s6_valid_reg <= s5_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s6_frame_reg <= s5_frame_reg;
+    s6_da_hit_reg <= |da_match;
+    s6_da_way_reg <= da_way;
+    s6_da_mask_reg <= da_mask;
+    s6_sa_hit_reg <= |sa_match;
+    s6_sa_known_reg <= |sa_stays;
+    s6_sa_way_reg <= sa_way;
+    s6_vlan_reg <= s5_vlan_reg;
+    s6_link_local_reg <= s5_frame_reg[FO_DA+4+:44] == 44'h0180C200000;
+    s6_da_bank_reg <= s5_da_bank_reg;
+    s6_da_set_reg <= s5_da_set_reg;
+    s6_sa_bank_reg <= s5_sa_bank_reg;
+    s6_sa_set_reg <= s5_sa_set_reg;
   end
 
   // forwarding result
@@ -355,17 +396,17 @@ module alk_fdb #(
   reg                      res_drop;
   reg  [`ALK_REASON_W-1:0] res_reason;
 
-  assign res_port = s5_frame_reg[FO_PORT+:PORT_W];
+  assign res_port = s6_frame_reg[FO_PORT+:PORT_W];
   assign res_source = {{(MASK_W - 1) {1'b0}}, 1'b1} << res_port;
-  assign res_members = s5_vlan_reg[`ALK_VLANE_MEMBERS];
+  assign res_members = s6_vlan_reg[`ALK_VLANE_MEMBERS];
   assign res_limit = res_members & PORT_MASK & ~res_source;
-  assign res_base = s5_link_local_reg ? cfg_mgmt_mask : (s5_da_hit_reg ? s5_da_mask_reg : res_members);
+  assign res_base = s6_link_local_reg ? cfg_mgmt_mask : (s6_da_hit_reg ? s6_da_mask_reg : res_members);
   assign res_mask = res_base & res_limit;
-  assign res_short = s5_frame_reg[FO_SHORT];
+  assign res_short = s6_frame_reg[FO_SHORT];
 
   always @(*) begin
     res_drop = 1'b1;
-    if (!s5_vlan_reg[`ALK_VLANE_VALID]) begin
+    if (!s6_vlan_reg[`ALK_VLANE_VALID]) begin
       res_reason = `ALK_DROP_VLAN_UNK;
     end else if ((res_members & res_source) == {MASK_W{1'b0}}) begin
       res_reason = `ALK_DROP_NOT_MEMBER;
@@ -381,7 +422,7 @@ module alk_fdb #(
     if (rst) begin
       m_res_valid <= 1'b0;
     end else begin
-      m_res_valid <= s5_valid_reg;
+      m_res_valid <= s6_valid_reg;
     end
   end
 
@@ -391,15 +432,17 @@ module alk_fdb #(
     m_res_data[`ALK_RES_DROP] <= res_drop;
     m_res_data[`ALK_RES_REASON] <= res_reason;
     m_res_data[`ALK_RES_MASK] <= res_drop ? {MASK_W{1'b0}} : res_mask;
-    m_res_data[`ALK_RES_LEARN] <= s5_vlan_reg[`ALK_VLANE_VALID] && s5_vlan_reg[`ALK_VLANE_LEARN] &&
-        !s5_frame_reg[FO_SA+40] && !res_short;
-    m_res_data[`ALK_RES_DA] <= s5_frame_reg[FO_DA+:48];
-    m_res_data[`ALK_RES_SA] <= s5_frame_reg[FO_SA+:48];
-    m_res_data[`ALK_RES_VID] <= s5_frame_reg[FO_VID+:12];
-    m_res_data[`ALK_RES_PCP] <= s5_frame_reg[FO_PCP+:3];
-    m_res_data[`ALK_RES_DEI] <= s5_frame_reg[FO_DEI];
-    m_res_data[`ALK_RES_EXPRESS] <= s5_frame_reg[FO_EXPRESS];
-    m_res_data[`ALK_RES_TS] <= s5_frame_reg[FO_TS+:`ALK_TIME_W];
+    m_res_data[`ALK_RES_LEARN] <= s6_vlan_reg[`ALK_VLANE_VALID] && s6_vlan_reg[`ALK_VLANE_LEARN] &&
+        !s6_frame_reg[FO_SA+40] && !res_short && !s6_sa_known_reg;
+    m_res_data[`ALK_RES_DA] <= s6_frame_reg[FO_DA+:48];
+    m_res_data[`ALK_RES_SA] <= s6_frame_reg[FO_SA+:48];
+    m_res_data[`ALK_RES_VID] <= s6_frame_reg[FO_VID+:12];
+    m_res_data[`ALK_RES_PCP] <= s6_frame_reg[FO_PCP+:3];
+    m_res_data[`ALK_RES_DEI] <= s6_frame_reg[FO_DEI];
+    m_res_data[`ALK_RES_EXPRESS] <= s6_frame_reg[FO_EXPRESS];
+    m_res_data[`ALK_RES_TS] <= s6_frame_reg[FO_TS+:`ALK_TIME_W];
+    m_res_data[`ALK_RES_TSNS] <= s6_frame_reg[FO_TSNS+:`ALK_STIME_W];
+    m_res_data[`ALK_RES_EPOCH] <= s6_frame_reg[FO_EPOCH+:`ALK_EPOCH_W];
   end
 
   // learn intake
@@ -537,10 +580,12 @@ module alk_fdb #(
   assign vlan_wdata = init_active_reg ? ((init_count_reg == 12'd1) ? vlan_default : {VLAN_W{1'b0}}) :
       vlan_csr_wdata;
 
+  // registered in front of the macros like the MAC table, so it answers with the MAC table
   alk_ram_sp #(
-      .DEPTH (4096),
-      .WIDTH (VLAN_W),
-      .ADDR_W(12)
+      .DEPTH    (4096),
+      .WIDTH    (VLAN_W),
+      .ADDR_W   (12),
+      .INPUT_REG(1)
   ) u_vlan_table (
       .clk  (clk),
       .en   (vlan_en),
@@ -572,12 +617,12 @@ module alk_fdb #(
           .lk_en            (lk_en[b]),
           .lk_set           (lk_set[b*SET_W+:SET_W]),
           .rd_word          (rd_word[b*WORD_W+:WORD_W]),
-          .hit_a_valid      (s5_valid_reg && s5_da_hit_reg && !res_short && s5_da_bank_reg == b),
-          .hit_a_set        (s5_da_set_reg),
-          .hit_a_way        (s5_da_way_reg),
-          .hit_b_valid      (s5_valid_reg && s5_sa_hit_reg && !res_short && s5_sa_bank_reg == b),
-          .hit_b_set        (s5_sa_set_reg),
-          .hit_b_way        (s5_sa_way_reg),
+          .hit_a_valid      (s6_valid_reg && s6_da_hit_reg && !res_short && s6_da_bank_reg == b),
+          .hit_a_set        (s6_da_set_reg),
+          .hit_a_way        (s6_da_way_reg),
+          .hit_b_valid      (s6_valid_reg && s6_sa_hit_reg && !res_short && s6_sa_bank_reg == b),
+          .hit_b_set        (s6_sa_set_reg),
+          .hit_b_way        (s6_sa_way_reg),
           .learn_valid      (learn_push[b]),
           .learn_ready      (learn_space[b]),
           .learn_data       ({lin_set, lin_data_reg}),

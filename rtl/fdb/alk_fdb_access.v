@@ -41,6 +41,7 @@ module alk_fdb_access #(
   localparam C_WAIT = 3'd3;
   localparam C_VLAN = 3'd4;
   localparam C_VLAN_READ = 3'd5;
+  localparam C_VLAN_WAIT = 3'd6;
 
   reg  [                 2:0] csr_state_reg;
   reg  [   `ALK_TBL_ID_W-1:0] csr_table_reg;
@@ -113,9 +114,13 @@ module alk_fdb_access #(
               csr_state_reg <= C_IDLE;
               tbl_done <= 1'b1;
             end else begin
-              csr_state_reg <= C_VLAN_READ;
+              csr_state_reg <= C_VLAN_WAIT;
             end
           end
+        end
+        // the VLAN table answers two cycles after the read
+        C_VLAN_WAIT: begin
+          csr_state_reg <= C_VLAN_READ;
         end
         default: begin
           csr_state_reg <= C_IDLE;

@@ -65,9 +65,17 @@ module alk_fdb_bank #(
   localparam OF_ACTIVE = OF_VALID + 1;
   localparam OP_W = OF_ACTIVE + 1;
 
-  // read, compare and finish steps
+  // two read steps, compare and finish
   reg                      d_valid_reg;
   reg  [         OP_W-1:0] d_op_reg;
+  reg                      d2_valid_reg;
+  reg  [         OP_W-1:0] d2_op_reg;
+  reg                      skid_valid_reg;
+  reg  [         OP_W-1:0] skid_op_reg;
+  reg  [       WORD_W-1:0] skid_word_reg;
+  reg  [              3:0] skid_act_reg;
+  reg  [              3:0] skid_match_reg;
+  reg  [              3:0] match_reg;
   reg                      c_valid_reg;
   reg  [         OP_W-1:0] c_op_reg;
   reg  [       WORD_W-1:0] word_reg;
@@ -105,6 +113,8 @@ module alk_fdb_bank #(
   wire                     f_done;
   wire                     f_write;
   wire                     c_move;
+  wire                     c_take;
+  wire [              2:0] waiting;
   wire                     room;
   wire                     hazard;
   wire                     start_ok;
@@ -148,10 +158,19 @@ module alk_fdb_bank #(
   assign f_write = f_done && fin_mac_write_reg;
   assign c_move = c_valid_reg && (!f_valid_reg || f_done);
 
-  // a read is issued only when its data can move on to the compare step the next cycle, and
-  // never while an older op of the same set may still write it
-  assign room = !d_valid_reg && (!c_valid_reg || c_move);
+  assign c_take = !c_valid_reg || c_move;
+
+  // The table answers two cycles after a read and its data cannot wait, so a skid register
+  // beside the compare step takes it when that step is held. A read is issued only when at
+  // most one op ahead of it still needs the compare step or the skid register, so both
+  // always have room for the data, and the skid register is empty whenever data arrives. It
+  // is never issued while an older op of the same set may still write it.
+  assign waiting = {2'd0, d_valid_reg} + {2'd0, d2_valid_reg} + {2'd0, c_valid_reg} +
+      {2'd0, skid_valid_reg} - {2'd0, c_move};
+  assign room = waiting <= 3'd1;
   assign hazard = (d_valid_reg && d_op_reg[OF_SET+:SET_W] == pick_set) ||
+      (d2_valid_reg && d2_op_reg[OF_SET+:SET_W] == pick_set) ||
+      (skid_valid_reg && skid_op_reg[OF_SET+:SET_W] == pick_set) ||
       (c_valid_reg && c_op_reg[OF_SET+:SET_W] == pick_set) ||
       (f_valid_reg && f_set_reg == pick_set && !(f_done && !fin_mac_write_reg));
 
@@ -196,10 +215,12 @@ module alk_fdb_bank #(
   assign ram_addr = init_valid ? init_set : (lk_en ? lk_set : (f_write ? f_set_reg : pick_set));
   assign ram_wdata = init_valid ? {WORD_W{1'b0}} : fin_word_reg;
 
+  // registered in front of the macros, whose address nets are too wide to drive in one cycle
   alk_ram_sp #(
-      .DEPTH (SETS),
-      .WIDTH (WORD_W),
-      .ADDR_W(SET_W)
+      .DEPTH    (SETS),
+      .WIDTH    (WORD_W),
+      .ADDR_W   (SET_W),
+      .INPUT_REG(1)
   ) u_table (
       .clk  (clk),
       .en   (ram_en),
@@ -220,7 +241,8 @@ module alk_fdb_bank #(
       .SET_W(SET_W)
   ) u_activity (
       .clk        (clk),
-      .rd_set     (d_op_reg[OF_SET+:SET_W]),
+      .rst        (rst),
+      .rd_set     (d2_op_reg[OF_SET+:SET_W]),
       .rd_bits    (act_rd_bits),
       .wr_valid   (act_wr_valid),
       .wr_set     (act_wr_set),
@@ -233,6 +255,23 @@ module alk_fdb_bank #(
       .hit_b_set  (hit_b_set),
       .hit_b_way  (hit_b_way)
   );
+
+  // Keys are compared as the read data arrives, so the compare step starts from flops.
+  reg [3:0] arrive_match;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the key and valid bits of an arriving entry are compared
+  reg [ENTRY_W-1:0] arrive_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer a;
+
+  always @(*) begin
+    for (a = 0; a < 4; a = a + 1) begin
+      arrive_entry = rd_word[a*ENTRY_W+:ENTRY_W];
+      arrive_match[a] = arrive_entry[`ALK_MACE_VALID] &&
+          (arrive_entry[`ALK_MACE_MAC] == d2_op_reg[OF_MAC+:48]) &&
+          (arrive_entry[`ALK_MACE_VID] == d2_op_reg[OF_VID+:12]);
+    end
+  end
 
   // compare step fields
   wire [              1:0] c_kind;
@@ -285,12 +324,11 @@ module alk_fdb_bank #(
 
   always @(*) begin
     for (w = 0; w < 4; w = w + 1) begin
-      way_entry[w] = word_reg[w*ENTRY_W+:ENTRY_W];
-      way_valid[w] = way_entry[w][`ALK_MACE_VALID];
-      way_static[w] = way_entry[w][`ALK_MACE_STATIC];
+      way_entry[w]   = word_reg[w*ENTRY_W+:ENTRY_W];
+      way_valid[w]   = way_entry[w][`ALK_MACE_VALID];
+      way_static[w]  = way_entry[w][`ALK_MACE_STATIC];
       way_dynamic[w] = way_valid[w] && !way_static[w];
-      key_match[w]   = way_valid[w] && (way_entry[w][`ALK_MACE_MAC] == c_mac) &&
-          (way_entry[w][`ALK_MACE_VID] == c_vid);
+      key_match[w]   = match_reg[w];
     end
 
     match_any = |key_match;
@@ -432,14 +470,18 @@ module alk_fdb_bank #(
   always @(posedge clk) begin
     if (rst) begin
       d_valid_reg <= 1'b0;
+      d2_valid_reg <= 1'b0;
+      skid_valid_reg <= 1'b0;
       c_valid_reg <= 1'b0;
       f_valid_reg <= 1'b0;
     end else begin
-      d_valid_reg <= pick_any;
-      if (d_valid_reg) begin
-        c_valid_reg <= 1'b1;
-      end else if (c_move) begin
-        c_valid_reg <= 1'b0;
+      d_valid_reg  <= pick_any;
+      d2_valid_reg <= d_valid_reg;
+      if (c_take) begin
+        c_valid_reg    <= skid_valid_reg || d2_valid_reg;
+        skid_valid_reg <= 1'b0;
+      end else begin
+        skid_valid_reg <= skid_valid_reg || d2_valid_reg;
       end
       if (c_move) begin
         f_valid_reg <= 1'b1;
@@ -454,9 +496,24 @@ module alk_fdb_bank #(
       d_op_reg <= pick_op;
     end
     if (d_valid_reg) begin
-      c_op_reg <= d_op_reg;
-      word_reg <= rd_word;
-      act_reg  <= act_rd_bits;
+      d2_op_reg <= d_op_reg;
+    end
+    if (c_take && skid_valid_reg) begin
+      c_op_reg  <= skid_op_reg;
+      word_reg  <= skid_word_reg;
+      act_reg   <= skid_act_reg;
+      match_reg <= skid_match_reg;
+    end else if (c_take && d2_valid_reg) begin
+      c_op_reg  <= d2_op_reg;
+      word_reg  <= rd_word;
+      act_reg   <= act_rd_bits;
+      match_reg <= arrive_match;
+    end
+    if (d2_valid_reg && !c_take) begin
+      skid_op_reg    <= d2_op_reg;
+      skid_word_reg  <= rd_word;
+      skid_act_reg   <= act_rd_bits;
+      skid_match_reg <= arrive_match;
     end
     if (c_move) begin
       f_kind_reg <= c_kind;

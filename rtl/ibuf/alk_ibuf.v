@@ -42,6 +42,9 @@ module alk_ibuf #(
     input  wire [                          10:0] cfg_de_limit,
     input  wire [                           3:0] cfg_voq_alpha,
     output wire                                  evt_drop,
+    output wire [              `ALK_CLASS_W-1:0] evt_drop_class,
+    output wire                                  evt_pfc,
+    output wire                                  evt_pause,
     output wire                                  init_done
 );
 
@@ -56,7 +59,7 @@ module alk_ibuf #(
   localparam CNT_W = 6;
   localparam M1_W = 5;
   localparam TAG_W = 5;
-  localparam REC_W = 2 * CELL_W + CNT_W + LW + 2 + TAG_W;
+  localparam REC_W = 2 * CELL_W + CNT_W + LW + 3 + TAG_W;
   localparam [`ALK_SLOT_W-1:0] PHASE_WRITE_A = 3'd3;
   localparam [`ALK_SLOT_W-1:0] PHASE_WRITE_B = 3'd7;
 
@@ -97,6 +100,7 @@ module alk_ibuf #(
   wire [CELL_W-1:0] enq_first;
   wire [CELL_W-1:0] enq_last;
   wire [  M1_W-1:0] enq_cells_m1;
+  wire              enq_single;
   wire [    LW-1:0] enq_len;
   wire              enq_de;
   wire              enq_ptp;
@@ -130,6 +134,15 @@ module alk_ibuf #(
   reg  [    NC-1:0] pfc_req_reg;
   wire [    NC-1:0] xoff_mac;
 
+  // The core reset is registered once per buffer, and that copy resets the buffer, so the
+  // reset from the port loads one flop here. The keep attribute stops synthesis from joining
+  // the copies of all ports again.
+  (* keep *)reg               rst_reg;
+
+  always @(posedge clk) begin
+    rst_reg <= rst;
+  end
+
   assign init_done = free_init_done && voq_init_done;
 
   alk_ibuf_rx #(
@@ -138,7 +151,7 @@ module alk_ibuf #(
       .REC_W (REC_W)
   ) u_rx (
       .clk         (clk),
-      .rst         (rst),
+      .rst         (rst_reg),
       .enable      (init_done),
       .s_beat_valid(s_beat_valid),
       .s_beat_data (s_beat_data),
@@ -166,7 +179,7 @@ module alk_ibuf #(
       .CNT_W (CNT_W)
   ) u_free (
       .clk        (clk),
-      .rst        (rst),
+      .rst        (rst_reg),
       .slot_phase (slot_phase),
       .init_done  (free_init_done),
       .alloc_valid(alloc_valid),
@@ -198,7 +211,7 @@ module alk_ibuf #(
       .REC_W    (REC_W)
   ) u_admit (
       .clk              (clk),
-      .rst              (rst),
+      .rst              (rst_reg),
       .enable           (init_done),
       .s_verdict_valid  (s_verdict_valid),
       .s_verdict_data   (s_verdict_data),
@@ -213,6 +226,7 @@ module alk_ibuf #(
       .enq_first        (enq_first),
       .enq_last         (enq_last),
       .enq_cells_m1     (enq_cells_m1),
+      .enq_single       (enq_single),
       .enq_len          (enq_len),
       .enq_de           (enq_de),
       .enq_ptp          (enq_ptp),
@@ -244,6 +258,9 @@ module alk_ibuf #(
       .cfg_de_limit     (cfg_de_limit),
       .cfg_voq_alpha    (cfg_voq_alpha),
       .evt_drop         (evt_drop),
+      .evt_drop_class   (evt_drop_class),
+      .evt_pfc          (evt_pfc),
+      .evt_pause        (evt_pause),
       .xoff             (xoff)
   );
 
@@ -255,7 +272,7 @@ module alk_ibuf #(
       .M1_W     (M1_W)
   ) u_voq (
       .clk             (clk),
-      .rst             (rst),
+      .rst             (rst_reg),
       .slot_phase      (slot_phase),
       .init_done       (voq_init_done),
       .obuf_ready      (obuf_ready),
@@ -273,6 +290,7 @@ module alk_ibuf #(
       .enq_first       (enq_first),
       .enq_last        (enq_last),
       .enq_cells_m1    (enq_cells_m1),
+      .enq_single      (enq_single),
       .enq_len         (enq_len),
       .enq_de          (enq_de),
       .enq_ptp         (enq_ptp),
@@ -300,7 +318,7 @@ module alk_ibuf #(
       .M1_W   (M1_W)
   ) u_tx (
       .clk             (clk),
-      .rst             (rst),
+      .rst             (rst_reg),
       .slot_phase      (slot_phase),
       .send_valid      (send_valid),
       .send_cell       (send_cell),

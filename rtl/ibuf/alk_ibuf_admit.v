@@ -9,7 +9,7 @@ module alk_ibuf_admit #(
     parameter CNT_W     = 6,
     parameter M1_W      = 5,
     parameter TAG_W     = 5,
-    parameter REC_W     = 44
+    parameter REC_W     = 45
 ) (
     input  wire                           clk,
     input  wire                           rst,
@@ -27,6 +27,7 @@ module alk_ibuf_admit #(
     output wire [             CELL_W-1:0] enq_first,
     output wire [             CELL_W-1:0] enq_last,
     output wire [               M1_W-1:0] enq_cells_m1,
+    output wire                           enq_single,
     output wire [         `ALK_LEN_W-1:0] enq_len,
     output wire                           enq_de,
     output wire                           enq_ptp,
@@ -58,6 +59,9 @@ module alk_ibuf_admit #(
     input  wire [                   10:0] cfg_de_limit,
     input  wire [                    3:0] cfg_voq_alpha,
     output wire                           evt_drop,
+    output wire [       `ALK_CLASS_W-1:0] evt_drop_class,
+    output wire                           evt_pfc,
+    output wire                           evt_pause,
     output wire [   `ALK_NUM_CLASSES-1:0] xoff
 );
 
@@ -86,14 +90,18 @@ module alk_ibuf_admit #(
   reg  [        CELL_W-1:0] r_first_reg;
   reg  [        CELL_W-1:0] r_last_reg;
   reg  [         CNT_W-1:0] r_cells_reg;
+  reg  [          M1_W-1:0] r_cells_m1_reg;
+  reg                       r_single_reg;
   reg  [            LW-1:0] r_len_reg;
   reg                       r_error_reg;
   reg                       r_trunc_reg;
+  reg                       r_runt_reg;
   reg  [           K_W-1:0] k_reg;
   reg                       fail_cell_reg;
   reg                       fail_desc_reg;
   reg                       no_desc_reg;
   reg                       drop_pulse_reg;
+  reg  [            CW-1:0] drop_class_reg;
 
   // occupancy of accepted frames
   reg  [          CC_W-1:0] class_cells_reg   [0:NC-1];
@@ -120,6 +128,7 @@ module alk_ibuf_admit #(
   wire                      pend_valid;
   wire [         REC_W-1:0] pend_data;
   wire                      written;
+  wire                      pend_runt;
   wire                      start;
   wire [         CNT_W-1:0] n_cells;
   wire [           K_W-1:0] k_now;
@@ -129,8 +138,11 @@ module alk_ibuf_admit #(
   wire [            CC_W:0] de_sum;
   wire [            DC_W:0] desc_sum;
   wire [            DC_W:0] total_desc_sum;
-  wire [          CC_W-1:0] uncommitted;
-  wire [          CC_W-1:0] voq_limit;
+  // Free cells, 1024 - C, kept beside C, and the VOQ limit computed from the count of the
+  // next cycle, so the admission check starts from flops.
+  reg  [          CC_W-1:0] uncommitted_reg;
+  wire [          CC_W-1:0] uncommitted_next;
+  reg  [          CC_W-1:0] voq_limit_reg;
   reg  [`ALK_MAX_PORTS-1:0] voq_over;
   wire                      in_cell_min;
   wire                      fail_cell;
@@ -173,7 +185,7 @@ module alk_ibuf_admit #(
       .wr_ready(ver_wr_ready),
       .wr_data (s_verdict_data),
       .rd_valid(ver_valid),
-      .rd_ready(start),
+      .rd_ready(start && !pend_runt),
       .rd_data (ver_data),
       .count   (unused_ver_count)
   );
@@ -196,7 +208,8 @@ module alk_ibuf_admit #(
   // A frame is looked at only once its last word has left the staging
   // buffer, so a granted cell never reads a word that is still in flight.
   assign written = !stage_valid || (stage_tag != pend_data[REC_W-1-:TAG_W]);
-  assign start   = (state_reg == ST_IDLE) && ver_valid && pend_valid && written;
+  assign pend_runt = pend_data[2*CELL_W+CNT_W+LW+2];
+  assign start = (state_reg == ST_IDLE) && (ver_valid || pend_runt) && pend_valid && written;
 
   always @(posedge clk) begin
     if (start) begin
@@ -208,9 +221,12 @@ module alk_ibuf_admit #(
       r_first_reg <= pend_data[CELL_W-1:0];
       r_last_reg  <= pend_data[2*CELL_W-1:CELL_W];
       r_cells_reg <= pend_data[2*CELL_W+:CNT_W];
+      r_cells_m1_reg <= pend_data[2*CELL_W+:M1_W] - 1'b1;
+      r_single_reg <= pend_data[2*CELL_W+:CNT_W] == {{(CNT_W - 1) {1'b0}}, 1'b1};
       r_len_reg   <= pend_data[2*CELL_W+CNT_W+:LW];
       r_error_reg <= pend_data[2*CELL_W+CNT_W+LW];
       r_trunc_reg <= pend_data[2*CELL_W+CNT_W+LW+1];
+      r_runt_reg  <= pend_runt;
     end else if (enq_step) begin
       v_mask_reg <= v_mask_reg & ~enq_bit;
     end
@@ -235,8 +251,6 @@ module alk_ibuf_admit #(
   assign de_sum = {1'b0, total_cells_reg} + {{(CC_W + 1 - CNT_W) {1'b0}}, n_cells};
   assign desc_sum = {1'b0, desc_count} + {{(DC_W + 1 - K_W) {1'b0}}, k_now};
   assign total_desc_sum = {1'b0, total_descs_reg} + {{(DC_W + 1 - K_W) {1'b0}}, k_now};
-  assign uncommitted = ALL_CELLS[CC_W-1:0] - total_cells_reg;
-  assign voq_limit = uncommitted >> cfg_voq_alpha;
 
   integer o;
   always @(*) begin
@@ -244,7 +258,7 @@ module alk_ibuf_admit #(
     for (o = 0; o < NUM_PORTS; o = o + 1) begin
       voq_over[o] = v_mask_reg[o] &&
           (({1'b0, voq_cells_reg[o*NC+{29'd0, v_class_reg}]} + {{(CC_W + 1 - CNT_W) {1'b0}}, n_cells}) >
-           {1'b0, voq_limit});
+           {1'b0, voq_limit_reg});
     end
   end
 
@@ -266,7 +280,7 @@ module alk_ibuf_admit #(
 
   // verdict
   assign lossy = !cfg_lossless_mask[v_class_reg];
-  assign forward_drop = v_drop_reg || r_error_reg || (k_reg == {K_W{1'b0}});
+  assign forward_drop = r_runt_reg || v_drop_reg || r_error_reg || (k_reg == {K_W{1'b0}});
   assign admission_drop = !forward_drop &&
       (r_trunc_reg || no_desc_reg || (lossy && (fail_cell_reg || fail_desc_reg)));
   assign release_frame = forward_drop || admission_drop;
@@ -297,7 +311,8 @@ module alk_ibuf_admit #(
   assign enq_class    = v_class_reg;
   assign enq_first    = r_first_reg;
   assign enq_last     = r_last_reg;
-  assign enq_cells_m1 = r_cells_reg[M1_W-1:0] - 1'b1;
+  assign enq_cells_m1 = r_cells_m1_reg;
+  assign enq_single   = r_single_reg;
   assign enq_len      = r_len_reg;
   assign enq_de       = v_de_reg;
   assign enq_ptp      = v_ptp_reg;
@@ -340,13 +355,20 @@ module alk_ibuf_admit #(
     end
   end
 
+  always @(posedge clk) begin
+    if (decide_done) begin
+      drop_class_reg <= v_class_reg;
+    end
+  end
+
   assign evt_drop = drop_pulse_reg;
+  assign evt_drop_class = drop_class_reg;
 
   // reference counts, read at the end of a copy and written back a cycle later
-  assign rc_left  = rc_rdata - 1'b1;
-  assign rc_zero  = rc_wait_reg && (rc_left == {M1_W{1'b0}});
-  assign rc_busy  = rc_wait_reg;
-  assign rc_wen   = (rc_wait_reg && !rc_zero) || accept;
+  assign rc_left = rc_rdata - 1'b1;
+  assign rc_zero = rc_wait_reg && (rc_left == {M1_W{1'b0}});
+  assign rc_busy = rc_wait_reg;
+  assign rc_wen = (rc_wait_reg && !rc_zero) || accept;
   assign rc_waddr = rc_wait_reg ? rc_first_reg : r_first_reg;
   assign rc_wdata = rc_wait_reg ? rc_left : k_reg[M1_W-1:0];
 
@@ -387,29 +409,84 @@ module alk_ibuf_admit #(
   assign free_last  = rc_zero ? rc_last_reg : r_last_reg;
   assign free_cells = rc_zero ? ({1'b0, rc_cells_m1_reg} + 1'b1) : r_cells_reg;
 
+  // The counters give back a freed chain a cycle after the reference count reaches zero, so
+  // the reference count RAM's read data does not reach their adders.
+  reg             free_taken_reg;
+  reg [   CW-1:0] free_class_reg;
+  reg [CNT_W-1:0] free_count_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      free_taken_reg <= 1'b0;
+    end else begin
+      free_taken_reg <= rc_zero;
+    end
+  end
+
+  always @(posedge clk) begin
+    free_class_reg <= rc_class_reg;
+    free_count_reg <= {1'b0, rc_cells_m1_reg} + 1'b1;
+  end
+
   // occupancy counters
   wire [CC_W-1:0] add_cells = accept ? {{(CC_W - CNT_W) {1'b0}}, n_cells} : {CC_W{1'b0}};
-  wire [CC_W-1:0] sub_cells = rc_zero ? ({{(CC_W - M1_W) {1'b0}}, rc_cells_m1_reg} + 1'b1) :
+  wire [CC_W-1:0] sub_cells = free_taken_reg ? {{(CC_W - CNT_W) {1'b0}}, free_count_reg} :
       {CC_W{1'b0}};
   wire [DC_W-1:0] add_descs = accept ? {{(DC_W - K_W) {1'b0}}, k_reg} : {DC_W{1'b0}};
   wire [DC_W-1:0] sub_descs = {{(DC_W - 1) {1'b0}}, desc_release};
+
+  assign uncommitted_next = uncommitted_reg - add_cells + sub_cells;
 
   reg [NC-1:0] add_class;
   reg [NC-1:0] free_class;
   reg [NC-1:0] release_class;
   reg [NV-1:0] add_voq;
   reg [NV-1:0] sent_voq;
+
+  // The 128 queue counters take an accepted frame a cycle late, from registers, which the
+  // next admission check, three cycles after the accept at the earliest, never sees. Every
+  // output has its own copy of the cell count, so no register feeds more than eight counters,
+  // and the keep attribute stops synthesis from joining the copies.
+  reg [`ALK_MAX_PORTS-1:0] voq_add_mask_reg;
+  reg [NC-1:0] voq_add_class_reg;
+  wire [NUM_PORTS*CNT_W-1:0] voq_add_cells;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      voq_add_mask_reg <= {`ALK_MAX_PORTS{1'b0}};
+    end else begin
+      voq_add_mask_reg <= accept ? v_mask_reg : {`ALK_MAX_PORTS{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    voq_add_class_reg <= add_class;
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_PORTS; g = g + 1) begin : g_voq_add
+      (* keep *) reg [CNT_W-1:0] cells_copy_reg;
+
+      always @(posedge clk) begin
+        cells_copy_reg <= n_cells;
+      end
+
+      assign voq_add_cells[g*CNT_W+:CNT_W] = cells_copy_reg;
+    end
+  endgenerate
+
   integer c;
   integer q;
 
   always @(*) begin
     for (c = 0; c < NC; c = c + 1) begin
       add_class[c]     = (v_class_reg == c[CW-1:0]);
-      free_class[c]    = (rc_class_reg == c[CW-1:0]);
+      free_class[c]    = (free_class_reg == c[CW-1:0]);
       release_class[c] = (sent_class == c[CW-1:0]);
     end
     for (q = 0; q < NV; q = q + 1) begin
-      add_voq[q]  = v_mask_reg[q/NC] && add_class[q%NC];
+      add_voq[q]  = voq_add_mask_reg[q/NC] && voq_add_class_reg[q%NC];
       sent_voq[q] = sent_valid && ({sent_out, sent_class} == q[PW+CW-1:0]);
     end
   end
@@ -417,6 +494,8 @@ module alk_ibuf_admit #(
   always @(posedge clk) begin
     if (rst) begin
       total_cells_reg <= {CC_W{1'b0}};
+      uncommitted_reg <= ALL_CELLS[CC_W-1:0];
+      voq_limit_reg   <= ALL_CELLS[CC_W-1:0];
       total_descs_reg <= {DC_W{1'b0}};
       for (c = 0; c < NC; c = c + 1) begin
         class_cells_reg[c] <= {CC_W{1'b0}};
@@ -427,6 +506,8 @@ module alk_ibuf_admit #(
       end
     end else begin
       total_cells_reg <= total_cells_reg + add_cells - sub_cells;
+      uncommitted_reg <= uncommitted_next;
+      voq_limit_reg   <= uncommitted_next >> cfg_voq_alpha;
       total_descs_reg <= total_descs_reg + add_descs - sub_descs;
       for (c = 0; c < NC; c = c + 1) begin
         class_cells_reg[c] <= class_cells_reg[c] + (add_class[c] ? add_cells : {CC_W{1'b0}}) -
@@ -435,7 +516,9 @@ module alk_ibuf_admit #(
             (release_class[c] ? sub_descs : {DC_W{1'b0}});
       end
       for (q = 0; q < NV; q = q + 1) begin
-        voq_cells_reg[q] <= voq_cells_reg[q] + (add_voq[q] ? add_cells : {CC_W{1'b0}}) -
+        voq_cells_reg[q] <= voq_cells_reg[q] +
+            (add_voq[q] ? {{(CC_W - CNT_W) {1'b0}}, voq_add_cells[(q/NC)*CNT_W+:CNT_W]} :
+            {CC_W{1'b0}}) -
             {{(CC_W - 1) {1'b0}}, sent_voq[q]};
       end
     end
@@ -469,5 +552,25 @@ module alk_ibuf_admit #(
   end
 
   assign xoff = cfg_pause_mode ? {NC{pause_reg}} : xoff_reg;
+
+  // raised requests, for the counters
+  reg [NC-1:0] xoff_prev_reg;
+  reg          pfc_pulse_reg;
+  reg          pause_pulse_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      xoff_prev_reg   <= {NC{1'b0}};
+      pfc_pulse_reg   <= 1'b0;
+      pause_pulse_reg <= 1'b0;
+    end else begin
+      xoff_prev_reg   <= xoff;
+      pfc_pulse_reg   <= !cfg_pause_mode && |(xoff & ~xoff_prev_reg);
+      pause_pulse_reg <= cfg_pause_mode && |(xoff & ~xoff_prev_reg);
+    end
+  end
+
+  assign evt_pfc   = pfc_pulse_reg;
+  assign evt_pause = pause_pulse_reg;
 
 endmodule

@@ -84,12 +84,30 @@ module alk_ibuf_free #(
   );
 
   assign req_first = req_data[CELL_W-1:0];
-  assign req_last = req_data[2*CELL_W-1:CELL_W];
+  assign req_last  = req_data[2*CELL_W-1:CELL_W];
   assign req_cells = req_data[REQ_W-1:2*CELL_W];
 
   // A whole chain joins the tail in one link write. Chain links from the
-  // receive side win the write port because they cannot wait.
-  assign append = done_reg && req_valid && !chain_we;
+  // receive side win the write port because they cannot wait. They are
+  // registered first, so the choice does not wait for the receive logic.
+  reg              chain_we_reg;
+  reg [CELL_W-1:0] chain_waddr_reg;
+  reg [CELL_W-1:0] chain_wdata_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      chain_we_reg <= 1'b0;
+    end else begin
+      chain_we_reg <= chain_we;
+    end
+  end
+
+  always @(posedge clk) begin
+    chain_waddr_reg <= chain_waddr;
+    chain_wdata_reg <= chain_wdata;
+  end
+
+  assign append = done_reg && req_valid && !chain_we_reg;
 
   // popped cells wait here for the receive side
   alk_fifo #(
@@ -117,9 +135,9 @@ module alk_ibuf_free #(
   assign head_now = pop_wait_reg ? link_rdata : head_reg;
 
   // link RAM ports
-  assign link_we    = !done_reg ? sweep_reg : (chain_we || (append && (count_reg != {(CELL_W + 1) {1'b0}})));
-  assign link_waddr = !done_reg ? sweep_addr_reg : (chain_we ? chain_waddr : tail_reg);
-  assign link_wdata = !done_reg ? (sweep_addr_reg + 1'b1) : (chain_we ? chain_wdata : req_first);
+  assign link_we    = !done_reg ? sweep_reg : (chain_we_reg || (append && (count_reg != {(CELL_W + 1) {1'b0}})));
+  assign link_waddr = !done_reg ? sweep_addr_reg : (chain_we_reg ? chain_waddr_reg : tail_reg);
+  assign link_wdata = !done_reg ? (sweep_addr_reg + 1'b1) : (chain_we_reg ? chain_wdata_reg : req_first);
   assign link_ren = next_ren || pop_read;
   assign link_raddr = next_ren ? next_raddr : head_reg;
   assign next_rdata = link_rdata;

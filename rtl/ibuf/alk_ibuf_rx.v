@@ -3,7 +3,7 @@
 module alk_ibuf_rx #(
     parameter CELL_W = 10,
     parameter TAG_W  = 5,
-    parameter REC_W  = 44
+    parameter REC_W  = 45
 ) (
     input  wire                   clk,
     input  wire                   rst,
@@ -33,6 +33,7 @@ module alk_ibuf_rx #(
   localparam STAGE_W = 256 + CELL_W + 1 + TAG_W;
   localparam [CNT_W-1:0] MAX_CELLS = `ALK_FRAME_CELLS_MAX;
   localparam [LW-1:0] LEN_SAT = {LW{1'b1}};
+  localparam [LW-1:0] MIN_FRAME = `ALK_MIN_FRAME;
 
   reg                in_frame_reg;
   reg                trunc_reg;
@@ -63,15 +64,17 @@ module alk_ibuf_rx #(
   wire [        3:0] keep_bytes;
   wire [       LW:0] len_sum;
   wire [     LW-1:0] len_now;
+  wire               runt_now;
   wire [STAGE_W-1:0] stage_wr;
   wire [STAGE_W-1:0] stage_rd;
   wire [        2:0] unused_count;
 
   assign beat = s_beat_valid && enable;
   assign start = !in_frame_reg;
-  assign beat_in_cell = start ? 3'd0 : beat_reg;
-  assign cells = start ? {CNT_W{1'b0}} : cells_reg;
-  assign trunc_in = start ? 1'b0 : trunc_reg;
+  // the position, cell count and truncation clear at the last beat, so they need no start test
+  assign beat_in_cell = beat_reg;
+  assign cells = cells_reg;
+  assign trunc_in = trunc_reg;
 
   // cell allocation
   assign need_cell = beat && !trunc_in && (beat_in_cell == 3'd0);
@@ -123,9 +126,12 @@ module alk_ibuf_rx #(
   assign len_sum = {1'b0, (start ? {LW{1'b0}} : len_reg)} + {{(LW - 3) {1'b0}}, keep_bytes};
   assign len_now = len_sum[LW] ? LEN_SAT : len_sum[LW-1:0];
 
-  // frame record at the last beat
+  // frame record at the last beat; a runt gets no verdict, the receive side sends no header for it
+  assign runt_now = len_now < MIN_FRAME;
   assign rec_valid = beat && s_beat_last;
-  assign rec_data = {tag_reg, trunc_now, s_beat_error, len_now, cells_now, cell_now, first_now};
+  assign rec_data = {
+    tag_reg, runt_now, trunc_now, s_beat_error, len_now, cells_now, cell_now, first_now
+  };
 
   always @(posedge clk) begin
     if (rst) begin
@@ -139,9 +145,9 @@ module alk_ibuf_rx #(
       tag_reg        <= {TAG_W{1'b0}};
     end else if (beat) begin
       in_frame_reg   <= !s_beat_last;
-      trunc_reg      <= trunc_now;
-      beat_reg       <= beat_in_cell + 3'd1;
-      cells_reg      <= cells_now;
+      trunc_reg      <= trunc_now && !s_beat_last;
+      beat_reg       <= s_beat_last ? 3'd0 : beat_in_cell + 3'd1;
+      cells_reg      <= s_beat_last ? {CNT_W{1'b0}} : cells_now;
       cur_cell_reg   <= cell_now;
       first_cell_reg <= first_now;
       len_reg        <= len_now;

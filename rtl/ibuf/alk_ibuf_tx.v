@@ -37,8 +37,10 @@ module alk_ibuf_tx #(
   localparam LW = `ALK_LEN_W;
   localparam HW = `ALK_CH_W;
   localparam DW = `ALK_DATA_W;
-  localparam INFO_W = CELL_W + 2 + CW + LW + 2 + 2 * CELL_W + M1_W;
+  localparam GRANT_W = CELL_W + 2 + CW;
+  localparam INFO_W = GRANT_W + LW + 2 + 2 * CELL_W + M1_W;
   localparam [`ALK_SLOT_W-1:0] PHASE_LOAD = 3'd0;
+  localparam [`ALK_SLOT_W-1:0] PHASE_DESC = 3'd1;
   localparam [`ALK_SLOT_W-1:0] PHASE_WORD1 = 3'd1;
   localparam [`ALK_SLOT_W-1:0] PHASE_DONE = 3'd2;
   localparam [`ALK_SLOT_W-1:0] PHASE_WORD0 = 3'd5;
@@ -110,8 +112,12 @@ module alk_ibuf_tx #(
   end
 
   always @(posedge clk) begin
+    // the descriptor fields follow the rest of the grant by a cycle
     if (slot_phase == PHASE_LOAD) begin
-      fetch_reg <= info_in;
+      fetch_reg[GRANT_W-1:0] <= info_in[GRANT_W-1:0];
+    end
+    if (slot_phase == PHASE_DESC) begin
+      fetch_reg[INFO_W-1:GRANT_W] <= info_in[INFO_W-1:GRANT_W];
     end
     if (slot_phase == PHASE_WORD0) begin
       send_reg <= fetch_reg;

@@ -31,6 +31,7 @@ module alk_ibuf_voq #(
     input  wire [                    CELL_W-1:0] enq_first,
     input  wire [                    CELL_W-1:0] enq_last,
     input  wire [                      M1_W-1:0] enq_cells_m1,
+    input  wire                                  enq_single,
     input  wire [                `ALK_LEN_W-1:0] enq_len,
     input  wire                                  enq_de,
     input  wire                                  enq_ptp,
@@ -68,6 +69,7 @@ module alk_ibuf_voq #(
   reg  [    NV-1:0] valid_reg;
   reg  [    NV-1:0] first_reg;
   reg  [    NV-1:0] last_reg;
+  reg  [    NV-1:0] more_reg;
   reg  [  M1_W-1:0] rem_reg        [0:NV-1];
   reg  [CELL_W-1:0] cell_reg       [0:NV-1];
   reg  [DESC_W-1:0] head_reg       [0:NV-1];
@@ -76,6 +78,7 @@ module alk_ibuf_voq #(
 
   // grant in progress
   reg               gnt_valid_reg;
+  reg               gnt_step_reg;
   reg  [   V_W-1:0] gnt_voq_reg;
   reg  [CELL_W-1:0] gnt_cell_reg;
   reg               gnt_first_reg;
@@ -83,10 +86,12 @@ module alk_ibuf_voq #(
   reg               gnt_more_reg;
   reg  [  M1_W-1:0] gnt_rem_reg;
   reg  [DESC_W-1:0] gnt_desc_reg;
+  reg  [DESC_W-1:0] gnt_tail_reg;
 
   // next frame of a VOQ waiting for its first cell number
   reg               load_fetch_reg;
   reg               load_wait_reg;
+  reg               load_done_reg;
   reg  [   V_W-1:0] load_voq_reg;
   reg  [DESC_W-1:0] load_desc_reg;
 
@@ -108,6 +113,7 @@ module alk_ibuf_voq #(
   wire              upd_cont;
   wire              upd_next;
   wire              upd_empty;
+  wire              more_next;
   wire [CELL_W-1:0] load_cell;
 
   assign gnt_voq = {grant_out[OUT_W-1:0], grant_class};
@@ -137,10 +143,14 @@ module alk_ibuf_voq #(
   assign pay_ren   = gnt_now || load_fetch_reg;
   assign pay_raddr = gnt_now ? head_reg[gnt_voq] : load_desc_reg;
 
+  // The granted head is chosen among 128 queues in the grant cycle, too late to drive the
+  // macros as well, so the address is registered in front of them and the descriptor of a
+  // grant arrives two cycles after it.
   alk_ram_1r1w #(
-      .DEPTH (DESCS),
-      .WIDTH (PAY_W),
-      .ADDR_W(DESC_W)
+      .DEPTH    (DESCS),
+      .WIDTH    (PAY_W),
+      .ADDR_W   (DESC_W),
+      .INPUT_REG(1)
   ) u_payload (
       .clk  (clk),
       .ren  (pay_ren),
@@ -151,14 +161,17 @@ module alk_ibuf_voq #(
       .wdata(pay_wdata)
   );
 
-  // descriptor links, each carrying the size of the frame it points to
+  // Descriptor links, each carrying the size of the frame it points to. The link of a grant
+  // arrives two cycles after it, as the descriptor does, so the head moves on a cycle after
+  // the other updates of the grant.
   assign link_ren = gnt_now && last_reg[gnt_voq];
   assign link_wen = enq_now && valid_reg[enq_voq];
 
   alk_ram_1r1w #(
-      .DEPTH (DESCS),
-      .WIDTH (LINK_W),
-      .ADDR_W(DESC_W)
+      .DEPTH    (DESCS),
+      .WIDTH    (LINK_W),
+      .ADDR_W   (DESC_W),
+      .INPUT_REG(1)
   ) u_link (
       .clk  (clk),
       .ren  (link_ren),
@@ -180,8 +193,10 @@ module alk_ibuf_voq #(
   always @(posedge clk) begin
     if (rst) begin
       gnt_valid_reg <= 1'b0;
+      gnt_step_reg  <= 1'b0;
     end else begin
       gnt_valid_reg <= gnt_now;
+      gnt_step_reg  <= gnt_valid_reg;
     end
   end
 
@@ -191,24 +206,27 @@ module alk_ibuf_voq #(
       gnt_cell_reg  <= cell_reg[gnt_voq];
       gnt_first_reg <= first_reg[gnt_voq];
       gnt_last_reg  <= last_reg[gnt_voq];
-      gnt_more_reg  <= (head_reg[gnt_voq] != tail_reg[gnt_voq]);
+      gnt_more_reg  <= more_reg[gnt_voq];
       gnt_rem_reg   <= rem_reg[gnt_voq];
       gnt_desc_reg  <= head_reg[gnt_voq];
+      gnt_tail_reg  <= tail_reg[gnt_voq];
     end
   end
 
   assign upd_cont  = gnt_valid_reg && !gnt_last_reg;
-  assign upd_next  = gnt_valid_reg && gnt_last_reg && gnt_more_reg;
+  assign upd_next  = gnt_step_reg && gnt_last_reg && gnt_more_reg;
   assign upd_empty = gnt_valid_reg && gnt_last_reg && !gnt_more_reg;
 
-  // first cell of the next frame arrives two cycles after the update
+  // first cell of the next frame arrives three cycles after the head moves on
   always @(posedge clk) begin
     if (rst) begin
       load_fetch_reg <= 1'b0;
       load_wait_reg  <= 1'b0;
+      load_done_reg  <= 1'b0;
     end else begin
       load_fetch_reg <= upd_next;
       load_wait_reg  <= load_fetch_reg;
+      load_done_reg  <= load_wait_reg;
     end
   end
 
@@ -221,6 +239,10 @@ module alk_ibuf_voq #(
 
   assign load_cell = pay_rdata[CELL_W-1:0];
 
+  // More than one descriptor queued, kept instead of comparing head and tail. The tail taken
+  // at the grant still holds when the head moves on, as no enqueue comes in between.
+  assign more_next = (next_desc != gnt_tail_reg);
+
   // cache and pointer update per VOQ
   integer v;
 
@@ -229,6 +251,7 @@ module alk_ibuf_voq #(
       valid_reg <= {NV{1'b0}};
       first_reg <= {NV{1'b0}};
       last_reg  <= {NV{1'b0}};
+      more_reg  <= {NV{1'b0}};
       for (v = 0; v < NV; v = v + 1) begin
         rem_reg[v]  <= {M1_W{1'b0}};
         cell_reg[v] <= {CELL_W{1'b0}};
@@ -236,16 +259,19 @@ module alk_ibuf_voq #(
         tail_reg[v] <= {DESC_W{1'b0}};
       end
     end else begin
-      if (enq_now && !valid_reg[enq_voq]) begin
-        valid_reg[enq_voq] <= 1'b1;
-        first_reg[enq_voq] <= 1'b1;
-        last_reg[enq_voq]  <= (enq_cells_m1 == {M1_W{1'b0}});
-        rem_reg[enq_voq]   <= enq_cells_m1;
-        cell_reg[enq_voq]  <= enq_first;
-        head_reg[enq_voq]  <= take_desc;
-        tail_reg[enq_voq]  <= take_desc;
-      end else if (enq_now) begin
-        tail_reg[enq_voq] <= take_desc;
+      // each queue tests its own valid bit, so no choice among all 128 is on this path
+      for (v = 0; v < NV; v = v + 1) begin
+        if (enq_now && enq_voq == v[V_W-1:0]) begin
+          if (!valid_reg[v]) begin
+            valid_reg[v] <= 1'b1;
+            first_reg[v] <= 1'b1;
+            last_reg[v]  <= enq_single;
+            rem_reg[v]   <= enq_cells_m1;
+            cell_reg[v]  <= enq_first;
+            head_reg[v]  <= take_desc;
+          end
+          tail_reg[v] <= take_desc;
+        end
       end
 
       if (upd_cont) begin
@@ -258,11 +284,19 @@ module alk_ibuf_voq #(
         last_reg[gnt_voq_reg]  <= (next_cells_m1 == {M1_W{1'b0}});
         rem_reg[gnt_voq_reg]   <= next_cells_m1;
         head_reg[gnt_voq_reg]  <= next_desc;
+        more_reg[gnt_voq_reg]  <= more_next;
       end else if (upd_empty) begin
         valid_reg[gnt_voq_reg] <= 1'b0;
       end
 
-      if (load_wait_reg) begin
+      // an enqueue in the cycle the head moves on leaves more than one
+      for (v = 0; v < NV; v = v + 1) begin
+        if (enq_now && enq_voq == v[V_W-1:0]) begin
+          more_reg[v] <= valid_reg[v];
+        end
+      end
+
+      if (load_done_reg) begin
         cell_reg[load_voq_reg] <= load_cell;
       end
     end
@@ -280,16 +314,14 @@ module alk_ibuf_voq #(
   genvar e;
   generate
     for (e = 0; e < NV; e = e + 1) begin : g_elig
-      wire more = (head_reg[e] != tail_reg[e]);
-
       assign elig[e]       = valid_reg[e] && (!first_reg[e] || ready_reg[e]);
       assign head_first[e] = valid_reg[e] && first_reg[e];
       assign head_last[e]  = valid_reg[e] && last_reg[e];
-      assign elig_after[e] = valid_reg[e] && (!last_reg[e] || (more && ready_reg[e]));
+      assign elig_after[e] = valid_reg[e] && (!last_reg[e] || (more_reg[e] && ready_reg[e]));
     end
   endgenerate
 
-  // granted cell to the transmit side
+  // granted cell to the transmit side, the descriptor fields a cycle after send_valid
   assign send_valid       = gnt_valid_reg;
   assign send_cell        = gnt_cell_reg;
   assign send_first       = gnt_first_reg;

@@ -1,7 +1,9 @@
 module alk_ram_1r1w_tiles #(
-    parameter DEPTH  = 1024,
-    parameter WIDTH  = 32,
-    parameter ADDR_W = 10
+    parameter DEPTH     = 1024,
+    parameter WIDTH     = 32,
+    parameter ADDR_W    = 10,
+    parameter INPUT_REG = 0,
+    parameter GROUP     = 8
 ) (
     input  wire              clk,
     input  wire              ren,
@@ -97,6 +99,11 @@ module alk_ram_1r1w_tiles #(
   localparam COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam ROW_W = (ROWS > 1) ? log2_ceil(ROWS) : 1;
 
+  localparam TILES = ROWS * COLS;
+  localparam ROW_SEGMENTS = (COLS + GROUP - 1) / GROUP;
+  localparam SEGMENTS = ROWS * ROW_SEGMENTS;
+  localparam GROUPS = (TILES + GROUP - 1) / GROUP;
+
   wire [     COLS*TILE_WIDTH-1:0] wdata_wide;
   wire [         TILE_ADDR_W-1:0] tile_raddr;
   wire [         TILE_ADDR_W-1:0] tile_waddr;
@@ -109,8 +116,21 @@ module alk_ram_1r1w_tiles #(
   wire [     COLS*TILE_WIDTH-1:0] row_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // what the macros see, straight or through the input stage
+  wire [            SEGMENTS-1:0] segment_ren;
+  wire [            SEGMENTS-1:0] segment_wen;
+  wire [  GROUPS*TILE_ADDR_W-1:0] group_raddr;
+  wire [  GROUPS*TILE_ADDR_W-1:0] group_waddr;
+  wire [     COLS*TILE_WIDTH-1:0] macro_wdata;
+  wire                            read_en;
+  wire [               ROW_W-1:0] read_row_in;
+
   assign wdata_wide = {{(COLS * TILE_WIDTH - WIDTH) {1'b0}}, wdata};
 
+  genvar r;
+  genvar c;
+  genvar g;
+  genvar s;
   generate
     if (ADDR_W >= TILE_ADDR_W) begin : g_addr_cut
       assign tile_raddr = raddr[TILE_ADDR_W-1:0];
@@ -126,39 +146,97 @@ module alk_ram_1r1w_tiles #(
       assign read_row  = 1'b0;
       assign write_row = 1'b0;
     end
+
+    // copies of the registered controls as in alk_ram_sp_tiles
+    if (INPUT_REG) begin : g_input_reg
+      reg [COLS*TILE_WIDTH-1:0] wdata_reg;
+      reg                       ren_reg;
+      reg [          ROW_W-1:0] read_row_copy_reg;
+
+      for (s = 0; s < SEGMENTS; s = s + 1) begin : g_segment
+        localparam integer SEGMENT_ROW_I = s / ROW_SEGMENTS;
+        localparam [ROW_W-1:0] SEGMENT_ROW = SEGMENT_ROW_I[ROW_W-1:0];
+        (* keep *)reg ren_copy_reg;
+        (* keep *)reg wen_copy_reg;
+
+        always @(posedge clk) begin
+          ren_copy_reg <= ren && (read_row == SEGMENT_ROW);
+          wen_copy_reg <= wen && (write_row == SEGMENT_ROW);
+        end
+
+        assign segment_ren[s] = ren_copy_reg;
+        assign segment_wen[s] = wen_copy_reg;
+      end
+
+      for (g = 0; g < GROUPS; g = g + 1) begin : g_group
+        (* keep *)reg [TILE_ADDR_W-1:0] raddr_copy_reg;
+        (* keep *)reg [TILE_ADDR_W-1:0] waddr_copy_reg;
+
+        always @(posedge clk) begin
+          raddr_copy_reg <= tile_raddr;
+          waddr_copy_reg <= tile_waddr;
+        end
+
+        assign group_raddr[g*TILE_ADDR_W+:TILE_ADDR_W] = raddr_copy_reg;
+        assign group_waddr[g*TILE_ADDR_W+:TILE_ADDR_W] = waddr_copy_reg;
+      end
+
+      always @(posedge clk) begin
+        wdata_reg         <= wdata_wide;
+        ren_reg           <= ren;
+        read_row_copy_reg <= read_row;
+      end
+
+      assign macro_wdata = wdata_reg;
+      assign read_en     = ren_reg;
+      assign read_row_in = read_row_copy_reg;
+    end else begin : g_input_wire
+      for (s = 0; s < SEGMENTS; s = s + 1) begin : g_segment
+        localparam integer SEGMENT_ROW_I = s / ROW_SEGMENTS;
+        localparam [ROW_W-1:0] SEGMENT_ROW = SEGMENT_ROW_I[ROW_W-1:0];
+        assign segment_ren[s] = ren && (read_row == SEGMENT_ROW);
+        assign segment_wen[s] = wen && (write_row == SEGMENT_ROW);
+      end
+      assign group_raddr = {GROUPS{tile_raddr}};
+      assign group_waddr = {GROUPS{tile_waddr}};
+      assign macro_wdata = wdata_wide;
+      assign read_en     = ren;
+      assign read_row_in = read_row;
+    end
   endgenerate
 
   always @(posedge clk) begin
-    if (ren) begin
-      read_row_reg <= read_row;
+    if (read_en) begin
+      read_row_reg <= read_row_in;
     end
   end
 
-  genvar r;
-  genvar c;
   generate
     for (r = 0; r < ROWS; r = r + 1) begin : g_row
       for (c = 0; c < COLS; c = c + 1) begin : g_col
-        wire [63:0] macro_wdata;
+        localparam TILE = r * COLS + c;
+        localparam SEGMENT_OF = r * ROW_SEGMENTS + c / GROUP;
+        localparam GROUP_OF = TILE / GROUP;
+        wire [63:0] tile_wdata;
         /* verilator lint_off UNUSEDSIGNAL */
-        wire [63:0] macro_rdata;
+        wire [63:0] tile_rdata_wide;
         /* verilator lint_on UNUSEDSIGNAL */
 
-        assign macro_wdata = {{(64 - TILE_WIDTH) {1'b0}}, wdata_wide[c*TILE_WIDTH+:TILE_WIDTH]};
+        assign tile_wdata = {{(64 - TILE_WIDTH) {1'b0}}, macro_wdata[c*TILE_WIDTH+:TILE_WIDTH]};
 
         alk_ram_1r1w_macro #(
             .SHAPE(SHAPE)
         ) u_tile (
             .clk  (clk),
-            .ren  (ren && (read_row == r)),
-            .raddr({{(7 - TILE_ADDR_W) {1'b0}}, tile_raddr}),
-            .rdata(macro_rdata),
-            .wen  (wen && (write_row == r)),
-            .waddr({{(7 - TILE_ADDR_W) {1'b0}}, tile_waddr}),
-            .wdata(macro_wdata)
+            .ren  (segment_ren[SEGMENT_OF]),
+            .raddr({{(7 - TILE_ADDR_W) {1'b0}}, group_raddr[GROUP_OF*TILE_ADDR_W+:TILE_ADDR_W]}),
+            .rdata(tile_rdata_wide),
+            .wen  (segment_wen[SEGMENT_OF]),
+            .waddr({{(7 - TILE_ADDR_W) {1'b0}}, group_waddr[GROUP_OF*TILE_ADDR_W+:TILE_ADDR_W]}),
+            .wdata(tile_wdata)
         );
 
-        assign tile_rdata[(r*COLS+c)*TILE_WIDTH+:TILE_WIDTH] = macro_rdata[TILE_WIDTH-1:0];
+        assign tile_rdata[TILE*TILE_WIDTH+:TILE_WIDTH] = tile_rdata_wide[TILE_WIDTH-1:0];
       end
     end
   endgenerate
