@@ -4,19 +4,19 @@ Formal proofs
 
 The formal proofs check, on small builds, the properties that random simulation is least likely to break:
 one-to-one crossbar matching, grants only to requesting queues, the first-cell lock, the crossbar data path,
-output buffer space accounting, FIFO order and the port reset protocol. They run under SymbiYosys with the
-Yosys ``read_slang`` front end. ``make formal`` runs every proof in ``build/formal`` and prints one line per
+output buffer space accounting, FIFO order, the port reset protocol and the gate invariant of transmission
+selection. They run under SymbiYosys with the Yosys ``read_slang`` front end. ``make formal`` runs every proof in ``build/formal`` and prints one line per
 proof, ``PASS formal/<name>`` or ``FAIL formal/<name> (<reason>)``, and exits non-zero if any proof failed.
 
 Each proof has a wrapper in ``dv/formal`` that instantiates the unit, constrains its inputs to what the
 neighbouring units promise and states the properties as immediate assertions, the only form the proof flow
 reads. The same properties are written as concurrent assertions for the simulator, either in the unit's bound
 checker under ``dv/checkers`` or, where the checker lacked them, in a bound module under ``dv/formal``
-(``alk_sched_props.sv``, ``alk_obuf_props.sv``, ``alk_lib_props.sv``). Lemmas that only strengthen an
-induction (pointer distance, the tracked FIFO entry in memory, the room kept after a ready) stay in the
-wrappers. Every wrapper starts in reset and
-leaves reset free afterwards, so a reset in any later cycle is covered as well. Cover statements in every
-wrapper show that the interesting states are reachable within the bound.
+(``alk_sched_props.sv``, ``alk_obuf_props.sv``, ``alk_lib_props.sv``, ``alk_tsel_gate_props.sv``).
+Lemmas that only strengthen an induction (pointer distance, the tracked FIFO entry in memory, the room kept
+after a ready) stay in the wrappers. Every wrapper starts in reset and leaves reset free afterwards, so a
+reset in any later cycle is covered as well. Cover statements in every wrapper show that the interesting
+states are reachable within the bound.
 
 Proofs
 ======
@@ -67,11 +67,22 @@ Proofs
        cycles, the core half is released only with both inputs low, the MAC half only with the MAC reset
        low, and both halves overlap in reset for at least 2 cycles of each clock before either is released.
      - Full proof by property directed reachability.
+   * - ``tsel_gate``
+     - ``alk_tsel_gate`` with ``alk_tsel_launch``, one port, MAC domain
+     - No frame of a closed class starts (``a_start_open``). A started frame keeps the gate of its class
+       open for D = ceil((L + 20) / 8) + 1 MAC cycles from its deciding cycle (``a_span_open``), unless it
+       is on the preemptable channel with GUARD_SKIP and preemption enabled and the event that closes its
+       gate leaves the MAC held (``a_span_held``), after which the rest of its span is the MAC's. Every
+       launch carries the length of the frame fetched for it and a channel never holds more than two
+       fetched frames. Task ``model``: in every cycle after the port is ready, the gate states equal those
+       of the event in force by the launcher's rule, the last event whose time T has R + 16 >= T.
+     - Bounded, 26 cycles from reset for the invariant, 20 for the gate states.
 
 ``make formal`` runs two proofs at a time and needs about 16 minutes of processor time, about 8 minutes on
 two cores. The base case and the induction of ``sched`` take about 4 minutes each, the bounded runs of
-``async_fifo`` 1 to 2 minutes each, ``obuf_space`` 1 minute and the rest seconds. A task that reaches its
-time limit fails.
+``async_fifo`` 1 to 2 minutes each, ``obuf_space`` 1 minute and the rest seconds. ``tsel_gate`` adds
+about 27 minutes of processor time: its three tasks side by side on two cores took 13 minutes (``base``),
+15 minutes (``cover``) and 1 minute (``model``). A task that reaches its time limit fails.
 
 Assumptions
 ===========
@@ -116,6 +127,41 @@ as in every port crossing, both reset inputs are held for the first 4 edges of e
 pulse at any time after. Checks start once both halves have first left reset and hold while both are out
 of reset. The port reset proof runs both clocks free with the same rule for its inputs.
 
+The transmission selection proof takes the event window and the launchers of one port and leaves every
+input of the MAC domain free in every cycle, except as listed below. The gate states that the invariant
+is stated on are the unit's own (``gate_state``). Task ``model`` ties them to the events, so together the
+invariant holds for the events themselves. One pushed event, chosen freely by the solver, is watched
+with the event after it, which covers every event. D is computed in the wrapper from the length that the
+status showed when the frame was fetched. The solver is Bitwuzla through ``smtbmc``, which reached these
+depths where the bit-level ``abc bmc3`` stalled at step 16. Reads of the 17-entry register arrays beyond
+their end, which the units never make, read as zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Assumption
+     - Reason
+   * - The replica advances 6, 7, 6, 7, 6 ns in turn from a free phase, starting at 2^20 ns.
+     - It is 6.4 ns per cycle in whole ns. Every comparison in the units is between two times, so one
+       start stands for all, and the guard band covers drift below 0.4 ns per frame, which the proof
+       leaves out.
+   * - After a reset the first event is the state in force (NOW) with a time at most 64 ns old. The
+       events that follow it are in time order, at least 128 ns apart, of the replica's epoch, never of
+       operation 3, and below 2^26 ns.
+     - The walker sends the state in force at the master's time, then the events ahead. The list's
+       shortest interval is 128 ns. Steps and epochs are outside the proof.
+   * - Once eight cycles have passed without an event after the first, or the port is ready, every new
+       event lies at least 1,900 ns ahead of the replica.
+     - The walker keeps 2 us of events in flight, less the crossing. Readiness waits for the same eight
+       quiet cycles.
+   * - A class that shows a frame in the status shows a length of 64 to 2,000 bytes.
+     - Frame sizes of the switch.
+   * - Configuration (GUARD_SKIP, preemption and its mask, transmit enable, the hold and release
+       advances) is chosen once after reset. Both shapers are off.
+     - A frame's checks use the values of its deciding cycle. Credit only delays a start, which the free
+       channel inputs (``chan_busy``, ``chan_frame_done``, ``chan_head_ready``) already do.
+
 Results
 =======
 
@@ -151,6 +197,17 @@ Results
        read after a second reset at step 49 and a tracked entry leaving at step 53, so the bound covers
        them with a margin of 7 steps. Fails with the full compare on one gray bit, a binary
        write pointer, or the head read at the gray read pointer.
+   * - ``tsel_gate``
+     - bounded, 26 and 20 cycles
+     - After a reset the port is ready at cycle 12 at the earliest (the state in force, then eight quiet
+       cycles), so the first frame can start at cycle 13. The bound of 26 cycles covers the whole span
+       of a 64-byte frame (12 cycles) started then, and the first 13 cycles of any longer frame. Every
+       event due within the bound must come from the burst after the reset, since later events lie
+       1,900 ns ahead. The cover statements reach a launch on each channel, a flush, a start whose gate
+       closes within 40 ns after its span and a preemptable frame across a close that holds the MAC, all
+       by step 15. The invariant fails at step 24 with the guard band of
+       the fit check set to zero, and the gate state check fails at step 13 with the window's lead set to
+       10 ns.
    * - ``port_reset``
      - proved
      - An earlier handshake let the MAC half raise a second acknowledge for one request after a local MAC
@@ -168,3 +225,10 @@ Not proved
 * The input buffer. Its free list, reference counts and 1,024 cells have no reduced-size parameter.
 * The other library crossings (``alk_cdc_pulse``, ``alk_cdc_bundle``) and the round-robin arbiter.
 * The reservation table, which the scheduler does not yet contain.
+* Transmission selection beyond 26 cycles from a port reset, so the end of a long frame's span and the
+  events that the walker sends after the burst. Steps and epochs, configuration changes while frames
+  are in flight, replica drift and the shapers are left out of the proof. No induction was tried for
+  it. In simulation ``alk_tsel_gate_props`` asserts the same invariant in every MAC cycle, with the
+  hold state after the closing event taken from the window. It is listed in ``dv/checkers.f``, so the
+  top-level tests bind it (``top_gate_guard`` and ``top_reset_mac`` were run with it and pass), and
+  the seventeen ``tb_egress`` tests and ``egress_walker`` also pass with it bound.

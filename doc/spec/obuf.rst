@@ -84,6 +84,18 @@ Ports
      - in
      - 3
      - Class of the committed frame.
+   * - ``s_commit_channel``
+     - in
+     - 1
+     - Channel of the committed frame.
+   * - ``s_flush_valid``
+     - in
+     - 1
+     - The channel's oldest uncommitted frames were flushed, one-cycle pulse, never with a commit.
+   * - ``s_flush_channel``, ``s_flush_frames``
+     - in
+     - 1, 2
+     - Channel of the flush and the number of frames it returns (1 or 2).
    * - ``m_tx_valid``
      - out
      - 1
@@ -131,7 +143,11 @@ Ports
    * - ``evt_discard``
      - out
      - 1
-     - One pulse per frame discarded.
+     - One pulse per frame discarded (see Discard events).
+   * - ``evt_discard_class``
+     - out
+     - 3
+     - Class of the discarded frame, valid with ``evt_discard``.
    * - ``init_done``
      - out
      - 1
@@ -268,7 +284,7 @@ Head status and fetch
 
 ``head_valid[c]`` is high while class ``c`` has a complete frame that has not been fetched, and
 ``head_len[c]`` gives the length of the oldest such frame. A completed frame shows in the status in the
-third cycle after the first beat of its last cell. ``head_count`` counts accepted fetches modulo 16. After a
+third cycle after the first beat of its last cell. ``head_count`` counts accepted fetches and completed flushes modulo 16. After a
 fetch, the status of the fetched class and ``head_count`` change together in the same cycle: in the next
 cycle if the fetched frame was the last of its class, otherwise in the fourth cycle after the fetch. The status of
 other classes can change at any time without a change of ``head_count``. Transmission selection ignores the
@@ -276,7 +292,8 @@ status until ``head_count`` equals its own fetch count.
 
 A fetch is accepted at k = 6 of a slot, so at most one per slot, when the unit is initialized, not in
 reset or in a discard slot, the requested channel has no frame being read, the fetched class is not being
-read on the other channel, and ``head_valid[s_fetch_class]`` is high. A fetch of a class whose
+read on the other channel, ``head_valid[s_fetch_class]`` is high, the channel has fewer than four fetched
+frames not yet committed and no flush is being returned. A fetch of a class whose
 ``head_valid`` is low is never accepted.
 
 Egress
@@ -289,7 +306,8 @@ carries one beat per cycle and alternates between the channels beat by beat when
 first beat of a fetched frame can leave four cycles after the fetch.
 
 A fetched frame stays allocated until it has been read completely and committed. ``s_commit_valid`` with a
-class commits the oldest uncommitted fetched frame of that class. The oldest fetched frame of a class is
+class and channel commits the oldest uncommitted fetched frame of the channel, which is also the oldest of
+its class. The oldest fetched frame of a class is
 freed once it is both read and committed: its chain is linked onto the free list with one write at k = 5 and
 its reservation is released. One frame is freed per slot, the classes taking turns.
 
@@ -322,18 +340,45 @@ after ``port_rst`` falls, so every frame that was queued or fetched and uncommit
 discarded. Frames whose first cell arrived before the reset and whose last cell arrives after discard mode
 are kept. A frame whose first cell arrives after discard mode is stored as usual, so frames that were
 still waiting in an input buffer when discard mode ended are delivered once the port transmits again.
-``evt_discard`` gives one pulse per cycle while discards are pending.
+
+Discard events
+--------------
+
+Every discarded frame gives exactly one ``evt_discard`` pulse with its class on ``evt_discard_class``.
+Discards are counted per class as they are made (a whole class queue at k = 5, a frame completed in a
+discard slot at k = 3, a frame that was never stored at k = 2) and reported one per cycle, lowest pending
+class first, so the pulses lag the discards they report.
+
+The lag is bounded because the drain is faster than any source of discards. The frames held in the
+buffer, together with the discards still pending, never exceed 513, since a first cell or an unstored
+last cell adds at most one per slot and the drain takes one per cycle. A discard therefore waits for at
+most 513 others plus one per slot that arrive while it waits, which is at most 587 cycles. The class
+queues of a port reset are released within 72 cycles of the rise of ``port_rst`` (the next discard slot,
+then one queue per slot), so every frame that a port reset discards has been reported within 660 cycles
+of the rise.
 
 Channel flush
 =============
 
-The launcher's final check can refuse a fetched frame. A channel flush, with ports added once the gate lists
-exist, will then return the channel's uncommitted frames. It will be accepted only while the channel's
-reader holds no committed frame. It stops the reader, clears the staging buffer, and for every class on the
-channel moves the class's fetch pointer back to its oldest uncommitted frame by walking from the oldest
-allocated frame past the committed ones, one frame per slot. The returned frames become unfetched again in
-their original order, and ``head_count`` advances by one when the status shows the oldest returned frame.
-This is not built yet.
+Each channel keeps a record of every fetched frame not yet committed, in fetch order, with its class, first
+and last cell, length and PTP flag. A fetch adds one and a commit removes the oldest. When the launcher's
+final check refuses a fetched frame, it flushes the channel's oldest uncommitted frames, one or two, and
+every fetched uncommitted frame of their classes is among them. The flush leaves the launcher only once
+every earlier fetch is reflected in ``head_count``, and it reaches the unit behind every commit of the
+frames launched before it.
+
+On ``s_flush_valid`` the flushed records leave the channel's record queue at once, so the commits that
+follow find their own frames. Then, at k = 4 of the following slots, one record per slot, each class gets
+its frames back: the oldest returned frame of the class becomes its head again (fetch pointer, last cell,
+length and PTP flag), and its unfetched count grows by one per returned frame. The returned frames are
+still linked in their class queue, so they become unfetched again in their original order ahead of every
+later frame. At the first k = 4 with no record left, ``head_count`` advances by one. No fetch is accepted
+from the flush until then.
+
+A returned frame that has been read completely is taken out of the class's read count. A frame can still be
+being read only if it is the newest fetched frame of the channel. Then its read does not count when it ends,
+and its remaining beats still go to ``alk_port_tx``, which drops them. A port reset clears the records and a
+pending flush.
 
 Core reset and initialization
 =============================
@@ -399,6 +444,14 @@ Assertions
      - A beat is offered only to a ready channel, with contiguous keep.
    * - ``a_quiet_in_reset``, ``a_ready_in_reset``, ``a_quiet_in_init``
      - No beat and no fetch in reset, ``ready`` high in port reset and low before ``init_done``.
+   * - ``a_discard_pending``, ``a_discard_reported``
+     - Discards not yet reported never exceed 513, and one is reported in every cycle while any is
+       pending.
+   * - ``a_record_room``, ``a_commit_record``
+     - A fetch finds room for its record, and a commit matches the class of its channel's oldest record.
+   * - ``a_flush_records``, ``a_flush_alone``, ``a_no_fetch_in_flush``
+     - A flush returns at most the channel's uncommitted frames, never comes with a commit or during
+       another flush, and no fetch is accepted while it is returned.
 
 Verification
 ============
@@ -415,7 +468,10 @@ checked in every cycle against two bounds computed with the formula above: it mu
 after the reservations, with releases at the earliest time the unit may make them, say there is too little
 room, and high when the reservations, with releases at the latest time, say there is room. At the end every
 cell must be free, every ``ready`` high, no ``head_valid`` set and the ``evt_discard`` count equal to the
-model's.
+model's. Every discard of the model waits in a queue of its class for its event: a pulse whose class
+has no discard waiting fails, as does a pulse that comes more than 662 cycles after the model's discard
+or a discard never reported. The model makes its discards at the reset and at the last cell, never after
+the unit.
 
 .. list-table::
    :header-rows: 1
@@ -466,18 +522,38 @@ model's.
      - ``obuf_random`` on the 4-port build.
      - 400, 0, 0
      - 279,852 and 271,829
+   * - ``obuf_flush``
+     - 600 frames with 30% ready per channel and commits up to 120 cycles late. In about one cycle in five
+       in which the launcher could, the testbench flushes the oldest one or two uncommitted frames of a
+       channel, as the launcher would (every fetched uncommitted frame of their classes among them). The
+       model returns them to the head of their class queues, and each must be sent again in order.
+     - 600, 0, 0; 157 flushes of 168 frames, 160 of them still being read
+     - 1,191,152 and 1,248,482
    * - ``obuf_drain``
      - 300 one-cell frames are queued, then drained with both channels ready, except that channel 1 is
        stalled for the first 800 cycles. The drain must take at most 8 cycles per frame plus the stall, and
        channel 0 must carry at least 90 frames during the stall. Measured: 2,433 cycles, 95 frames.
      - 300, 0, 0
      - 63,896 and 81,944
+   * - ``obuf_reset_burst``
+     - With no class minimums and the egress stopped, one-cell frames of all classes fill the buffer until
+       ``ready`` falls. A port reset of 41 cycles then discards all of them at once, and 219 more frames
+       are delivered after it. Every discard event must match a model discard of its class. Measured: the
+       longest lag 492 cycles (69 in ``obuf_reset``, 71 in ``obuf_reset_full``).
+     - 219, 481, 0
+     - 91,444 and 139,120
 
 A frame that is cut off was committed and then abandoned by a port reset, and is neither delivered nor
-counted. The whole set takes about 25 seconds of simulation. The testbench also runs under Verilator with assertions on, where the six tests on ``tb_obuf`` together
-reach every line of the three RTL files and every branch but one, the clamp of the free shared count, which
-only a minimum changed under traffic can reach.
+counted. The whole set takes about 25 seconds of simulation. Before the channel flush was added, the
+testbench also ran under Verilator with assertions on, where the six tests on ``tb_obuf`` together reached
+every line of the three RTL files and every branch but one, the clamp of the free shared count, which only
+a minimum changed under traffic can reach. With the flush, Verilator's line coverage of ``obuf_random``,
+``obuf_small``, ``obuf_limits``, ``obuf_noshared``, ``obuf_drain``, ``obuf_init``, ``obuf_reset_full`` and
+``obuf_flush`` reaches every line of ``alk_obuf_egress`` and ``alk_obuf_space`` and 321 of the 328 lines
+of ``alk_obuf`` with coverage points, every flush line among them. The seven others free a frame that
+completes in discard mode. ``obuf_reset`` reaches them in the simulator, but under Verilator its random
+stream differs and it stops at its own check that six classes are queued before the short reset.
 
-Synthesis of the unit alone at the ASAP7 slow corner, with the RAMs as macros, gives about 26,000 cells
-and estimates the 1.875 ns clock met with almost no margin. The latest paths are the combinational
-``m_tx`` output and the space counters.
+Synthesis of the unit alone at the ASAP7 slow corner, with the RAMs as macros and before the flush was
+added, gave about 26,000 cells and estimated the 1.875 ns clock met with almost no margin. The latest paths
+are the combinational ``m_tx`` output and the space counters.

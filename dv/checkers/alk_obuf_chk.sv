@@ -44,7 +44,9 @@ module alk_obuf_chk #(
     input logic                        release_pending,
     input logic [                 9:0] release_pending_cells,
     input logic [                 9:0] reserve_avail,
-    input logic [                 9:0] shared_free
+    input logic [                 9:0] shared_free,
+    input logic                        evt_discard,
+    input logic [                10:0] discard_pending      [`ALK_NUM_CLASSES]
 );
 
   localparam int NC = `ALK_NUM_CLASSES;
@@ -66,6 +68,13 @@ module alk_obuf_chk #(
       held_sum += guar_used[c] + shared_class[c];
       shared_sum += shared_class[c];
     end
+  end
+
+  int discard_sum;
+
+  always_comb begin
+    discard_sum = 0;
+    for (int c = 0; c < NC; c++) discard_sum += discard_pending[c];
   end
 
   always_ff @(posedge clk) begin
@@ -158,6 +167,14 @@ NUM_PORTS*NC
   a_space_bound :
   assert property (@(posedge clk) disable iff (rst) held_sum <= CELLS);
 
+  // discard events: the frames held and the discards not yet reported never exceed 513, which
+  // bounds the lag of the events
+  a_discard_pending :
+  assert property (@(posedge clk) disable iff (rst) discard_sum <= CELLS + 1);
+
+  a_discard_reported :
+  assert property (@(posedge clk) disable iff (rst) discard_sum != 0 |-> evt_discard);
+
   // fetch and commit
   a_fetch_held :
   assert property (@(posedge clk) disable iff (rst || port_rst)
@@ -248,5 +265,85 @@ bind alk_obuf alk_obuf_chk #(
     .release_pending      (u_space.release_valid_reg),
     .release_pending_cells(u_space.release_cells_reg),
     .reserve_avail        (u_space.reserve_avail),
-    .shared_free          (u_space.shared_free_clip)
+    .shared_free          (u_space.shared_free_clip),
+    .evt_discard          (evt_discard),
+    .discard_pending      (discard_pending_reg)
+);
+
+// fetched frame records and the flush
+module alk_obuf_flush_chk #(
+    parameter RECORD_W = 33
+) (
+    input logic                clk,
+    input logic                rst,
+    input logic                port_rst,
+    input logic                fetch_fire,
+    input logic                s_fetch_channel,
+    input logic                s_commit_valid,
+    input logic [         2:0] s_commit_class,
+    input logic                s_commit_channel,
+    input logic                s_flush_valid,
+    input logic                s_flush_channel,
+    input logic [         1:0] s_flush_frames,
+    input logic [         2:0] count_0,
+    input logic [         2:0] count_1,
+    input logic [RECORD_W-1:0] head_0,
+    input logic [RECORD_W-1:0] head_1,
+    input logic                flush_pend_reg
+);
+
+  logic [2:0] count[2];
+  logic [RECORD_W-1:0] head[2];
+
+  assign count[0] = count_0;
+  assign count[1] = count_1;
+  assign head[0]  = head_0;
+  assign head[1]  = head_1;
+
+  a_record_room :
+  assert property (@(posedge clk) disable iff (rst || port_rst)
+      fetch_fire |-> count[s_fetch_channel] != 3'd4)
+  else $error("fetch with the channel's record queue full");
+
+  a_commit_record :
+  assert property (@(posedge clk) disable iff (rst || port_rst)
+      s_commit_valid |-> count[s_commit_channel] != 3'd0
+          && head[s_commit_channel][RECORD_W-1-:3] == s_commit_class)
+  else $error("commit does not match the oldest fetched frame of its channel");
+
+  a_flush_records :
+  assert property (@(posedge clk) disable iff (rst || port_rst)
+      s_flush_valid |-> s_flush_frames != 2'd0 && {1'b0, s_flush_frames} <= count[s_flush_channel])
+  else $error("flush of more frames than the channel has uncommitted");
+
+  a_flush_alone :
+  assert property (@(posedge clk) disable iff (rst || port_rst)
+      s_flush_valid |-> !s_commit_valid && !flush_pend_reg)
+  else $error("flush together with a commit, or before the previous flush is done");
+
+  a_no_fetch_in_flush :
+  assert property (@(posedge clk) disable iff (rst || port_rst) flush_pend_reg |-> !fetch_fire)
+  else $error("fetch while a flush is being returned");
+
+endmodule
+
+bind alk_obuf alk_obuf_flush_chk #(
+    .RECORD_W(RECORD_W)
+) u_flush_chk (
+    .clk             (clk),
+    .rst             (rst),
+    .port_rst        (port_rst),
+    .fetch_fire      (fetch_fire),
+    .s_fetch_channel (s_fetch_channel),
+    .s_commit_valid  (s_commit_valid),
+    .s_commit_class  (s_commit_class),
+    .s_commit_channel(s_commit_channel),
+    .s_flush_valid   (s_flush_valid),
+    .s_flush_channel (s_flush_channel),
+    .s_flush_frames  (s_flush_frames),
+    .count_0         (record_count_reg[0]),
+    .count_1         (record_count_reg[1]),
+    .head_0          (record_reg[0][record_rd_reg[0]]),
+    .head_1          (record_reg[1][record_rd_reg[1]]),
+    .flush_pend_reg  (flush_pend_reg)
 );

@@ -11,4 +11,5 @@ rtl/tsel/alk_tsel_egress.v
 dv/checkers/alk_lib_chk.sv
 dv/checkers/alk_tsel_chk.sv
 dv/checkers/alk_port_tx_chk.sv
+dv/formal/alk_tsel_gate_props.sv
 dv/egress/tb_egress.sv

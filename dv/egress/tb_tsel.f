@@ -5,4 +5,5 @@
 -f rtl/tsel/tsel.f
 dv/checkers/alk_lib_chk.sv
 dv/checkers/alk_tsel_chk.sv
+dv/formal/alk_tsel_gate_props.sv
 dv/egress/tb_tsel.sv

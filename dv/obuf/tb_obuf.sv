@@ -24,6 +24,9 @@ module tb_obuf #(
   localparam int HOLD_BEATS = 48;
   // mac_rst for 12 cycles of the 156.25 MHz MAC clock
   localparam int MAC_RESET_CYCLES = 41;
+  // a discard event may follow the model's discard by this much: the class queues are released
+  // within 72 cycles of the reset, and the drain of one event per cycle takes up to 590
+  localparam int DISCARD_LAG = 662;
 
   // frame record of the model
   class frame_t;
@@ -39,6 +42,8 @@ module tb_obuf #(
     bit reserved;
     bit dropped;
     bit committed;
+    bit flushed;
+    int chan;
     bit discarded;
     longint t_first;
     longint t_complete;
@@ -70,6 +75,10 @@ module tb_obuf #(
   logic s_fetch_channel = 1'b0;
   logic s_commit_valid = 1'b0;
   logic [CW-1:0] s_commit_class = '0;
+  logic s_commit_channel = 1'b0;
+  logic s_flush_valid = 1'b0;
+  logic s_flush_channel = 1'b0;
+  logic [1:0] s_flush_frames = 2'd0;
   logic m_tx_valid;
   logic [1:0] m_tx_ready = 2'b00;
   logic m_tx_channel;
@@ -82,39 +91,45 @@ module tb_obuf #(
   logic [3:0] head_count;
   logic [NCL*10-1:0] cfg_class_min;
   logic evt_discard;
+  logic [CW-1:0] evt_discard_class;
   logic init_done;
 
   alk_obuf #(
       .NUM_PORTS(N)
   ) dut (
-      .clk            (clk),
-      .rst            (rst),
-      .port_rst       (port_rst),
-      .slot_phase     (slot_phase),
-      .s_cell_valid   (s_cell_valid),
-      .s_cell_first   (s_cell_first),
-      .s_cell_data    (s_cell_data),
-      .s_cell_hdr     (s_cell_hdr),
-      .ready          (ready),
-      .s_fetch_valid  (s_fetch_valid),
-      .s_fetch_ready  (s_fetch_ready),
-      .s_fetch_class  (s_fetch_class),
-      .s_fetch_channel(s_fetch_channel),
-      .s_commit_valid (s_commit_valid),
-      .s_commit_class (s_commit_class),
-      .m_tx_valid     (m_tx_valid),
-      .m_tx_ready     (m_tx_ready),
-      .m_tx_channel   (m_tx_channel),
-      .m_tx_data      (m_tx_data),
-      .m_tx_keep      (m_tx_keep),
-      .m_tx_last      (m_tx_last),
-      .m_tx_user      (m_tx_user),
-      .head_valid     (head_valid),
-      .head_len       (head_len),
-      .head_count     (head_count),
-      .cfg_class_min  (cfg_class_min),
-      .evt_discard    (evt_discard),
-      .init_done      (init_done)
+      .clk              (clk),
+      .rst              (rst),
+      .port_rst         (port_rst),
+      .slot_phase       (slot_phase),
+      .s_cell_valid     (s_cell_valid),
+      .s_cell_first     (s_cell_first),
+      .s_cell_data      (s_cell_data),
+      .s_cell_hdr       (s_cell_hdr),
+      .ready            (ready),
+      .s_fetch_valid    (s_fetch_valid),
+      .s_fetch_ready    (s_fetch_ready),
+      .s_fetch_class    (s_fetch_class),
+      .s_fetch_channel  (s_fetch_channel),
+      .s_commit_valid   (s_commit_valid),
+      .s_commit_class   (s_commit_class),
+      .s_commit_channel (s_commit_channel),
+      .s_flush_valid    (s_flush_valid),
+      .s_flush_channel  (s_flush_channel),
+      .s_flush_frames   (s_flush_frames),
+      .m_tx_valid       (m_tx_valid),
+      .m_tx_ready       (m_tx_ready),
+      .m_tx_channel     (m_tx_channel),
+      .m_tx_data        (m_tx_data),
+      .m_tx_keep        (m_tx_keep),
+      .m_tx_last        (m_tx_last),
+      .m_tx_user        (m_tx_user),
+      .head_valid       (head_valid),
+      .head_len         (head_len),
+      .head_count       (head_count),
+      .cfg_class_min    (cfg_class_min),
+      .evt_discard      (evt_discard),
+      .evt_discard_class(evt_discard_class),
+      .init_done        (init_done)
   );
 
   // test settings
@@ -132,6 +147,7 @@ module tb_obuf #(
   int class_min[NCL];
   int chan_limit;
   bit chan_by_class;
+  int flush_permille;
 
   // model state
   longint cyc;
@@ -148,6 +164,11 @@ module tb_obuf #(
   int class_chan[NCL];
   int class_inflight[NCL];
   frame_t uncommitted[NCL][$];
+  frame_t chan_uncommitted[2][$];
+  bit commit_now;
+  int flushes;
+  int flushed_frames;
+  int flushed_in_read;
   frame_t commit_q[$];
   longint commit_at[$];
   frame_t release_q[$];
@@ -189,6 +210,9 @@ module tb_obuf #(
   int straddle_discards;
   int unstored_discards;
   int seen_discards;
+  longint discard_at[NCL][$];
+  int discard_class_count[NCL];
+  longint discard_lag_max;
   int head_checks;
   int ready_low_checks;
   int ready_high_checks;
@@ -257,6 +281,36 @@ module tb_obuf #(
     f.data = new[f.len];
     foreach (f.data[i]) f.data[i] = $urandom_range(255, 0);
     return f;
+  endfunction
+
+  // every discard the model makes waits here for its event, in order within its class
+  task automatic model_discard(frame_t f);
+    f.discarded = 1;
+    expected_discards++;
+    discard_class_count[f.cls]++;
+    discard_at[f.cls].push_back(cyc);
+  endtask
+
+  task automatic observe_discard();
+    longint lag;
+    if (!evt_discard) return;
+    seen_discards++;
+    if (discard_at[evt_discard_class].size() == 0) begin
+      fail($sformatf("discard event of class %0d with no discard of that class", evt_discard_class
+           ));
+      return;
+    end
+    lag = cyc - discard_at[evt_discard_class].pop_front();
+    if (lag > discard_lag_max) discard_lag_max = lag;
+    if (lag > DISCARD_LAG)
+      fail($sformatf("discard event of class %0d %0d cycles late", evt_discard_class, lag));
+  endtask
+
+  function automatic int discards_unseen();
+    int count;
+    count = 0;
+    for (int c = 0; c < NCL; c++) count += discard_at[c].size();
+    return count;
   endfunction
 
   // release of a reservation in both bounds
@@ -359,8 +413,7 @@ module tb_obuf #(
         straddle_discards++;
       end
       if (f.dropped) begin
-        expected_discards++;
-        f.discarded = 1;
+        model_discard(f);
         release_lo(f);
         schedule_release_hi(f, cyc);
         f.reserved = 0;
@@ -469,7 +522,9 @@ module tb_obuf #(
         f = unfetched[c].pop_front();
         if (!head_valid[c] || head_len[c*LW+:LW] != f.len)
           fail("status at fetch does not match the model");
+        f.chan = s_fetch_channel;
         chan_expect[s_fetch_channel].push_back(f);
+        chan_uncommitted[s_fetch_channel].push_back(f);
         uncommitted[c].push_back(f);
         class_chan[c] = s_fetch_channel;
         class_inflight[c]++;
@@ -545,13 +600,17 @@ module tb_obuf #(
              ));
     end
     if (commit_hold) held_beats[ch]++;
-    if (off == 0) begin
+    if (off == 0 && !f.flushed) begin
       when = cyc + $urandom_range(commit_delay_max, 0);
       for (int i = 0; i < commit_at.size(); i++) if (commit_at[i] >= when) when = commit_at[i] + 1;
       commit_q.push_back(f);
       commit_at.push_back(when);
     end
-    if (remain <= 8) begin
+    if (remain <= 8 && f.flushed) begin
+      // a flushed frame that was still being read leaves obuf whole, and the channel drops it
+      void'(chan_expect[ch].pop_front());
+      chan_offset[ch] = 0;
+    end else if (remain <= 8) begin
       void'(chan_expect[ch].pop_front());
       chan_offset[ch] = 0;
       f.t_done = cyc;
@@ -570,14 +629,78 @@ module tb_obuf #(
     end
   endtask
 
+  // flush, as the launcher issues it: the oldest uncommitted frames of a channel, with every
+  // fetched frame of their classes among them, only with every fetch reflected
+  task automatic drive_flush();
+    int ch;
+    int n;
+    int per_class[NCL];
+    frame_t back[$];
+    s_flush_valid <= 1'b0;
+    if (flush_permille == 0 || commit_now || fetch_taken || s_fetch_valid || in_reset) return;
+    if (head_count != 4'(fetches) || $urandom_range(999, 0) >= flush_permille) return;
+    ch = $urandom_range(1, 0);
+    if (chan_uncommitted[ch].size() == 0) return;
+    n = (chan_uncommitted[ch].size() >= 2 && $urandom_range(1, 0)) ? 2 : 1;
+    per_class = '{default: 0};
+    for (int k = 0; k < n; k++) per_class[chan_uncommitted[ch][k].cls]++;
+    for (int c = 0; c < NCL; c++)
+      if (per_class[c] != 0 && per_class[c] != uncommitted[c].size()) return;
+    for (int k = 0; k < n; k++) begin
+      frame_t f;
+      f = chan_uncommitted[ch].pop_front();
+      back.push_back(f);
+      for (int i = 0; i < commit_q.size(); i++) begin
+        if (commit_q[i] == f) begin
+          commit_q.delete(i);
+          commit_at.delete(i);
+          break;
+        end
+      end
+      for (int i = 0; i < chan_expect[ch].size(); i++) begin
+        if (chan_expect[ch][i] == f) begin
+          frame_t g;
+          g = new f;
+          g.flushed = 1;
+          chan_expect[ch][i] = g;
+          flushed_in_read++;
+          break;
+        end
+      end
+      if (f.t_done != 0) delivered--;
+      f.t_done = 0;
+      if (lane_seen[f.src][f.cls] > f.seq) lane_seen[f.src][f.cls] = f.seq;
+      for (int i = 0; i < uncommitted[f.cls].size(); i++) begin
+        if (uncommitted[f.cls][i] == f) begin
+          uncommitted[f.cls].delete(i);
+          break;
+        end
+      end
+      class_inflight[f.cls]--;
+      flushed_frames++;
+    end
+    for (int k = back.size() - 1; k >= 0; k--) unfetched[back[k].cls].push_front(back[k]);
+    s_flush_valid   <= 1'b1;
+    s_flush_channel <= ch[0];
+    s_flush_frames  <= 2'(n);
+    fetches++;
+    flushes++;
+  endtask
+
   task automatic drive_commit();
     frame_t f;
     s_commit_valid <= 1'b0;
+    commit_now = 0;
     if (in_reset || commit_hold || commit_q.size() == 0 || commit_at[0] > cyc) return;
     f = commit_q.pop_front();
     void'(commit_at.pop_front());
-    s_commit_valid <= 1'b1;
-    s_commit_class <= f.cls;
+    commit_now = 1;
+    if (chan_uncommitted[f.chan].size() == 0 || chan_uncommitted[f.chan][0] != f)
+      fail("commit out of fetch order on its channel");
+    else void'(chan_uncommitted[f.chan].pop_front());
+    s_commit_valid   <= 1'b1;
+    s_commit_class   <= f.cls;
+    s_commit_channel <= f.chan[0];
     if (uncommitted[f.cls].size() == 0 || uncommitted[f.cls][0] != f)
       fail("commit out of fetch order");
     else void'(uncommitted[f.cls].pop_front());
@@ -615,12 +738,13 @@ module tb_obuf #(
     end
     commit_q.delete();
     commit_at.delete();
+    chan_uncommitted[0].delete();
+    chan_uncommitted[1].delete();
     for (int c = 0; c < NCL; c++) begin
       class_inflight[c] = 0;
       while (uncommitted[c].size() > 0) begin
         f = uncommitted[c].pop_front();
-        f.discarded = 1;
-        expected_discards++;
+        model_discard(f);
         if (f.t_done != 0) delivered--;
         release_lo(f);
         schedule_release_hi(f, cyc);
@@ -628,8 +752,7 @@ module tb_obuf #(
       end
       while (unfetched[c].size() > 0) begin
         f = unfetched[c].pop_front();
-        f.discarded = 1;
-        expected_discards++;
+        model_discard(f);
         release_lo(f);
         schedule_release_hi(f, cyc);
         f.reserved = 0;
@@ -653,7 +776,7 @@ module tb_obuf #(
 
   always @(posedge clk) begin
     if (!rst) begin
-      if (evt_discard) seen_discards++;
+      observe_discard();
       apply_releases();
       observe_source();
       observe_tx();
@@ -663,6 +786,7 @@ module tb_obuf #(
       run_scenario();
       drive_fetch();
       drive_commit();
+      drive_flush();
       drive_source();
       m_tx_ready[0] <= ($urandom_range(99, 0) < tx_ready_pct) && !tx_stalled(0);
       m_tx_ready[1] <= ($urandom_range(99, 0) < tx_ready_pct) && !drain_hold() && !tx_stalled(1);
@@ -676,6 +800,7 @@ module tb_obuf #(
     if (test_name == "limits") run_limits();
     if (test_name == "drain") run_drain();
     if (test_name == "reset_full") run_reset_full();
+    if (test_name == "reset_burst") run_burst();
   endtask
 
   function automatic bit tx_stalled(int ch);
@@ -886,10 +1011,52 @@ module tb_obuf #(
     if (ready != '1) fail($sformatf("ready %b after the reset", ready));
     if (head_valid != '0) fail($sformatf("head_valid %b after the reset", head_valid));
     if (head_count != 4'd0) fail($sformatf("head_count %0d after the reset", head_count));
-    if (seen_discards != expected_discards)
+    if (seen_discards != expected_discards || discards_unseen() != 0)
       fail($sformatf(
            "%0d discard events after the reset, model %0d", seen_discards, expected_discards));
     idle_checks++;
+  endtask
+
+  // burst: one-cell frames of all classes fill the buffer with the egress stopped, and one port
+  // reset discards them all at once
+  int burst_step;
+  longint burst_mark;
+  int burst_discards;
+
+  task automatic run_burst();
+    int waiting;
+    waiting = 0;
+    for (int c = 0; c < NCL; c++) waiting += unfetched[c].size();
+    case (burst_step)
+      0: begin
+        if (shared_free_now(res_lo) < FRAME_CELLS) begin
+          no_new_frames = 1;
+          burst_step = 1;
+        end
+      end
+      1: begin
+        if (lanes_idle() && waiting == frames_made && slot_phase == 3'd2) begin
+          burst_discards = waiting;
+          port_rst <= 1'b1;
+          in_reset = 1;
+          port_reset_model();
+          burst_mark = cyc + 1;
+          burst_step = 2;
+          $display("[%0d] port reset with %0d frames queued", cyc, burst_discards);
+        end
+      end
+      2: begin
+        if (cyc == burst_mark + MAC_RESET_CYCLES - 1) port_rst <= 1'b0;
+        if (cyc == burst_mark + 300) begin
+          in_reset = 0;
+          egress_paused = 0;
+          no_new_frames = 0;
+          reset_done = 1;
+          burst_step = 3;
+        end
+      end
+      default: ;
+    endcase
   endtask
 
   task automatic run_reset_full();
@@ -951,6 +1118,7 @@ module tb_obuf #(
     fetch_idle_pct = 10;
     chan_limit = 1000;
     chan_by_class = 0;
+    flush_permille = 0;
     class_weight = '{1, 1, 1, 1, 1, 1, 1, 1};
     class_open = '{1, 1, 1, 1, 1, 1, 1, 1};
     class_min = '{32, 32, 32, 32, 32, 32, 32, 32};
@@ -991,7 +1159,21 @@ module tb_obuf #(
         tx_ready_pct = 40;
         commit_delay_max = 60;
       end
-      "init": frames_total = 100;
+      "init":   frames_total = 100;
+      "flush": begin
+        frames_total = 600;
+        tx_ready_pct = 30;
+        commit_delay_max = 120;
+        flush_permille = 200;
+      end
+      "reset_burst": begin
+        frames_total = 700;
+        len_max = 64;
+        new_pct = 100;
+        load_pct = 100;
+        egress_paused = 1;
+        class_min = '{0, 0, 0, 0, 0, 0, 0, 0};
+      end
       "reset_full": begin
         frames_total = 300;
         len_max = 1518;
@@ -1017,7 +1199,8 @@ module tb_obuf #(
     watchdog = 0;
     while (!(frames_made == frames_total && delivered + expected_discards + abandoned >= frames_total &&
              commit_q.size() == 0 && release_q.size() == 0 &&
-             (reset_done || (test_name != "reset" && test_name != "reset_full")))) begin
+             (reset_done || (test_name != "reset" && test_name != "reset_full" &&
+                             test_name != "reset_burst")))) begin
       @(posedge clk);
       watchdog++;
       if (watchdog > 400000) begin
@@ -1057,6 +1240,14 @@ module tb_obuf #(
     if (res_lo[c] != 0 || res_hi[c] != 0) fail("model reservation left");
     if (seen_discards != expected_discards)
       fail($sformatf("%0d discard events, model %0d", seen_discards, expected_discards));
+    for (int c = 0; c < NCL; c++)
+    if (discard_at[c].size() != 0)
+      fail($sformatf(
+           "%0d discards of class %0d never reported, model %0d",
+           discard_at[c].size(),
+           c,
+           discard_class_count[c]
+           ));
     if (delivered == 0 || fetches + commits == 0) fail("no frame delivered");
     // the drain test never fills the buffer, so its ready is only checked high
     if (head_checks == 0 || (ready_low_checks == 0 && test_name != "drain") || ready_high_checks == 0)
@@ -1088,7 +1279,10 @@ module tb_obuf #(
       if (min_full_seen == 0) fail("class at its minimum with the shared pool full never seen");
     end
     if (test_name == "init" && init_cycle != INIT_CYCLES)
-      fail($sformatf("init_done raised %0d cycles after reset, expected %0d", init_cycle, INIT_CYCLES));
+      fail($sformatf(
+           "init_done raised %0d cycles after reset, expected %0d", init_cycle, INIT_CYCLES));
+    if (test_name == "reset_burst" && (!reset_done || burst_discards < 400))
+      fail($sformatf("burst reset discarded %0d frames, at least 400 wanted", burst_discards));
     if (test_name == "reset_full") begin
       if (!reset_done || idle_checks != 1) fail("the reset with a full buffer did not run");
       if (read_at_reset == 0) fail("no fully read, uncommitted frame at the reset");
@@ -1103,8 +1297,22 @@ module tb_obuf #(
     $display(
         "%s: %0d frames delivered, %0d discarded, %0d cut off, %0d cells, %0d fetches, %0d commits",
         test_name, delivered, expected_discards, abandoned, cells_sent, fetches_total, commits);
+    begin
+      string per_class;
+      per_class = "";
+      for (int c = 0; c < NCL; c++)
+      per_class = {per_class, $sformatf(" %0d", discard_class_count[c])};
+      $display("discards per class%s, longest lag %0d cycles", per_class, discard_lag_max);
+    end
     $display("checks: %0d status, %0d ready low, %0d ready high, %0d cycles", head_checks,
              ready_low_checks, ready_high_checks, cyc);
+    if (test_name == "flush") begin
+      $display("flush: %0d flushes returned %0d frames, %0d of them still being read", flushes,
+               flushed_frames, flushed_in_read);
+      if (flushes < 20 || flushed_in_read == 0 || flushed_in_read == flushed_frames ||
+          flushed_frames == flushes)
+        fail("flushes of one and two frames, and of a frame being read, not all exercised");
+    end
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
     $finish;

@@ -59,3 +59,15 @@ obuf_reset_full_FILES := dv/obuf/tb_obuf.f
 obuf_reset_full_TOP   := tb_obuf
 obuf_reset_full_SEED  := 40
 obuf_reset_full_ARGS  := +test=reset_full
+
+TESTS += obuf_flush
+obuf_flush_FILES := dv/obuf/tb_obuf.f
+obuf_flush_TOP   := tb_obuf
+obuf_flush_SEED  := 41
+obuf_flush_ARGS  := +test=flush
+
+TESTS += obuf_reset_burst
+obuf_reset_burst_FILES := dv/obuf/tb_obuf.f
+obuf_reset_burst_TOP   := tb_obuf
+obuf_reset_burst_SEED  := 42
+obuf_reset_burst_ARGS  := +test=reset_burst

@@ -240,6 +240,9 @@
 `define ALK_GEV_NOW         78
 `define ALK_GEV_W           79
 
+// transmission selection configuration words per port, csr to tsel
+`define ALK_TSEL_CFG_WORDS  12
+
 // per-stream statistics, psfp to csr, one record per frame that matched a filter
 `define ALK_PST_FILTER      9:0
 `define ALK_PST_PASS        10

@@ -21,6 +21,10 @@ module alk_obuf #(
     input  wire                                   s_fetch_channel,
     input  wire                                   s_commit_valid,
     input  wire [               `ALK_CLASS_W-1:0] s_commit_class,
+    input  wire                                   s_commit_channel,
+    input  wire                                   s_flush_valid,
+    input  wire                                   s_flush_channel,
+    input  wire [                            1:0] s_flush_frames,
     output wire                                   m_tx_valid,
     input  wire [                            1:0] m_tx_ready,
     output wire                                   m_tx_channel,
@@ -33,6 +37,7 @@ module alk_obuf #(
     output wire [                            3:0] head_count,
     input  wire [        `ALK_NUM_CLASSES*10-1:0] cfg_class_min,
     output wire                                   evt_discard,
+    output wire [               `ALK_CLASS_W-1:0] evt_discard_class,
     output wire                                   init_done
 );
 
@@ -71,6 +76,7 @@ module alk_obuf #(
   localparam [`ALK_SLOT_W-1:0] K_WORD1 = 3'd7;
   localparam [`ALK_SLOT_W-1:0] K_REFILL_INFO = 3'd0;
   localparam [`ALK_SLOT_W-1:0] K_REFILL_DONE = 3'd1;
+  localparam [`ALK_SLOT_W-1:0] K_FLUSH = 3'd4;
 
   // new frames stay discarded this long after the forced ready ends, to cover first
   // cells granted on the forced ready that are still in the ibuf and crossbar
@@ -362,9 +368,47 @@ module alk_obuf #(
   wire release_frame = release_now && !release_flush_reg;
   wire release_queue = release_now && release_flush_reg;
 
+  // fetched frames not yet committed, per channel in fetch order, kept to return them on a flush
+  localparam RECORD_W = CW + 2 * CELL_AW + LW + 1;
+
+  wire [         1:0] egress_busy;
+  wire [         1:0] record_room;
+  wire                egress_done;
+  wire                egress_done_channel;
+  wire                flush_take = s_flush_valid && !port_rst;
+  wire                flush_chan = s_flush_channel;
+
+  reg  [RECORD_W-1:0] record_reg                                                       [0:1] [0:3];
+  reg  [         1:0] record_rd_reg                                                    [0:1];
+  reg  [         1:0] record_wr_reg                                                    [0:1];
+  reg  [         2:0] record_count_reg                                                 [0:1];
+
+  // flushed frames wait here until their class is rewound, one per slot
+  reg  [RECORD_W-1:0] rewind_reg                                                       [0:1];
+  reg                 flush_pend_reg;
+  reg  [         1:0] rewind_count_reg;
+  reg                 rewind_index_reg;
+  reg                 rewind_unread_reg;
+  reg  [         1:0] skip_done_reg;
+  reg  [      NC-1:0] rewound_reg;
+
+  wire                flush_step = (k == K_FLUSH) && flush_pend_reg;
+  wire                rewind = flush_step && (rewind_count_reg != 2'd0);
+  wire                flush_done = flush_step && (rewind_count_reg == 2'd0);
+  wire [RECORD_W-1:0] rewind_record = rewind_reg[rewind_index_reg];
+  wire [      CW-1:0] rewind_class = rewind_record[RECORD_W-1-:CW];
+  wire [ CELL_AW-1:0] rewind_head = rewind_record[RECORD_W-1-CW-:CELL_AW];
+  wire [ CELL_AW-1:0] rewind_tail = rewind_record[LW+1+:CELL_AW];
+  wire [      LW-1:0] rewind_len = rewind_record[1+:LW];
+  wire                rewind_ptp = rewind_record[0];
+  // the newest flushed frame may still be read, and then its read does not count
+  wire                rewind_read = !(rewind_unread_reg && (rewind_count_reg == 2'd1));
+
+  assign record_room[0] = (record_count_reg[0] != 3'd4);
+  assign record_room[1] = (record_count_reg[1] != 3'd4);
+
   // fetch and head refill
   wire fetch_ok;
-  wire [1:0] egress_busy;
   wire [2*CW-1:0] egress_busy_class;
   wire fetch_fire = s_fetch_valid && s_fetch_ready;
   wire fetch_last_one = (unfetched_reg[s_fetch_class] == {{(COUNT_W - 1) {1'b0}}, 1'b1});
@@ -375,8 +419,88 @@ module alk_obuf #(
                         (egress_busy_class[other_channel*CW+:CW] == s_fetch_class);
 
   assign fetch_ok = init_done_reg && !port_rst && !discard_slot_reg && (k == K_FETCH) &&
-                    !egress_busy[s_fetch_channel] && !class_on_other && head_valid[s_fetch_class];
+                    !egress_busy[s_fetch_channel] && !class_on_other && head_valid[s_fetch_class] &&
+                    record_room[s_fetch_channel] && !flush_pend_reg;
   assign s_fetch_ready = fetch_ok;
+
+  // records: a fetch pushes one, a commit pops one, a flush moves its frames out at once, so
+  // the commits that follow it find their own records
+  integer r;
+  always @(posedge clk) begin
+    for (r = 0; r < 2; r = r + 1) begin
+      if (rst || port_rst) begin
+        record_rd_reg[r]    <= 2'd0;
+        record_wr_reg[r]    <= 2'd0;
+        record_count_reg[r] <= 3'd0;
+      end else begin
+        if (fetch_fire && (s_fetch_channel == r[0])) begin
+          record_reg[r][record_wr_reg[r]] <= {
+            s_fetch_class,
+            fetch_head_reg[s_fetch_class],
+            head_tail_reg[s_fetch_class],
+            head_len_reg[s_fetch_class],
+            head_ptp_reg[s_fetch_class]
+          };
+          record_wr_reg[r] <= record_wr_reg[r] + 2'd1;
+        end
+        if (s_commit_valid && (s_commit_channel == r[0])) begin
+          record_rd_reg[r] <= record_rd_reg[r] + 2'd1;
+        end else if (flush_take && (flush_chan == r[0])) begin
+          record_rd_reg[r] <= record_rd_reg[r] + s_flush_frames;
+        end
+        record_count_reg[r] <= record_count_reg[r]
+            + {2'd0, fetch_fire && (s_fetch_channel == r[0])}
+            - {2'd0, s_commit_valid && !port_rst && (s_commit_channel == r[0])}
+            - ((flush_take && (flush_chan == r[0])) ? {1'b0, s_flush_frames} : 3'd0);
+      end
+    end
+  end
+
+  // flush: the channel's oldest uncommitted frames go back to the head of their class queues, the
+  // oldest of each class becoming the head again
+  wire reading_now = egress_busy[flush_chan] &&
+                     !(egress_done && (egress_done_channel == flush_chan));
+
+  always @(posedge clk) begin
+    if (flush_take) begin
+      rewind_reg[0] <= record_reg[flush_chan][record_rd_reg[flush_chan]];
+      rewind_reg[1] <= record_reg[flush_chan][record_rd_reg[flush_chan]+2'd1];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || port_rst) begin
+      flush_pend_reg    <= 1'b0;
+      rewind_count_reg  <= 2'd0;
+      rewind_index_reg  <= 1'b0;
+      rewind_unread_reg <= 1'b0;
+      skip_done_reg     <= 2'b00;
+      rewound_reg       <= {NC{1'b0}};
+    end else begin
+      if (flush_take) begin
+        flush_pend_reg <= 1'b1;
+        rewind_count_reg <= s_flush_frames;
+        rewind_index_reg <= 1'b0;
+        rewind_unread_reg <= reading_now &&
+                             (record_count_reg[flush_chan] == {1'b0, s_flush_frames});
+        if (reading_now && (record_count_reg[flush_chan] == {1'b0, s_flush_frames})) begin
+          skip_done_reg[flush_chan] <= 1'b1;
+        end
+      end
+      if (egress_done && skip_done_reg[egress_done_channel]) begin
+        skip_done_reg[egress_done_channel] <= 1'b0;
+      end
+      if (rewind) begin
+        rewound_reg[rewind_class] <= 1'b1;
+        rewind_count_reg          <= rewind_count_reg - 2'd1;
+        rewind_index_reg          <= 1'b1;
+      end
+      if (flush_done) begin
+        flush_pend_reg <= 1'b0;
+        rewound_reg    <= {NC{1'b0}};
+      end
+    end
+  end
 
   reg           refill_busy_reg;
   reg  [CW-1:0] refill_class_reg;
@@ -537,7 +661,6 @@ module alk_obuf #(
   end
 
   // class queue state
-  wire          egress_done;
   wire [CW-1:0] egress_done_class;
 
   // plus one, minus one or nothing, so that every count takes a single adder
@@ -555,9 +678,11 @@ module alk_obuf #(
   wire [NC-1:0] rel_queue_hot = release_queue ? one << release_class_reg : {NC{1'b0}};
   wire [NC-1:0] fetch_hot = fetch_fire ? one << s_fetch_class : {NC{1'b0}};
   wire [NC-1:0] commit_hot = (s_commit_valid && !port_rst) ? one << s_commit_class : {NC{1'b0}};
-  wire [NC-1:0] done_hot = egress_done ? one << egress_done_class : {NC{1'b0}};
+  wire [NC-1:0] done_hot = (egress_done && !skip_done_reg[egress_done_channel]) ?
+      one << egress_done_class : {NC{1'b0}};
   wire [NC-1:0] refill_info_hot = refill_info ? one << refill_class_reg : {NC{1'b0}};
   wire [NC-1:0] refill_done_hot = refill_done ? one << refill_class_reg : {NC{1'b0}};
+  wire [NC-1:0] rewind_hot = rewind ? one << rewind_class : {NC{1'b0}};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -578,7 +703,7 @@ module alk_obuf #(
     end else begin
       if (port_rst) begin
         head_count_reg <= 4'd0;
-      end else if ((fetch_fire && fetch_last_one) || refill_done) begin
+      end else if ((fetch_fire && fetch_last_one) || refill_done || flush_done) begin
         head_count_reg <= head_count_reg + 1'b1;
       end
 
@@ -591,9 +716,13 @@ module alk_obuf #(
           queued_cells_reg[c] <= {COUNT_W{1'b0}};
         end else begin
           frames_reg[c] <= frames_reg[c] + step(enq_hot[c], rel_frame_hot[c]);
-          unfetched_reg[c] <= unfetched_reg[c] + step(enq_hot[c], fetch_hot[c]);
+          unfetched_reg[c] <= unfetched_reg[c] + step(
+              enq_hot[c], fetch_hot[c]
+          ) + {{(COUNT_W - 1) {1'b0}}, rewind_hot[c]};
           committed_reg[c] <= committed_reg[c] + step(commit_hot[c], rel_frame_hot[c]);
-          read_done_reg[c] <= read_done_reg[c] + step(done_hot[c], rel_frame_hot[c]);
+          read_done_reg[c] <= read_done_reg[c] + step(
+              done_hot[c], rel_frame_hot[c]
+          ) - {{(COUNT_W - 1) {1'b0}}, rewind_hot[c] && rewind_read};
           if (enq_hot[c]) begin
             queued_cells_reg[c] <= queued_cells_reg[c] + {4'd0, b_cells_reg};
           end else if (rel_frame_hot[c]) begin
@@ -626,6 +755,13 @@ module alk_obuf #(
           head_len_reg[c]  <= info_len;
           head_ptp_reg[c]  <= info_ptp;
         end
+
+        if (rewind_hot[c] && !rewound_reg[c]) begin
+          fetch_head_reg[c] <= rewind_head;
+          head_tail_reg[c]  <= rewind_tail;
+          head_len_reg[c]   <= rewind_len;
+          head_ptp_reg[c]   <= rewind_ptp;
+        end
       end
     end
   end
@@ -639,23 +775,47 @@ module alk_obuf #(
   endgenerate
   assign head_count = head_count_reg;
 
-  // discard events
-  reg [COUNT_W:0] discard_pending_reg;
-  wire [COUNT_W:0] discard_add =
-      {{COUNT_W{1'b0}}, drop_unstored} + {{COUNT_W{1'b0}}, drop_free_reg} +
-      (release_queue ? {1'b0, frames_reg[release_class_reg] - committed_reg[release_class_reg]} :
-                       {(COUNT_W + 1) {1'b0}});
+  // discard events, counted per class and reported one per cycle, lowest class first
+  localparam DISCARD_W = COUNT_W + 1;
+
+  reg     [DISCARD_W-1:0] discard_pending_reg[0:NC-1];
+  reg     [       NC-1:0] discard_any;
+  reg     [       NC-1:0] discard_take;
+  reg     [       CW-1:0] discard_class;
+  integer                 d;
+
+  always @(*) begin
+    discard_class = {CW{1'b0}};
+    for (d = NC - 1; d >= 0; d = d - 1) begin
+      discard_any[d] = (discard_pending_reg[d] != {DISCARD_W{1'b0}});
+      if (discard_any[d]) begin
+        discard_class = d[CW-1:0];
+      end
+    end
+    discard_take = discard_any & ~(discard_any - one);
+  end
+
+  wire [NC-1:0] unstored_hot = drop_unstored ? one << b_class_reg : {NC{1'b0}};
+  wire [NC-1:0] drop_free_hot = drop_free_reg ? one << b_class_reg : {NC{1'b0}};
+  wire [COUNT_W-1:0] queue_discards =
+      frames_reg[release_class_reg] - committed_reg[release_class_reg];
 
   always @(posedge clk) begin
-    if (rst) begin
-      discard_pending_reg <= {(COUNT_W + 1) {1'b0}};
-    end else begin
-      discard_pending_reg <= discard_pending_reg + discard_add -
-          {{COUNT_W{1'b0}}, discard_pending_reg != {(COUNT_W + 1) {1'b0}}};
+    for (d = 0; d < NC; d = d + 1) begin
+      if (rst) begin
+        discard_pending_reg[d] <= {DISCARD_W{1'b0}};
+      end else begin
+        discard_pending_reg[d] <= discard_pending_reg[d]
+            + {{COUNT_W{1'b0}}, unstored_hot[d]}
+            + {{COUNT_W{1'b0}}, drop_free_hot[d]}
+            + (rel_queue_hot[d] ? {1'b0, queue_discards} : {DISCARD_W{1'b0}})
+            - {{COUNT_W{1'b0}}, discard_take[d]};
+      end
     end
   end
 
-  assign evt_discard = (discard_pending_reg != {(COUNT_W + 1) {1'b0}});
+  assign evt_discard       = |discard_any;
+  assign evt_discard_class = discard_class;
 
   // space
   alk_obuf_space #(
@@ -739,6 +899,7 @@ module alk_obuf #(
       .link_rdata   (link_rdata),
       .done_valid   (egress_done),
       .done_class   (egress_done_class),
+      .done_channel (egress_done_channel),
       .m_tx_valid   (m_tx_valid),
       .m_tx_ready   (m_tx_ready),
       .m_tx_channel (m_tx_channel),

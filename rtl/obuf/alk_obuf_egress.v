@@ -23,6 +23,7 @@ module alk_obuf_egress #(
     input  wire [       CELL_AW-1:0] link_rdata,
     output wire                      done_valid,
     output wire [  `ALK_CLASS_W-1:0] done_class,
+    output wire                      done_channel,
     output wire                      m_tx_valid,
     input  wire [               1:0] m_tx_ready,
     output wire                      m_tx_channel,
@@ -150,6 +151,7 @@ module alk_obuf_egress #(
 
   assign done_valid = go_reg && !go_more_reg;
   assign done_class = class_reg[go_ch_reg];
+  assign done_channel = go_ch_reg;
 
   // reader state
   wire cell_done = go_reg;

@@ -91,6 +91,51 @@ module alk_switch #(
   wire [`ALK_TBL_DATA_W-1:0]  ts_rd_data;
   wire [2*N-1:0]              ts_pending;
   wire [2*N-1:0]              ts_overflow;
+  wire [`ALK_STIME_W-1:0]     sched_now;
+  wire [`ALK_EPOCH_W-1:0]     sched_epoch;
+  wire                        step_req;
+  wire [`ALK_STIME_W-1:0]     step_req_offset;
+  wire                        step_pending;
+  wire [`ALK_STIME_W-1:0]     step_at;
+  wire [`ALK_STIME_W-1:0]     step_offset;
+  wire [`ALK_EPOCH_W-1:0]     step_epoch;
+  wire                        step_apply;
+  wire                        evt_step_applied;
+  wire                        evt_step_refused;
+  wire [N-1:0]                replica_locked;
+  wire [N*`ALK_STIME_W-1:0]   mac_sched_ns;
+  wire [N*`ALK_EPOCH_W-1:0]   mac_epoch;
+  wire [N-1:0]                mac_step_pending;
+  wire [N*`ALK_STIME_W-1:0]   mac_step_at;
+
+  // schedules: index s is the reservation table, the stream gates, then the gate list of each port
+  wire [N+1:0]                calc_req_valid;
+  wire [N+1:0]                calc_req_ready;
+  wire [(N+2)*`ALK_STIME_W-1:0] calc_req_base;
+  wire [(N+2)*`ALK_CYCLE_W-1:0] calc_req_cycle;
+  wire [(N+2)*`ALK_STIME_W-1:0] calc_req_now;
+  wire [N+1:0]                calc_resp_valid;
+  wire                        calc_resp_future;
+  wire [`ALK_STIME_W-1:0]     calc_resp_start;
+  wire                        sch_commit_valid;
+  wire [N+1:0]                sch_commit_mask;
+  wire [`ALK_STIME_W-1:0]     sch_commit_time;
+  wire [N+1:0]                sch_pending;
+  wire [(N+2)*`ALK_STIME_W-1:0] sch_change_time;
+  wire [(N+2)*`ALK_STIME_W-1:0] sch_oper_base;
+  wire [(N+2)*`ALK_CYCLE_W-1:0] sch_oper_cycle;
+  wire [(N+2)*`ALK_CYCLE_W-1:0] sch_oper_ext;
+  wire [(N+2)*`ALK_LEN_W-1:0] sch_oper_len;
+  wire [N+1:0]                sch_oper_valid;
+  wire [N+1:0]                evt_change_error;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // block 1 carries no admin words, every stream gate keeps its own in the policer's table
+  wire [(N+2)*`ALK_STIME_W-1:0] adm_base;
+  wire [(N+2)*`ALK_CYCLE_W-1:0] adm_cycle;
+  wire [(N+2)*`ALK_CYCLE_W-1:0] adm_ext;
+  wire [(N+2)*`ALK_LEN_W-1:0] adm_len;
+  wire [(N+2)*`ALK_SCH_ADMCTRL_W-1:0] adm_ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ingress
   wire [N-1:0]                  beat_valid;
@@ -116,6 +161,11 @@ module alk_switch #(
   wire                          fdb_evt_learn;
   wire                          fdb_evt_learn_drop;
   wire                          fdb_evt_age;
+  wire [N-1:0]                  rx_runt;
+  wire [N-1:0]                  rx_runt_error;
+  wire                          pst_valid;
+  wire [`ALK_PST_W-1:0]         pst_data;
+  wire                          psfp_evt_blocked;
 
   // fabric
   wire [`ALK_SLOT_W-1:0]        slot_phase;
@@ -138,6 +188,9 @@ module alk_switch #(
   wire [N*DW-1:0]               ocell_data;
   wire [N*`ALK_CH_W-1:0]        ocell_hdr;
   wire [N-1:0]                  ibuf_evt_drop;
+  wire [N*CW-1:0]               ibuf_evt_class;
+  wire [N-1:0]                  ibuf_evt_pfc;
+  wire [N-1:0]                  ibuf_evt_pause;
 
   // egress
   wire [N-1:0]                  fetch_valid;
@@ -163,6 +216,27 @@ module alk_switch #(
   wire [N-1:0]                  txts_valid;
   wire [N*`ALK_TSREC_W-1:0]     txts_data;
   wire [N-1:0]                  obuf_evt_discard;
+  wire [N*CW-1:0]               obuf_evt_class;
+  wire [N-1:0]                  commit_channel;
+  wire [N*`ALK_LEN_W-1:0]       commit_len;
+  wire [N-1:0]                  flush_valid;
+  wire [N-1:0]                  flush_channel;
+  wire [N*2-1:0]                flush_count;
+  wire [N*2*`ALK_LEN_W-1:0]     launch_len;
+  wire [N*2-1:0]                flush;
+  wire [N*4-1:0]                flush_frames;
+  wire [N-1:0]                  tsel_evt_hold;
+  wire [N*CW-1:0]               tsel_evt_hold_class;
+  wire [N*`ALK_TSEL_CFG_WORDS*32-1:0] cfg_tsel;
+  wire [N*32-1:0]               tsel_status;
+  wire [N-1:0]                  tsel_tbl_done_port;
+  wire [N*`ALK_TBL_ST_W-1:0]    tsel_tbl_status_port;
+  wire [N*`ALK_TBL_INDEX_W-1:0] tsel_tbl_index_port;
+  wire [N*`ALK_TBL_DATA_W-1:0]  tsel_tbl_rdata_port;
+  reg                           tsel_tbl_done;
+  reg  [`ALK_TBL_ST_W-1:0]      tsel_tbl_status;
+  reg  [`ALK_TBL_INDEX_W-1:0]   tsel_tbl_index;
+  reg  [`ALK_TBL_DATA_W-1:0]    tsel_tbl_rdata;
   wire [N*`ALK_MACCFG_W-1:0]    mac_cfg;
 
   // configuration
@@ -201,6 +275,10 @@ module alk_switch #(
   wire [`ALK_TBL_ST_W-1:0]      psfp_tbl_status;
   wire [`ALK_TBL_INDEX_W-1:0]   psfp_tbl_index;
   wire [`ALK_TBL_DATA_W-1:0]    psfp_tbl_rdata;
+  wire                          sched_tbl_done;
+  wire [`ALK_TBL_ST_W-1:0]      sched_tbl_status;
+  wire [`ALK_TBL_INDEX_W-1:0]   sched_tbl_index;
+  wire [`ALK_TBL_DATA_W-1:0]    sched_tbl_rdata;
 
   assign init_done = fdb_init_done & psfp_init_done & (&ibuf_init_done) & (&obuf_init_done);
 
@@ -225,6 +303,8 @@ module alk_switch #(
           .port_rst_mac   (port_rst_mac[p]),
           .mac_time       (mac_time[p*TW+:TW]),
           .mac_time_valid (mac_time_valid[p]),
+          .mac_sched_ns   (mac_sched_ns[p*`ALK_STIME_W+:`ALK_STIME_W]),
+          .mac_epoch      (mac_epoch[p*`ALK_EPOCH_W+:`ALK_EPOCH_W]),
           .core_ready     (init_done),
           .s_rx_tvalid    (s_rx_tvalid[p]),
           .s_rx_tready    (s_rx_tready[p]),
@@ -247,7 +327,9 @@ module alk_switch #(
           .m_tail_ready   (tail_ready[p]),
           .m_tail_data    (tail_data[p*`ALK_TAIL_W+:`ALK_TAIL_W]),
           .m_rxts_valid   (rxts_valid[p]),
-          .m_rxts_data    (rxts_data[p*`ALK_TSREC_W+:`ALK_TSREC_W])
+          .m_rxts_data    (rxts_data[p*`ALK_TSREC_W+:`ALK_TSREC_W]),
+          .evt_runt       (rx_runt[p]),
+          .evt_runt_error (rx_runt_error[p])
       );
 
       alk_ibuf #(
@@ -292,6 +374,9 @@ module alk_switch #(
           .cfg_de_limit     (cfg_de_limit),
           .cfg_voq_alpha    (cfg_voq_alpha),
           .evt_drop         (ibuf_evt_drop[p]),
+          .evt_drop_class   (ibuf_evt_class[p*CW+:CW]),
+          .evt_pfc          (ibuf_evt_pfc[p]),
+          .evt_pause        (ibuf_evt_pause[p]),
           .init_done        (ibuf_init_done[p])
       );
 
@@ -313,6 +398,10 @@ module alk_switch #(
           .s_fetch_channel(fetch_channel[p]),
           .s_commit_valid(commit_valid[p]),
           .s_commit_class(commit_class[p*CW+:CW]),
+          .s_commit_channel(commit_channel[p]),
+          .s_flush_valid (flush_valid[p]),
+          .s_flush_channel(flush_channel[p]),
+          .s_flush_frames(flush_count[p*2+:2]),
           .m_tx_valid    (etx_valid[p]),
           .m_tx_ready    (etx_ready[p*2+:2]),
           .m_tx_channel  (etx_channel[p]),
@@ -325,30 +414,82 @@ module alk_switch #(
           .head_count    (head_count[p*4+:4]),
           .cfg_class_min (cfg_obuf_min),
           .evt_discard   (obuf_evt_discard[p]),
+          .evt_discard_class(obuf_evt_class[p*CW+:CW]),
           .init_done     (obuf_init_done[p])
       );
 
-      alk_tsel u_tsel (
-          .clk_core       (clk_core),
-          .rst_core       (rst_core),
-          .port_rst_core  (port_rst_core[p]),
-          .mac_clk        (mac_clk[p]),
-          .port_rst_mac   (port_rst_mac[p]),
-          .mac_time       (mac_time[p*TW+:TW]),
-          .mac_time_valid (mac_time_valid[p]),
-          .mac_cfg        (mac_cfg[p*`ALK_MACCFG_W+:`ALK_MACCFG_W]),
-          .head_valid     (head_valid[p*NC+:NC]),
-          .head_len       (head_len[p*NC*`ALK_LEN_W+:NC*`ALK_LEN_W]),
-          .head_count     (head_count[p*4+:4]),
-          .m_fetch_valid  (fetch_valid[p]),
-          .m_fetch_ready  (fetch_ready[p]),
-          .m_fetch_class  (fetch_class[p*CW+:CW]),
-          .m_fetch_channel(fetch_channel[p]),
-          .launch         (launch[p*2+:2]),
-          .chan_head_ready(chan_head_ready[p*2+:2]),
-          .chan_frame_done(chan_frame_done[p*2+:2]),
-          .chan_busy      (chan_busy[p*2+:2]),
-          .tx_hold        (tx_hold[p])
+      alk_tsel #(
+          .PORT_ID(p)
+      ) u_tsel (
+          .clk_core           (clk_core),
+          .rst_core           (rst_core),
+          .port_rst_core      (port_rst_core[p]),
+          .sched_now          (sched_now),
+          .sched_epoch        (sched_epoch),
+          .step_pending       (step_pending),
+          .step_at            (step_at),
+          .step_offset        (step_offset),
+          .step_epoch         (step_epoch),
+          .step_apply         (step_apply),
+          .commit_valid       (sch_commit_valid && sch_commit_mask[`ALK_SCH_GCL0+p]),
+          .commit_time        (sch_commit_time),
+          .adm_base           (adm_base[(`ALK_SCH_GCL0+p)*`ALK_STIME_W+:`ALK_STIME_W]),
+          .adm_cycle          (adm_cycle[(`ALK_SCH_GCL0+p)*`ALK_CYCLE_W+:`ALK_CYCLE_W]),
+          .adm_ext            (adm_ext[(`ALK_SCH_GCL0+p)*`ALK_CYCLE_W+:`ALK_CYCLE_W]),
+          .adm_len            (adm_len[(`ALK_SCH_GCL0+p)*`ALK_LEN_W+:`ALK_LEN_W]),
+          .adm_ctrl           (adm_ctrl[(`ALK_SCH_GCL0+p)*`ALK_SCH_ADMCTRL_W+:`ALK_SCH_ADMCTRL_W]),
+          .calc_req_valid     (calc_req_valid[`ALK_SCH_GCL0+p]),
+          .calc_req_ready     (calc_req_ready[`ALK_SCH_GCL0+p]),
+          .calc_req_base      (calc_req_base[(`ALK_SCH_GCL0+p)*`ALK_STIME_W+:`ALK_STIME_W]),
+          .calc_req_cycle     (calc_req_cycle[(`ALK_SCH_GCL0+p)*`ALK_CYCLE_W+:`ALK_CYCLE_W]),
+          .calc_req_now       (calc_req_now[(`ALK_SCH_GCL0+p)*`ALK_STIME_W+:`ALK_STIME_W]),
+          .calc_resp_valid    (calc_resp_valid[`ALK_SCH_GCL0+p]),
+          .calc_resp_future   (calc_resp_future),
+          .calc_resp_start    (calc_resp_start),
+          .tbl_cmd_valid      (tbl_cmd_valid),
+          .tbl_cmd_table      (tbl_cmd_table),
+          .tbl_cmd_op         (tbl_cmd_op),
+          .tbl_cmd_index      (tbl_cmd_index),
+          .tbl_cmd_data       (tbl_cmd_data),
+          .tbl_done           (tsel_tbl_done_port[p]),
+          .tbl_status         (tsel_tbl_status_port[p*`ALK_TBL_ST_W+:`ALK_TBL_ST_W]),
+          .tbl_index          (tsel_tbl_index_port[p*`ALK_TBL_INDEX_W+:`ALK_TBL_INDEX_W]),
+          .tbl_rdata          (tsel_tbl_rdata_port[p*`ALK_TBL_DATA_W+:`ALK_TBL_DATA_W]),
+          .sch_pending        (sch_pending[`ALK_SCH_GCL0+p]),
+          .sch_change_time    (sch_change_time[(`ALK_SCH_GCL0+p)*`ALK_STIME_W+:`ALK_STIME_W]),
+          .sch_oper_base      (sch_oper_base[(`ALK_SCH_GCL0+p)*`ALK_STIME_W+:`ALK_STIME_W]),
+          .sch_oper_cycle     (sch_oper_cycle[(`ALK_SCH_GCL0+p)*`ALK_CYCLE_W+:`ALK_CYCLE_W]),
+          .sch_oper_ext       (sch_oper_ext[(`ALK_SCH_GCL0+p)*`ALK_CYCLE_W+:`ALK_CYCLE_W]),
+          .sch_oper_len       (sch_oper_len[(`ALK_SCH_GCL0+p)*`ALK_LEN_W+:`ALK_LEN_W]),
+          .sch_oper_valid     (sch_oper_valid[`ALK_SCH_GCL0+p]),
+          .evt_change_error   (evt_change_error[`ALK_SCH_GCL0+p]),
+          .head_valid         (head_valid[p*NC+:NC]),
+          .head_len           (head_len[p*NC*`ALK_LEN_W+:NC*`ALK_LEN_W]),
+          .head_count         (head_count[p*4+:4]),
+          .m_fetch_valid      (fetch_valid[p]),
+          .m_fetch_ready      (fetch_ready[p]),
+          .m_fetch_class      (fetch_class[p*CW+:CW]),
+          .m_fetch_channel    (fetch_channel[p]),
+          .cfg_tsel           (cfg_tsel[p*`ALK_TSEL_CFG_WORDS*32+:`ALK_TSEL_CFG_WORDS*32]),
+          .tsel_status        (tsel_status[p*32+:32]),
+          .tsel_evt_hold      (tsel_evt_hold[p]),
+          .tsel_evt_hold_class(tsel_evt_hold_class[p*CW+:CW]),
+          .mac_clk            (mac_clk[p]),
+          .port_rst_mac       (port_rst_mac[p]),
+          .mac_sched_ns       (mac_sched_ns[p*`ALK_STIME_W+:`ALK_STIME_W]),
+          .mac_epoch          (mac_epoch[p*`ALK_EPOCH_W+:`ALK_EPOCH_W]),
+          .mac_step_pending   (mac_step_pending[p]),
+          .mac_step_at        (mac_step_at[p*`ALK_STIME_W+:`ALK_STIME_W]),
+          .mac_time_valid     (mac_time_valid[p]),
+          .mac_cfg            (mac_cfg[p*`ALK_MACCFG_W+:`ALK_MACCFG_W]),
+          .launch             (launch[p*2+:2]),
+          .launch_len         (launch_len[p*2*`ALK_LEN_W+:2*`ALK_LEN_W]),
+          .flush              (flush[p*2+:2]),
+          .flush_frames       (flush_frames[p*4+:4]),
+          .chan_head_ready    (chan_head_ready[p*2+:2]),
+          .chan_frame_done    (chan_frame_done[p*2+:2]),
+          .chan_busy          (chan_busy[p*2+:2]),
+          .tx_hold            (tx_hold[p])
       );
 
       alk_port_tx u_port_tx (
@@ -366,7 +507,15 @@ module alk_switch #(
           .s_tx_user      (etx_user[p*`ALK_TXU_W+:`ALK_TXU_W]),
           .m_commit_valid (commit_valid[p]),
           .m_commit_class (commit_class[p*CW+:CW]),
+          .m_commit_channel(commit_channel[p]),
+          .m_commit_len   (commit_len[p*`ALK_LEN_W+:`ALK_LEN_W]),
+          .m_flush_valid  (flush_valid[p]),
+          .m_flush_channel(flush_channel[p]),
+          .m_flush_frames (flush_count[p*2+:2]),
           .launch         (launch[p*2+:2]),
+          .launch_len     (launch_len[p*2*`ALK_LEN_W+:2*`ALK_LEN_W]),
+          .flush          (flush[p*2+:2]),
+          .flush_frames   (flush_frames[p*4+:4]),
           .chan_head_ready(chan_head_ready[p*2+:2]),
           .chan_frame_done(chan_frame_done[p*2+:2]),
           .chan_busy      (chan_busy[p*2+:2]),
@@ -385,6 +534,22 @@ module alk_switch #(
       );
     end
   endgenerate
+
+  // table 7 answers: only the addressed port answers, and idle answers are zero
+  integer t;
+
+  always @(*) begin
+    tsel_tbl_done   = 1'b0;
+    tsel_tbl_status = {`ALK_TBL_ST_W{1'b0}};
+    tsel_tbl_index  = {`ALK_TBL_INDEX_W{1'b0}};
+    tsel_tbl_rdata  = {`ALK_TBL_DATA_W{1'b0}};
+    for (t = 0; t < N; t = t + 1) begin
+      tsel_tbl_done   = tsel_tbl_done | tsel_tbl_done_port[t];
+      tsel_tbl_status = tsel_tbl_status | tsel_tbl_status_port[t*`ALK_TBL_ST_W+:`ALK_TBL_ST_W];
+      tsel_tbl_index  = tsel_tbl_index | tsel_tbl_index_port[t*`ALK_TBL_INDEX_W+:`ALK_TBL_INDEX_W];
+      tsel_tbl_rdata  = tsel_tbl_rdata | tsel_tbl_rdata_port[t*`ALK_TBL_DATA_W+:`ALK_TBL_DATA_W];
+    end
+  end
 
   alk_fdb #(
       .NUM_PORTS(N)
@@ -442,8 +607,39 @@ module alk_switch #(
       .tbl_status     (psfp_tbl_status),
       .tbl_index      (psfp_tbl_index),
       .tbl_rdata      (psfp_tbl_rdata),
-      .init_done      (psfp_init_done)
+      .init_done      (psfp_init_done),
+      .sched_now       (sched_now),
+      .step_pending    (step_pending),
+      .step_at         (step_at),
+      .step_apply      (step_apply),
+      .step_offset     (step_offset),
+      .sched_epoch     (sched_epoch),
+      .step_epoch      (step_epoch),
+      .commit_valid    (sch_commit_valid),
+      .commit_mask     (sch_commit_mask),
+      .commit_time     (sch_commit_time),
+      .calc_req_valid  (calc_req_valid[`ALK_SCH_SGATE]),
+      .calc_req_ready  (calc_req_ready[`ALK_SCH_SGATE]),
+      .calc_req_base   (calc_req_base[`ALK_SCH_SGATE*`ALK_STIME_W+:`ALK_STIME_W]),
+      .calc_req_cycle  (calc_req_cycle[`ALK_SCH_SGATE*`ALK_CYCLE_W+:`ALK_CYCLE_W]),
+      .calc_req_now    (calc_req_now[`ALK_SCH_SGATE*`ALK_STIME_W+:`ALK_STIME_W]),
+      .calc_resp_valid (calc_resp_valid[`ALK_SCH_SGATE]),
+      .calc_resp_future(calc_resp_future),
+      .calc_resp_start (calc_resp_start),
+      .sch_pending     (sch_pending[`ALK_SCH_SGATE]),
+      .evt_change_error(evt_change_error[`ALK_SCH_SGATE]),
+      .pst_valid       (pst_valid),
+      .pst_data        (pst_data),
+      .psfp_evt_blocked(psfp_evt_blocked)
   );
+
+  // the stream gates report their values per gate through their table
+  assign sch_change_time[`ALK_SCH_SGATE*`ALK_STIME_W+:`ALK_STIME_W] = {`ALK_STIME_W{1'b0}};
+  assign sch_oper_base[`ALK_SCH_SGATE*`ALK_STIME_W+:`ALK_STIME_W]   = {`ALK_STIME_W{1'b0}};
+  assign sch_oper_cycle[`ALK_SCH_SGATE*`ALK_CYCLE_W+:`ALK_CYCLE_W]  = {`ALK_CYCLE_W{1'b0}};
+  assign sch_oper_ext[`ALK_SCH_SGATE*`ALK_CYCLE_W+:`ALK_CYCLE_W]    = {`ALK_CYCLE_W{1'b0}};
+  assign sch_oper_len[`ALK_SCH_SGATE*`ALK_LEN_W+:`ALK_LEN_W]        = {`ALK_LEN_W{1'b0}};
+  assign sch_oper_valid[`ALK_SCH_SGATE]                              = 1'b0;
 
   alk_sched #(
       .NUM_PORTS(N)
@@ -459,7 +655,46 @@ module alk_switch #(
       .grant_out     (grant_out),
       .grant_class   (grant_class),
       .xbar_sel_valid(xbar_sel_valid),
-      .xbar_sel_in   (xbar_sel_in)
+      .xbar_sel_in   (xbar_sel_in),
+      .tbl_cmd_valid   (tbl_cmd_valid),
+      .tbl_cmd_table   (tbl_cmd_table),
+      .tbl_cmd_op      (tbl_cmd_op),
+      .tbl_cmd_index   (tbl_cmd_index),
+      .tbl_cmd_data    (tbl_cmd_data),
+      .tbl_done        (sched_tbl_done),
+      .tbl_status      (sched_tbl_status),
+      .tbl_index       (sched_tbl_index),
+      .tbl_rdata       (sched_tbl_rdata),
+      .sched_now       (sched_now),
+      .sched_epoch     (sched_epoch),
+      .step_pending    (step_pending),
+      .step_at         (step_at),
+      .step_offset     (step_offset),
+      .step_epoch      (step_epoch),
+      .commit_valid    (sch_commit_valid),
+      .commit_mask     (sch_commit_mask),
+      .commit_time     (sch_commit_time),
+      .adm_base        (adm_base[`ALK_SCH_RESV*`ALK_STIME_W+:`ALK_STIME_W]),
+      .adm_cycle       (adm_cycle[`ALK_SCH_RESV*`ALK_CYCLE_W+:`ALK_CYCLE_W]),
+      .adm_ext         (adm_ext[`ALK_SCH_RESV*`ALK_CYCLE_W+:`ALK_CYCLE_W]),
+      .adm_len         (adm_len[`ALK_SCH_RESV*`ALK_LEN_W+:`ALK_LEN_W]),
+      .adm_ctrl        (adm_ctrl[`ALK_SCH_RESV*`ALK_SCH_ADMCTRL_W+:`ALK_SCH_ADMCTRL_W]),
+      .calc_req_valid  (calc_req_valid[`ALK_SCH_RESV]),
+      .calc_req_ready  (calc_req_ready[`ALK_SCH_RESV]),
+      .calc_req_base   (calc_req_base[`ALK_SCH_RESV*`ALK_STIME_W+:`ALK_STIME_W]),
+      .calc_req_cycle  (calc_req_cycle[`ALK_SCH_RESV*`ALK_CYCLE_W+:`ALK_CYCLE_W]),
+      .calc_req_now    (calc_req_now[`ALK_SCH_RESV*`ALK_STIME_W+:`ALK_STIME_W]),
+      .calc_resp_valid (calc_resp_valid[`ALK_SCH_RESV]),
+      .calc_resp_future(calc_resp_future),
+      .calc_resp_start (calc_resp_start),
+      .sch_pending     (sch_pending[`ALK_SCH_RESV]),
+      .sch_change_time (sch_change_time[`ALK_SCH_RESV*`ALK_STIME_W+:`ALK_STIME_W]),
+      .sch_oper_base   (sch_oper_base[`ALK_SCH_RESV*`ALK_STIME_W+:`ALK_STIME_W]),
+      .sch_oper_cycle  (sch_oper_cycle[`ALK_SCH_RESV*`ALK_CYCLE_W+:`ALK_CYCLE_W]),
+      .sch_oper_ext    (sch_oper_ext[`ALK_SCH_RESV*`ALK_CYCLE_W+:`ALK_CYCLE_W]),
+      .sch_oper_len    (sch_oper_len[`ALK_SCH_RESV*`ALK_LEN_W+:`ALK_LEN_W]),
+      .sch_oper_valid  (sch_oper_valid[`ALK_SCH_RESV]),
+      .evt_change_error(evt_change_error[`ALK_SCH_RESV])
   );
 
   alk_xbar #(
@@ -491,6 +726,30 @@ module alk_switch #(
       .set_valid     (time_set_valid),
       .set_value     (time_set_value),
       .time_now      (time_now),
+      .step_req        (step_req),
+      .step_req_offset (step_req_offset),
+      .sched_now       (sched_now),
+      .sched_epoch     (sched_epoch),
+      .step_pending    (step_pending),
+      .step_at         (step_at),
+      .step_offset     (step_offset),
+      .step_epoch      (step_epoch),
+      .step_apply      (step_apply),
+      .evt_step_applied(evt_step_applied),
+      .evt_step_refused(evt_step_refused),
+      .replica_locked  (replica_locked),
+      .mac_sched_ns    (mac_sched_ns),
+      .mac_epoch       (mac_epoch),
+      .mac_step_pending(mac_step_pending),
+      .mac_step_at     (mac_step_at),
+      .calc_req_valid  (calc_req_valid),
+      .calc_req_ready  (calc_req_ready),
+      .calc_req_base   (calc_req_base),
+      .calc_req_cycle  (calc_req_cycle),
+      .calc_req_now    (calc_req_now),
+      .calc_resp_valid (calc_resp_valid),
+      .calc_resp_future(calc_resp_future),
+      .calc_resp_start (calc_resp_start),
       .mac_time      (mac_time),
       .mac_time_valid(mac_time_valid),
       .s_rxts_valid  (rxts_valid),
@@ -588,7 +847,56 @@ module alk_switch #(
       .commit_valid     (commit_valid),
       .fdb_evt_learn    (fdb_evt_learn),
       .fdb_evt_learn_drop(fdb_evt_learn_drop),
-      .fdb_evt_age      (fdb_evt_age)
+      .fdb_evt_age      (fdb_evt_age),
+      .rx_runt          (rx_runt),
+      .rx_runt_error    (rx_runt_error),
+      .ibuf_evt_class   (ibuf_evt_class),
+      .ibuf_evt_pfc     (ibuf_evt_pfc),
+      .ibuf_evt_pause   (ibuf_evt_pause),
+      .obuf_evt_class   (obuf_evt_class),
+      .commit_class     (commit_class),
+      .commit_len       (commit_len),
+      .tsel_evt_hold    (tsel_evt_hold),
+      .tsel_evt_hold_class(tsel_evt_hold_class),
+      .pst_valid        (pst_valid),
+      .pst_data         (pst_data),
+      .psfp_evt_blocked (psfp_evt_blocked),
+      .pps              (pps),
+      .sched_tbl_done   (sched_tbl_done),
+      .sched_tbl_status (sched_tbl_status),
+      .sched_tbl_index  (sched_tbl_index),
+      .sched_tbl_rdata  (sched_tbl_rdata),
+      .tsel_tbl_done    (tsel_tbl_done),
+      .tsel_tbl_status  (tsel_tbl_status),
+      .tsel_tbl_index   (tsel_tbl_index),
+      .tsel_tbl_rdata   (tsel_tbl_rdata),
+      .sched_now        (sched_now),
+      .sched_epoch      (sched_epoch),
+      .step_pending     (step_pending),
+      .step_at          (step_at),
+      .evt_step_applied (evt_step_applied),
+      .evt_step_refused (evt_step_refused),
+      .replica_locked   (replica_locked),
+      .step_req         (step_req),
+      .step_req_offset  (step_req_offset),
+      .sch_commit_valid (sch_commit_valid),
+      .sch_commit_mask  (sch_commit_mask),
+      .sch_commit_time  (sch_commit_time),
+      .sch_pending      (sch_pending),
+      .sch_change_time  (sch_change_time),
+      .sch_oper_base    (sch_oper_base),
+      .sch_oper_cycle   (sch_oper_cycle),
+      .sch_oper_ext     (sch_oper_ext),
+      .sch_oper_len     (sch_oper_len),
+      .sch_oper_valid   (sch_oper_valid),
+      .evt_change_error (evt_change_error),
+      .adm_base         (adm_base),
+      .adm_cycle        (adm_cycle),
+      .adm_ext          (adm_ext),
+      .adm_len          (adm_len),
+      .adm_ctrl         (adm_ctrl),
+      .cfg_tsel         (cfg_tsel),
+      .tsel_status      (tsel_status)
   );
 
 endmodule
