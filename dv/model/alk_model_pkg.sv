@@ -5,4 +5,6 @@ package alk_model_pkg;
   `include "alk_frame.svh"
   `include "alk_fwd_model.svh"
   `include "alk_ptp_model.svh"
+  `include "alk_sched_model.svh"
+  `include "alk_psfp_model.svh"
 endpackage

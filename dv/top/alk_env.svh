@@ -7,6 +7,11 @@ class alk_ts_record;
   bit used;
 endclass
 
+// called by the top once per slot with the crossbar select of that slot
+virtual class alk_slot_observer;
+  pure virtual function void on_slot(realtime t, bit [15:0] valid, bit [63:0] sel);
+endclass
+
 class alk_env;
   int num_ports;
   virtual alk_mac_if mac[];
@@ -31,6 +36,9 @@ class alk_env;
   // time stamp records read from the block
   alk_ts_record ts_records[$];
   bit ts_polling;
+
+  // crossbar slots go here while a test watches them
+  alk_slot_observer slot_obs;
 
   function new(int ports, virtual alk_axil_if axil_vif);
     num_ports = ports;

@@ -5,6 +5,16 @@ class alk_capture;
   realtime first_time;
   real first_ptp;
   int fragments;
+
+  // ideal time at the end of the cycle of the last beat, and of each fragment on the line
+  real last_ptp;
+  real frag_start[$];
+  real frag_end[$];
+endclass
+
+class alk_hold_change;
+  real ptp;
+  bit value;
 endclass
 
 class alk_mac_tx;
@@ -16,6 +26,10 @@ class alk_mac_tx;
   int errors;
   bit unknown_seen;
   int partial_dropped;
+
+  // tx_hold as the MAC saw it
+  alk_hold_change hold_log[$];
+  bit hold_seen;
 
   // time stamps refer to the edge that began the cycle of the first beat
   realtime last_edge;
@@ -90,6 +104,13 @@ class alk_mac_tx;
         continue;
       end
       rst_prev = 0;
+      if (vif.tx_hold !== hold_seen && !$isunknown(vif.tx_hold)) begin
+        alk_hold_change h = new();
+        h.ptp = ptp.at(cycle_start);
+        h.value = vif.tx_hold;
+        hold_log.push_back(h);
+        hold_seen = vif.tx_hold;
+      end
       if ($isunknown({vif.txe_tvalid, vif.txp_tvalid, vif.tx_hold, vif.pfc_req}) && !unknown_seen) begin
         $error("tx port %0d: unknown valid, hold or pause request outside reset", port);
         unknown_seen = 1;
@@ -115,6 +136,7 @@ class alk_mac_tx;
           express_frame.first_time = $realtime;
           express_frame.first_ptp = ptp.at(cycle_start);
           express_frame.fragments = 1;
+          express_frame.frag_start.push_back(express_frame.first_ptp);
           owed += 8;
           count_line(8);
         end
@@ -123,6 +145,8 @@ class alk_mac_tx;
         count_line(vif.txe_tlast ? $countones(vif.txe_tkeep) + 12 : 8);
         line = LINE_EXPRESS;
         if (vif.txe_tlast) begin
+          express_frame.last_ptp = ptp.at(last_edge);
+          express_frame.frag_end.push_back(express_frame.last_ptp);
           express_frame.data = new[express_bytes.size()];
           foreach (express_bytes[i]) express_frame.data[i] = express_bytes[i];
           frames.push_back(express_frame);
@@ -141,12 +165,14 @@ class alk_mac_tx;
           preempt_frame.first_time = $realtime;
           preempt_frame.first_ptp = ptp.at(cycle_start);
           preempt_frame.fragments = 1;
+          preempt_frame.frag_start.push_back(preempt_frame.first_ptp);
           owed += 8;
           count_line(8);
           fragment_bytes = 0;
         end else if (!preempt_open) begin
           // continuation fragment: preamble with SMD-C
           preempt_frame.fragments++;
+          preempt_frame.frag_start.push_back(ptp.at(cycle_start));
           owed += 8;
           count_line(8);
           fragment_bytes = 0;
@@ -158,6 +184,8 @@ class alk_mac_tx;
         count_line(vif.txp_tlast ? $countones(vif.txp_tkeep) + 12 : 8);
         line = LINE_PREEMPT;
         if (vif.txp_tlast) begin
+          preempt_frame.last_ptp = ptp.at(last_edge);
+          preempt_frame.frag_end.push_back(preempt_frame.last_ptp);
           preempt_frame.data = new[preempt_bytes.size()];
           foreach (preempt_bytes[i]) preempt_frame.data[i] = preempt_bytes[i];
           frames.push_back(preempt_frame);
@@ -177,6 +205,7 @@ class alk_mac_tx;
           (vif.txe_tvalid || vif.tx_hold)) begin
         owed += 4 + 12;
         count_line(4 + 12);
+        preempt_frame.frag_end.push_back(ptp.at(last_edge));
         preempt_open = 0;
         line = LINE_IDLE;
       end
@@ -202,7 +231,8 @@ class alk_mac_tx;
         vif.txe_tready <= 0;
         vif.txp_tready <= 1;
       end else begin
-        vif.txe_tready <= 0;
+        // a held merge sublayer keeps the idle line open to express frames
+        vif.txe_tready <= 1;
         vif.txp_tready <= 0;
       end
     end

@@ -6,5 +6,7 @@ package alk_tb_pkg;
   `include "alk_axil_master.svh"
   `include "alk_scoreboard.svh"
   `include "alk_env.svh"
+  `include "alk_sched_checks.svh"
+  `include "alk_tests_sched.svh"
   `include "alk_tests.svh"
 endpackage

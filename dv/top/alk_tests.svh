@@ -1,3 +1,5 @@
+`include "alk_tests_psfp.svh"
+
 class alk_tests;
   alk_env env;
   int num_ports;
@@ -49,10 +51,19 @@ class alk_tests;
       "reset_mac": reset_mac();
       "class_lanes": class_lanes(frames > 0 ? frames : 6);
       "reset_keeps_config": reset_keeps_config(frames > 0 ? frames : 6);
+      "runt_storm": runt_storm(frames > 0 ? frames : 12);
       default: begin
-        $error("unknown test %s", name);
-        errors++;
-        return;
+        if (alk_psfp_tests::known(name)) begin
+          alk_psfp_tests psfp = new(env);
+          psfp.run(name, frames);
+        end else if (alk_sched_tests::known(name)) begin
+          alk_sched_tests sched = new(env);
+          sched.run(name, frames);
+        end else begin
+          $error("unknown test %s", name);
+          errors++;
+          return;
+        end
       end
     endcase
     env.finish(name, total);
@@ -848,7 +859,7 @@ class alk_tests;
     end
     env.expect_register(ALK_REG_ID, ALK_ID_VALUE, "ID after a write");
     for (int i = 0; i < 3; i++) begin
-      bit [15:0] addr = (i == 0) ? 16'h0500 : ((i == 1) ? 16'h1900 : 16'hFFFC);
+      bit [15:0] addr = (i == 0) ? 16'h05FC : ((i == 1) ? 16'h1900 : 16'hFFFC);
       env.axil.read(addr, data, resp);
       if (resp != 2 || data != 0) begin
         $error("read of %04h: %08h resp %0d, expected SLVERR and zero", addr, data, resp);
@@ -1057,5 +1068,7 @@ class alk_tests;
       env.errors++;
     end
   endtask
+
+`include "alk_tests_rx.svh"
 
 endclass

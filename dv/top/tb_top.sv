@@ -1,4 +1,5 @@
 `timescale 1ns / 1fs
+`include "alk_defs.vh"
 
 `ifndef TB_NUM_PORTS
 `define TB_NUM_PORTS 4
@@ -180,5 +181,23 @@ module tb_top;
     $error("watchdog: test still running after %0d us", limit_us);
     if (env != null) env.status();
     $finish;
+  end
+
+  // crossbar slots: the select changes only in the cycle at this phase, which is the first cycle of
+  // each slot's cells at the crossbar
+  localparam int SlotFirstPhase = (`ALK_L_IBUF + 7) % 8;
+  realtime core_edge;
+  bit [15:0] slot_valid;
+  bit [63:0] slot_sel;
+
+  always @(posedge clk_core) core_edge = $realtime;
+
+  always @(negedge clk_core) begin
+    if (env != null && env.slot_obs != null && axil.rst === 1'b0 &&
+        dut.slot_phase == 3'(SlotFirstPhase)) begin
+      slot_valid = 16'(dut.xbar_sel_valid);
+      slot_sel = 64'(dut.xbar_sel_in);
+      env.slot_obs.on_slot(core_edge, slot_valid, slot_sel);
+    end
   end
 endmodule

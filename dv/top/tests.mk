@@ -157,3 +157,171 @@ top_reset_keeps_config_FILES := $(TOP_TB_FILES)
 top_reset_keeps_config_TOP   := tb_top
 top_reset_keeps_config_SEED  := 42
 top_reset_keeps_config_ARGS  := +test=reset_keeps_config
+
+TESTS += top_sched_time
+top_sched_time_FILES := $(TOP_TB_FILES)
+top_sched_time_TOP   := tb_top
+top_sched_time_SEED  := 51
+top_sched_time_ARGS  := +test=sched_time
+
+TESTS += top_sched_tables
+top_sched_tables_FILES := $(TOP_TB_FILES)
+top_sched_tables_TOP   := tb_top
+top_sched_tables_SEED  := 52
+top_sched_tables_ARGS  := +test=sched_tables
+
+TESTS += top_resv_lend
+top_resv_lend_FILES := $(TOP_TB_FILES)
+top_resv_lend_TOP   := tb_top
+top_resv_lend_SEED  := 53
+top_resv_lend_ARGS  := +test=resv_lend
+
+TESTS += top_resv_early
+top_resv_early_FILES := $(TOP_TB_FILES)
+top_resv_early_TOP   := tb_top
+top_resv_early_SEED  := 54
+top_resv_early_ARGS  := +test=resv_early
+
+TESTS += top_resv_before
+top_resv_before_FILES := $(TOP_TB_FILES)
+top_resv_before_TOP   := tb_top
+top_resv_before_SEED  := 55
+top_resv_before_ARGS  := +test=resv_before
+
+TESTS += top_resv_burst16
+top_resv_burst16_FILES := $(TOP_TB_FILES_16)
+top_resv_burst16_TOP   := tb_top
+top_resv_burst16_SEED  := 56
+top_resv_burst16_ARGS  := +test=resv_burst
+
+TESTS += top_resv_step
+top_resv_step_FILES := $(TOP_TB_FILES)
+top_resv_step_TOP   := tb_top
+top_resv_step_SEED  := 57
+top_resv_step_ARGS  := +test=resv_step
+
+TESTS += top_resv_min
+top_resv_min_FILES := $(TOP_TB_FILES)
+top_resv_min_TOP   := tb_top
+top_resv_min_SEED  := 68
+top_resv_min_ARGS  := +test=resv_min
+
+TESTS += top_sched_change
+top_sched_change_FILES := $(TOP_TB_FILES)
+top_sched_change_TOP   := tb_top
+top_sched_change_SEED  := 58
+top_sched_change_ARGS  := +test=sched_change
+
+TESTS += top_sched_change_bases
+top_sched_change_bases_FILES := $(TOP_TB_FILES)
+top_sched_change_bases_TOP   := tb_top
+top_sched_change_bases_SEED  := 59
+top_sched_change_bases_ARGS  := +test=sched_change_bases
+
+TESTS += top_sched_change_cut
+top_sched_change_cut_FILES := $(TOP_TB_FILES)
+top_sched_change_cut_TOP   := tb_top
+top_sched_change_cut_SEED  := 67
+top_sched_change_cut_ARGS  := +test=sched_change_cut
+
+TESTS += top_uc1_guard16
+top_uc1_guard16_FILES := $(TOP_TB_FILES_16)
+top_uc1_guard16_TOP   := tb_top
+top_uc1_guard16_SEED  := 60
+top_uc1_guard16_ARGS  := +test=uc1_guard +timeout_us=6000
+
+TESTS += top_uc1_preempt16
+top_uc1_preempt16_FILES := $(TOP_TB_FILES_16)
+top_uc1_preempt16_TOP   := tb_top
+top_uc1_preempt16_SEED  := 61
+top_uc1_preempt16_ARGS  := +test=uc1_preempt +timeout_us=6000
+
+TESTS += top_gate_guard
+top_gate_guard_FILES := $(TOP_TB_FILES)
+top_gate_guard_TOP   := tb_top
+top_gate_guard_SEED  := 62
+top_gate_guard_ARGS  := +test=gate_guard
+
+TESTS += top_gate_flush
+top_gate_flush_FILES := $(TOP_TB_FILES)
+top_gate_flush_TOP   := tb_top
+top_gate_flush_SEED  := 63
+top_gate_flush_ARGS  := +test=gate_flush
+
+TESTS += top_gate_mac_reset
+top_gate_mac_reset_FILES := $(TOP_TB_FILES)
+top_gate_mac_reset_TOP   := tb_top
+top_gate_mac_reset_SEED  := 64
+top_gate_mac_reset_ARGS  := +test=gate_mac_reset
+
+TESTS += top_gate_preempt_toggle
+top_gate_preempt_toggle_FILES := $(TOP_TB_FILES)
+top_gate_preempt_toggle_TOP   := tb_top
+top_gate_preempt_toggle_SEED  := 65
+top_gate_preempt_toggle_ARGS  := +test=gate_preempt_toggle
+
+TESTS += top_cbs
+top_cbs_FILES := $(TOP_TB_FILES)
+top_cbs_TOP   := tb_top
+top_cbs_SEED  := 66
+top_cbs_ARGS  := +test=cbs
+
+TESTS += top_runt_storm
+top_runt_storm_FILES := $(TOP_TB_FILES)
+top_runt_storm_TOP   := tb_top
+top_runt_storm_SEED  := 41
+top_runt_storm_ARGS  := +test=runt_storm
+
+TESTS += top_psfp_uc5
+top_psfp_uc5_FILES := $(TOP_TB_FILES)
+top_psfp_uc5_TOP   := tb_top
+top_psfp_uc5_SEED  := 71
+top_psfp_uc5_ARGS  := +test=psfp_uc5
+
+TESTS += top_psfp_gate_edges
+top_psfp_gate_edges_FILES := $(TOP_TB_FILES)
+top_psfp_gate_edges_TOP   := tb_top
+top_psfp_gate_edges_SEED  := 72
+top_psfp_gate_edges_ARGS  := +test=psfp_gate_edges
+
+TESTS += top_psfp_gate_edges16
+top_psfp_gate_edges16_FILES := $(TOP_TB_FILES_16)
+top_psfp_gate_edges16_TOP   := tb_top
+top_psfp_gate_edges16_SEED  := 73
+top_psfp_gate_edges16_ARGS  := +test=psfp_gate_edges +frames=20
+
+TESTS += top_psfp_line_rate
+top_psfp_line_rate_FILES := $(TOP_TB_FILES)
+top_psfp_line_rate_TOP   := tb_top
+top_psfp_line_rate_SEED  := 74
+top_psfp_line_rate_ARGS  := +test=psfp_line_rate
+
+TESTS += top_psfp_line_rate16
+top_psfp_line_rate16_FILES := $(TOP_TB_FILES_16)
+top_psfp_line_rate16_TOP   := tb_top
+top_psfp_line_rate16_SEED  := 75
+top_psfp_line_rate16_ARGS  := +test=psfp_line_rate +frames=100
+
+TESTS += top_psfp_short_gate
+top_psfp_short_gate_FILES := $(TOP_TB_FILES)
+top_psfp_short_gate_TOP   := tb_top
+top_psfp_short_gate_SEED  := 76
+top_psfp_short_gate_ARGS  := +test=psfp_short_gate
+
+TESTS += top_psfp_counters
+top_psfp_counters_FILES := $(TOP_TB_FILES)
+top_psfp_counters_TOP   := tb_top
+top_psfp_counters_SEED  := 77
+top_psfp_counters_ARGS  := +test=psfp_counters
+
+TESTS += top_psfp_irq
+top_psfp_irq_FILES := $(TOP_TB_FILES)
+top_psfp_irq_TOP   := tb_top
+top_psfp_irq_SEED  := 78
+top_psfp_irq_ARGS  := +test=psfp_irq
+
+TESTS += top_psfp_irq_learn16
+top_psfp_irq_learn16_FILES := $(TOP_TB_FILES_16)
+top_psfp_irq_learn16_TOP   := tb_top
+top_psfp_irq_learn16_SEED  := 79
+top_psfp_irq_learn16_ARGS  := +test=psfp_irq_learn +frames=40
