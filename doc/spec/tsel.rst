@@ -574,6 +574,11 @@ in D, plus D of each fetched frame not yet launched. The backlog limit keeps a b
 back the other channel's, and still fetches the next frame 32 cycles before a long frame ends. When both
 channels can fetch in the same cycle they take turns.
 
+Express frames preempt a preemptable frame on the wire. While the preemptable channel is busy, the fit of a
+candidate on it is therefore judged after the sum of both channels' backlogs. A class that is flushed from
+the preemptable channel while the express channel has a frame on the wire or fetched is no candidate there
+until the express channel is idle with nothing fetched, because a new fetch would only be flushed again.
+
 Launch
 ======
 
@@ -586,9 +591,9 @@ cycle in which:
 * the frame's gate is open and the frame fits (final check),
 * its class's credit is at least zero.
 
-The MAC sends express frames first. A preemptable frame therefore must also fit after what remains of the
-express frame on the wire (or the express frame starting in the same cycle), it waits while the express
-channel is busy beyond its duration, and it waits while ``tx_hold`` is high and preemption is enabled.
+The MAC sends express frames first. A preemptable frame therefore must also fit after the express channel's
+backlog (the frame on the wire and the fetched express frames), it waits while the express channel is busy
+beyond its duration, and it waits while ``tx_hold`` is high and preemption is enabled.
 
 The launch is registered, and the first beat leaves ``alk_port_tx`` in the cycle after the launch. Back to
 back 64-byte frames take nine MAC cycles each with a MAC that is always ready. A frame waiting for its gate
@@ -598,20 +603,23 @@ nearest the opening time.
 Channel flush
 =============
 
-The final check of the head frame fails when the channel is free (for the preemptable channel, also the
-express channel) and its gate is closed and does not open within 256 ns, or its gate is open and it no
-longer fits. This happens when an express frame, a stall of the MAC or a MAC control frame held the channel
-longer than predicted, when a new schedule keeps the class closed, or when preemption is switched off after
-a frame was fetched under GUARD_SKIP. The head frame is then flushed, together with the frame behind it if
-that is of the same class, because a class queue can take back only its newest fetched frames. The
-launcher stops fetching while any final check fails, issues the flush once every earlier fetch is reflected,
-counts the flush like a fetch and fetches again once ``alk_obuf`` reflects it. The channel's queue keeps any
-frame of another class behind the flushed one.
+The final check of the head frame fails when the channel is free and its gate is closed and does not open
+within 256 ns, or its gate is open and it no longer fits. On the preemptable channel it also fails when the
+frame would not end before its close after the express channel's backlog. Such a frame is flushed at once,
+while the express channel is still busy, because a frame of another class queued behind it may have a window
+that opens before the express frames end. A final check fails when an express frame, a stall of the MAC or a
+MAC control frame held the channel longer than predicted, when a new schedule keeps the class closed, or when
+preemption is switched off after a frame was fetched under GUARD_SKIP. The head frame is then flushed,
+together with the frame behind it if that is of the same class, because a class queue can take back only its
+newest fetched frames. The launcher stops fetching while any final check fails, issues the flush once every
+earlier fetch is reflected, counts the flush like a fetch and fetches again once ``alk_obuf`` reflects it. The
+channel's queue keeps any frame of another class behind the flushed one.
 
 ``alk_port_tx`` drops the flushed frames' beats and tokens from the channel FIFO as they arrive and passes
 the flush behind every earlier commit to ``alk_obuf``, which returns the frames to the head of their class
 queues and advances ``head_count`` once. A flushed frame is never offered to the MAC, so it is sent once,
-later, in class order.
+later, in class order. The beats are dropped at one per MAC cycle, so a flush of two 400-byte frames keeps
+the next frame of the channel from starting for about 640 ns.
 
 Hold and release
 ================
@@ -670,7 +678,9 @@ Limits
 
 * A MAC control frame inserted after a launch delays that frame's first beat. A launched frame cannot be
   withdrawn (AXI4-Stream), so the guard band does not cover that delay.
-* A preemptable frame launched while an express frame is queued but not yet launched can be delayed by it.
+* An express frame that is fetched after a preemptable frame has started preempts it, so that frame can end
+  after its close. A frame fetched behind it on the preemptable channel is checked, and flushed if it no
+  longer fits, only once it has ended, so the flushed beats can still delay the next frame of the channel.
 * The guard band relies on the replica drifting less than 0.4 ns over a frame against the nominal 6.4 ns per
   cycle.
 
@@ -730,6 +740,11 @@ closed, reset to zero with nothing waiting, within hiCredit and loCredit).
        line rate, then gates closing on class 3 and gaps in its traffic
      - credit equal to the model in every cycle of the first part (19,602), 25.87 % charged against
        25.00 % +- 2.55 %, the bound credit rules hold in the second part
+   * - ``egress_cbs_second``
+     - both shapers, class 2 at 2.5 Gb/s and class 5 at 1.5 Gb/s (hi and lo 12,000 bits), both always
+       waiting, against class 0 at line rate
+     - credit of shaper 1 equal to the model in every cycle (24,794), 16.07 % charged against
+       15.00 % +- 1.51 %, no class 5 frame started with negative credit
    * - ``egress_window``
      - 150 events 128 ns apart (the shortest interval) with traffic
      - the window full in 2,580 cycles, gate states equal to the model in every cycle
@@ -742,6 +757,10 @@ closed, reset to zero with nothing waiting, within hiCredit and loCredit).
    * - ``egress_flush_nopreempt``
      - frame fetched under GUARD_SKIP, preemption switched off before its launch, four rounds
      - four flushes, each frame sent in its next window on the express channel
+   * - ``egress_flush_behind``
+     - cycles of 4,000 ns with class 1 open for 1,000 ns and then class 0 for 1,000 ns, both preemptable,
+       a 1518 B express frame from 400 ns before each cycle, 40 ns later in every round, 16 rounds
+     - 16 flushes, every class 0 frame decided in its own window
    * - ``egress_epoch``
      - four steps of 5 to 35 us forward and 7 to 37 us backward with traffic, events of the next epoch
        sent ahead, an event of another epoch

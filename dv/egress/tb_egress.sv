@@ -916,9 +916,11 @@ module tb_egress;
       "guard": run_guard();
       "hold": run_hold();
       "cbs": run_cbs();
+      "cbs_second": run_cbs_second();
       "flush_express": run_flush_express();
       "flush_closed": run_flush_closed();
       "flush_nopreempt": run_flush_nopreempt();
+      "flush_behind": run_flush_behind();
       "epoch": run_epoch();
       "window": run_window();
       default: begin

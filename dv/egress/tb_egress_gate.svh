@@ -8,6 +8,8 @@
   longint cbs_model_before;
   longint cbs_charged = 0;
   longint cbs_cycles = 0;
+  int cbs_shaper = 0;
+  int cbs_class = 3;
 
   // gate events, as the walker would send them
   typedef struct {
@@ -468,7 +470,7 @@
   task automatic cbs_launch(input int ch, input int id);
     cbs_rem[ch] = frame_duration(frames[id].len);
     cbs_cls[ch] = frames[id].cls;
-    if (cbs_on && cbs_cls[ch] == 3 && cbs_model_before < 0) cbs_launch_neg++;
+    if (cbs_on && cbs_cls[ch] == cbs_class && cbs_model_before < 0) cbs_launch_neg++;
   endtask
 
   task automatic cbs_cycle();
@@ -477,21 +479,24 @@
     longint hi;
     longint lo;
     bit sending;
-    idle = cfg_tsel[3*32+:24];
-    send = cfg_tsel[4*32+:24];
-    hi = longint'(cfg_tsel[5*32+:20]) * 625000;
-    lo = -longint'(cfg_tsel[6*32+:20]) * 625000;
-    sending = (cbs_rem[0] > 0 && cbs_cls[0] == 3) || (cbs_rem[1] > 0 && cbs_cls[1] == 3);
+    longint credit;
+    int word;
+    word = 2 + 5 * cbs_shaper;
+    idle = cfg_tsel[(word+1)*32+:24];
+    send = cfg_tsel[(word+2)*32+:24];
+    hi = longint'(cfg_tsel[(word+3)*32+:20]) * 625000;
+    lo = -longint'(cfg_tsel[(word+4)*32+:20]) * 625000;
+    sending = (cbs_rem[0] > 0 && cbs_cls[0] == cbs_class) || (cbs_rem[1] > 0 && cbs_cls[1] == cbs_class);
+    credit = (cbs_shaper == 0) ? longint'($signed(u_tsel.u_launch.g_shaper[0].u_cbs.credit_reg))
+        : longint'($signed(u_tsel.u_launch.g_shaper[1].u_cbs.credit_reg));
     for (int ch = 0; ch < 2; ch++) if (cbs_rem[ch] > 0) cbs_rem[ch]--;
     if (cbs_on) begin
       cbs_compared++;
       cbs_cycles++;
       if (sending) cbs_charged++;
-      if (longint'($signed(u_tsel.u_launch.g_shaper[0].u_cbs.credit_reg)) != cbs_model) begin
+      if (credit != cbs_model) begin
         cbs_errors++;
-        if (cbs_errors < 5)
-          $error("cycle %0d: credit %0d, model %0d", mac_edges,
-                 $signed(u_tsel.u_launch.g_shaper[0].u_cbs.credit_reg), cbs_model);
+        if (cbs_errors < 5) $error("cycle %0d: credit %0d, model %0d", mac_edges, credit, cbs_model);
       end
       if (sending) cbs_model = (cbs_model - 4 * send < lo) ? lo : cbs_model - 4 * send;
       else cbs_model = (cbs_model + 4 * idle > hi) ? hi : cbs_model + 4 * idle;
@@ -820,4 +825,127 @@
       errors++;
       $error("the event window never filled");
     end
+  endtask
+
+  // class 1 loses its window to an express frame and is flushed, class 0 waits behind it on the
+  // preemptable channel for the next window and must start in it
+  task automatic run_flush_behind();
+    longint t0;
+    int late;
+    int worst;
+    int ids[$];
+    longint opens[$];
+    check_channel = 1;
+    tready_pct = 100;
+    start_port(1'b1, 8'b0000_0011);
+    wait_drained(20);
+    t0 = r_at(mac_edges) + 4000;
+    for (int k = 0; k < 17; k++) begin
+      plan(t0 + k * 4000, 8'hfe, `ALK_GOP_SET);
+      plan(t0 + k * 4000 + 1000, 8'hfd, `ALK_GOP_SET);
+      plan(t0 + k * 4000 + 2000, 8'hfc, `ALK_GOP_SET);
+    end
+    plan(t0 + 17 * 4000, 8'hff, `ALK_GOP_SET);
+    for (int k = 0; k < 16; k++) begin
+      longint c;
+      c = t0 + (k + 1) * 4000;
+      opens.push_back(c + 1000);
+      fork
+        begin
+          wait_replica(c - 1300);
+          build_frame(1, 64 + $urandom % 337, k % 3 == 0);
+        end
+        begin
+          wait_replica(c - 400 + 40 * k);
+          build_frame(6, 1518, 0);
+        end
+        begin
+          wait_replica(c + 400);
+          build_frame(0, 256, k % 2);
+          ids.push_back(next_id - 1);
+        end
+      join
+    end
+    wait_replica(t0 + 18 * 4000);
+    wait_drained(100);
+    late = 0;
+    worst = 0;
+    foreach (ids[k]) begin
+      longint limit;
+      limit = opens[k] + 1000 - (32 * frame_duration(256) + `ALK_TS_GUARD_FIFTHS) / 5;
+      if (!launch_r.exists(ids[k])) begin
+        late++;
+        errors++;
+        $error("round %0d: class 0 frame %0d never started", k, ids[k]);
+      end else if (launch_r[ids[k]] < opens[k] - `ALK_TS_GATE_LEAD_NS || launch_r[ids[k]] > limit) begin
+        late++;
+        errors++;
+        $error("round %0d: class 0 frame decided at %0d ns, its window is %0d to %0d ns", k,
+               launch_r[ids[k]], opens[k], limit);
+      end else if (launch_r[ids[k]] - opens[k] > worst) begin
+        worst = int'(launch_r[ids[k]] - opens[k]);
+      end
+    end
+    $display("flush_behind: %0d flushes, %0d class 0 frames outside their window, latest in window %0d ns after the opening",
+             flushes_seen, late, worst);
+    if (flushes_seen < 4) begin
+      errors++;
+      $error("only %0d flushes, the case was not reached", flushes_seen);
+    end
+  endtask
+
+  // both shapers at once: shaper 1 on class 5 checked against the model in every cycle while
+  // shaper 0 limits class 2 and class 0 fills the line
+  task automatic run_cbs_second();
+    longint start_cycle;
+    real share;
+    real expect_share;
+    real margin;
+    int class5;
+    check_channel = 1;
+    tready_pct = 100;
+    cbs_shaper = 1;
+    cbs_class = 5;
+    cfg_tsel[2*32+:32] = 32'h0000_0021;
+    cfg_tsel[3*32+:32] = 32'd2500000;
+    cfg_tsel[4*32+:32] = 32'd7500000;
+    cfg_tsel[5*32+:32] = 32'd12000;
+    cfg_tsel[6*32+:32] = 32'd12000;
+    cfg_tsel[7*32+:32] = 32'h0000_0051;
+    cfg_tsel[8*32+:32] = 32'd1500000;
+    cfg_tsel[9*32+:32] = 32'd8500000;
+    cfg_tsel[10*32+:32] = 32'd12000;
+    cfg_tsel[11*32+:32] = 32'd12000;
+    start_port(1'b0, 8'h00);
+    wait_drained(20);
+    set_cfg(1'b0, 1'b0, 8'h00);
+    for (int i = 0; i < 150; i++) build_frame(5, 64 + $urandom % 1400, (i % 10 == 0) ? 1 : 0);
+    for (int i = 0; i < 150; i++) build_frame(2, 64 + $urandom % 1400, 0);
+    for (int i = 0; i < 400; i++) build_frame(0, 64 + $urandom % 1400, 0);
+    wait_mac(1500);
+    cbs_model = longint'(cfg_tsel[10*32+:20]) * 625000;
+    start_cycle = mac_edges;
+    set_cfg(1'b1, 1'b0, 8'h00);
+    cbs_on = 1;
+    while (count_of(finished, generation) < 250) @(posedge mac_clk);
+    cbs_on = 0;
+    class5 = 0;
+    foreach (launch_cycle[id]) if (frames[id].cls == 5 && launch_cycle[id] >= start_cycle) class5++;
+    share = real'(cbs_charged) / real'(cbs_cycles);
+    expect_share = 1500000.0 / (1500000.0 + 8500000.0);
+    margin = (12000.0 + 12000.0) * 625000.0 / (4.0 * 10000000.0 * real'(cbs_cycles));
+    $display("cbs_second: %0d class 5 frames, charged %0.2f%% of %0d cycles, idle slope share %0.2f%% +- %0.2f%%",
+             class5, 100.0 * share, cbs_cycles, 100.0 * expect_share, 100.0 * margin);
+    $display("cbs_second: credit compared on %0d cycles, %0d errors, %0d launches with negative credit",
+             cbs_compared, cbs_errors, cbs_launch_neg);
+    errors += cbs_errors + cbs_launch_neg;
+    if (share < expect_share - margin || share > expect_share + margin) begin
+      errors++;
+      $error("class 5 charged share %0.4f, idle slope gives %0.4f +- %0.4f", share, expect_share, margin);
+    end
+    if (class5 < 20 || cbs_compared < 1000) begin
+      errors++;
+      $error("too few class 5 frames (%0d) or cycles (%0d) compared", class5, cbs_compared);
+    end
+    wait_drained(800);
   endtask

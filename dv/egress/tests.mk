@@ -1,6 +1,7 @@
 TESTS += egress_rate egress_mixed egress_priority egress_preempt egress_stall egress_reset egress_reset_seed2 egress_turns
 TESTS += egress_gate_open egress_gate_open_seed2 egress_guard egress_hold egress_cbs egress_flush_express
 TESTS += egress_flush_closed egress_flush_nopreempt egress_epoch egress_walker egress_walker_seed2 egress_window
+TESTS += egress_flush_behind egress_cbs_second
 egress_rate_FILES        := dv/egress/tb_egress.f
 egress_rate_TOP          := tb_egress
 egress_rate_SEED         := 1
@@ -81,3 +82,11 @@ egress_window_FILES := dv/egress/tb_egress.f
 egress_window_TOP := tb_egress
 egress_window_SEED := 22
 egress_window_ARGS := +test=window
+egress_flush_behind_FILES := dv/egress/tb_egress.f
+egress_flush_behind_TOP := tb_egress
+egress_flush_behind_SEED := 23
+egress_flush_behind_ARGS := +test=flush_behind
+egress_cbs_second_FILES := dv/egress/tb_egress.f
+egress_cbs_second_TOP := tb_egress
+egress_cbs_second_SEED := 24
+egress_cbs_second_ARGS := +test=cbs_second

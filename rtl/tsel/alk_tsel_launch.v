@@ -133,27 +133,34 @@ module alk_tsel_launch (
       && cfg_ready && gate_ready;
   assign window = fetch_count_reg - head_count_reg;
 
+  // classes flushed from the preemptable channel behind the express frames
+  reg [NC-1:0] express_block_reg;
+
   // shapers
   wire [1:0] shaper_allowed;
   wire [1:0] shaper_negative;
+  wire [1:0] shaper_on;
+  wire [CW-1:0] shaper_class[0:1];
 
   genvar s;
   generate
     for (s = 0; s < 2; s = s + 1) begin : g_shaper
       wire [SHW-1:0] shaper = shaper_cfg[s*SHW+:SHW];
-      wire [ CW-1:0] shaper_class = shaper[`ALK_TS_SH_CLASS];
+
+      assign shaper_on[s] = shaper[`ALK_TS_SH_ENABLE];
+      assign shaper_class[s] = shaper[`ALK_TS_SH_CLASS];
 
       alk_tsel_cbs u_cbs (
           .clk       (clk),
           .rst       (rst),
-          .enable    (shaper[`ALK_TS_SH_ENABLE]),
+          .enable    (shaper_on[s]),
           .idle_slope(shaper[`ALK_TS_SH_IDLE]),
           .send_slope(shaper[`ALK_TS_SH_SEND]),
           .hi_credit (shaper[`ALK_TS_SH_HI]),
           .lo_credit (shaper[`ALK_TS_SH_LO]),
-          .sending   (sending_class[shaper_class]),
-          .waiting   (waiting[shaper_class] || queued_class[shaper_class]),
-          .gate_open (gate_state[shaper_class]),
+          .sending   (sending_class[shaper_class[s]]),
+          .waiting   (waiting[shaper_class[s]] || queued_class[shaper_class[s]]),
+          .gate_open (gate_state[shaper_class[s]]),
           .allowed   (shaper_allowed[s]),
           .negative  (shaper_negative[s])
       );
@@ -167,8 +174,8 @@ module alk_tsel_launch (
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_class
       wire [3:0] behind = class_last_reg[c*4+:4] - head_count_reg;
-      wire on_0 = shaper_cfg[`ALK_TS_SH_ENABLE] && (shaper_cfg[`ALK_TS_SH_CLASS] == c);
-      wire on_1 = shaper_cfg[SHW+`ALK_TS_SH_ENABLE] && (shaper_cfg[SHW+`ALK_TS_SH_CLASS] == c);
+      wire on_0 = shaper_on[0] && (shaper_class[0] == c);
+      wire on_1 = shaper_on[1] && (shaper_class[1] == c);
 
       assign stale[c] = class_pend_reg[c] && (behind < window);
       assign known[c] = status_seen_reg && !stale[c];
@@ -213,6 +220,11 @@ module alk_tsel_launch (
           + ((queue_count_reg[ch] != 2'd0) ? {2'b0, head_duration[ch]} : {BW{1'b0}})
           + ((queue_count_reg[ch] == 2'd2) ? {2'b0, next_duration} : {BW{1'b0}});
 
+      // express frames preempt a preemptable frame on the wire, so they lengthen its channel's
+      // backlog
+      wire [BW-1:0] fetch_after = ((ch == 1) && chan_busy[1]) ? backlog[1] + backlog[0]
+          : backlog[ch];
+
       // strict priority over the classes that may send: the highest one that may have a frame
       // decides, and an unknown status makes the channel wait rather than send a lower class first
       always @(*) begin
@@ -222,10 +234,11 @@ module alk_tsel_launch (
           fit[k] = fits(
             close_valid[k],
             close_in[k*SW+:SW],
-            {1'b0, backlog[ch]} + {3'b0, duration(
+            {1'b0, fetch_after} + {3'b0, duration(
               head_len_reg[k*LW+:LW])}
           );
           candidate[k] = (class_chan_reg[k] == ch) && (wanted_chan[k] == ch)
+              && !((ch == 1) && express_block_reg[k])
               && (!shaped[k] || (credit_ok[k] && inflight_reg[k*2+:2] == 2'd0))
               && ((gate_state[k] && (fit[k] || skip[k])) || prefetch[k]);
           if (!found && candidate[k] && (!known[k] || head_valid_reg[k])) begin
@@ -253,20 +266,22 @@ module alk_tsel_launch (
         assign fail[ch]  = ready_to_go && !gate_ok && !prefetch[head_class];
       end else begin : g_preempt
         // the MAC sends express frames first, so a preemptable frame must also fit after the
-        // express frame ahead of it, and it waits while the MAC is held
-        wire [DW-1:0] express_left = chan_busy[0] ? remaining_reg[0]
-            : (start[0] ? head_duration[0] : {DW{1'b0}});
+        // express frames on the wire and fetched, and it waits while the MAC is held
         wire express_known = !chan_busy[0] || (remaining_reg[0] != {DW{1'b0}});
         wire after_express = fits(
             close_valid[head_class],
             close_in[head_class*SW+:SW],
-            {2'b0, express_left} + {2'b0, head_duration[ch]}
+            {1'b0, backlog[0]} + {3'b0, head_duration[ch]}
         ) || skip[head_class];
         wire held = tx_hold && mac_cfg[`ALK_MACCFG_PREEMPT_EN];
 
         assign start[ch] = ready_to_go && chan_head_ready[ch] && gate_ok && credit_ok[head_class]
             && express_known && after_express && !held;
-        assign fail[ch] = ready_to_go && !gate_ok && !prefetch[head_class] && !chan_busy[0];
+        // a frame that cannot end before its close after the express frames is flushed at once,
+        // not when they end, so it does not hold back a frame of another class whose window opens
+        // meanwhile
+        assign fail[ch] = ready_to_go && !prefetch[head_class]
+            && !(gate_state[head_class] && after_express);
       end
     end
   endgenerate
@@ -340,6 +355,18 @@ module alk_tsel_launch (
   end
 
   assign flush_count = flush_count_reg;
+
+  // a class flushed behind express frames is not fetched again on the preemptable channel until
+  // the express channel is idle and empty, since the fetch would only be flushed again
+  wire express_ahead = chan_busy[0] || (queue_count_reg[0] != 2'd0);
+
+  always @(posedge clk) begin
+    if (rst || !express_ahead) begin
+      express_block_reg <= {NC{1'b0}};
+    end else if (flush_go[1]) begin
+      express_block_reg[queue_class_reg[1][0]] <= 1'b1;
+    end
+  end
 
   // per class: fetch count, frames in flight and channel steering
   generate
