@@ -26,7 +26,8 @@ covers the case, or says that it does not exist yet.
        partial receive frame as errored, the output buffer gives up its fetch, and the port accepts nothing
        until both halves are out of reset.
      - ``top_reset_mac``, ``top_reset_core``, ``top_reset_leak``, ``ingress_reset_mac``, ``egress_reset``,
-       ``obuf_reset``, ``lib_port_reset``, ``csr_reset``.
+       ``obuf_reset``, ``lib_port_reset``, ``csr_reset``, ``top_gate_mac_reset`` (reset in a long closed
+       interval).
    * - 2
      - Gate lists and the reservation table are committed with a base time in the past just before a cycle
        boundary. The walkers run at different lookaheads, so one takes the boundary and another the next one,
@@ -34,7 +35,10 @@ covers the case, or says that it does not exist yet.
      - major
      - One commit register commits any set of schedules. The commit time plus a fixed commit lead is the
        current time of the 802.1Qbv rules for all of them. A commit while one is pending is refused.
-     - Not built yet (gate lists and reservation table).
+     - ``top_sched_change`` and ``top_sched_change_cut`` (reservation table and gate lists committed
+       together with a base time in the past and extension active, checked slot by slot and frame by frame),
+       ``top_sched_change_bases`` (two base times), ``list_timer``, ``walker_past_running``,
+       ``walker_calc_queue``, ``csr_commit``.
    * - 3
      - A lossless class floods 64-byte frames to all ports while two outputs are paused. Each frame takes one
        cell and up to 15 descriptors, so descriptors run out with few cells used, no PFC is sent, and the next
@@ -50,7 +54,8 @@ covers the case, or says that it does not exist yet.
      - major
      - A header-side gate table holds the previous state, last event time, current state, next event time and
        next state of each gate, and the policer picks the state in force at the frame's time stamp.
-     - Not built yet (stream gates).
+     - ``psfp_gate_change`` (frames within 100 ns of every event), ``top_psfp_gate_edges``,
+       ``top_psfp_gate_edges16``.
    * - 5
      - The master clock is stepped by 1 ms. Replicas see the step later, a loop mark in between trims them by
        the step before it is applied again, frames in the gap are stamped wrong, and hundreds of schedule
@@ -59,14 +64,17 @@ covers the case, or says that it does not exist yet.
      - A step takes effect at an absolute time one step lead after the write, where master, replicas and
        engines switch together. Each step starts an epoch, marks across it are discarded, and the lead covers
        the divider queue.
-     - Not built yet (timed steps).
+     - ``time_step`` (steps of 1 ns to 2 s both ways at plus and minus 200 ppm, replica and time stamps
+       against the ideal), ``top_resv_step`` (a step inside an open window), ``psfp_step``,
+       ``psfp_step_long``, ``egress_epoch``, ``walker_step``, ``time_calc`` (calculator queue).
    * - 6
      - The replica runs 1.5 ns slow and MAC edges fall 1.0 ns and 7.4 ns after the gate opens. The first edge
        reads a time before the gate, so the frame starts 7.4 ns late.
      - critical
      - A gate event applies at the MAC cycle nearest its time, the first whose replica time is at least the
        event time less 3.2 ns. With the replica within 1 ns a frame starts within 4.2 ns.
-     - Not built yet (gate events).
+     - ``egress_gate_open`` (worst start error against 6.4 ns), ``top_uc1_guard16`` and
+       ``top_uc1_preempt16`` (use case 1 at 16 ports), ``time_step`` (replica error).
    * - 7
      - One synchronized mark carries a whole core period (1.875 ns) of uncertainty, the entire time stamp
        tolerance.
@@ -81,7 +89,8 @@ covers the case, or says that it does not exist yet.
      - major
      - Windows are defined in slot terms, each slot taking the window in force at its first beat, and windows
        are at least 32 ns.
-     - Not built yet (reservation table).
+     - ``sched_walk_ppm_plus``, ``sched_walk_ppm_minus``, ``sched_walk_bounds`` (slots per window at 0 and
+       plus and minus 200 ppm), ``top_resv_min`` (minimum windows at the crossbar).
    * - 9
      - A learning storm where every frame carries a new source address and every address hashes to one bank
        needs three bank accesses per frame against 2.24 available.
@@ -95,13 +104,14 @@ covers the case, or says that it does not exist yet.
      - major
      - Filter fields travel from header to tail, blocked flags are flops, gate reads use the header-side
        table, and meters take one frame every two cycles.
-     - ``ingress_line_rate``, ``ingress_stream`` (filters). Gates and meters not built yet.
+     - ``ingress_line_rate``, ``ingress_stream`` (filters), ``psfp_line_rate`` and
+       ``top_psfp_line_rate`` (every frame metered at line rate, none lost), ``top_psfp_line_rate16``.
    * - 11
      - Preemption is switched while a class has frames in one channel, and its next frames overtake them on
        the other channel.
      - major
      - A class changes channel only once none of its frames is in flight in either channel.
-     - ``egress_preempt``, ``top_preempt_toggle``.
+     - ``egress_preempt``, ``top_preempt_toggle``, ``top_gate_preempt_toggle`` (with gate lists).
    * - 12
      - Two frames from one new station arrive on two ports close together, both miss and both learn, storing
        the key twice.
@@ -114,7 +124,8 @@ covers the case, or says that it does not exist yet.
      - major
      - The output buffer keeps a fetched frame until the MAC accepts its first beat. A channel flush returns
        the uncommitted frames to the heads of their class queues.
-     - ``obuf_reset`` (commit and return on port reset). The flush and its test wait for the gate lists.
+     - ``egress_flush_express``, ``egress_flush_closed``, ``egress_flush_nopreempt``, ``obuf_flush``,
+       ``top_gate_flush``, ``obuf_reset``.
    * - R2
      - A closed best-effort class fills the shared output space, so another class with an open gate loses its
        ready flag and stops.
@@ -128,20 +139,33 @@ covers the case, or says that it does not exist yet.
      - major
      - Every class is its own lane, with one reassembly context per input and class in the output buffer.
      - ``top_class_lanes`` (a short class 7 frame overtakes a long class 6 frame of the same input and
-       output), ``sched_random``, ``obuf_random``. The window test waits for the reservation table.
+       output), ``sched_random``, ``obuf_random``, ``sched_window`` and ``top_resv_before`` (a best-effort
+       first cell granted just before a window does not delay the scheduled frame).
    * - R4
      - A reset of one MAC domain clears its gate states and configuration, and nothing restores them until
        the next event or register write.
      - major
      - The configuration is sent again into the MAC domain whenever the port leaves reset, and the launcher
-       starts nothing until it has arrived and the replica is locked. The gate walker will also resend the
-       gate state in force and the events still ahead.
+       starts nothing until it has arrived and the replica is locked. The gate walker also resends the gate
+       state in force and the events still ahead.
      - ``top_reset_keeps_config``, ``csr_mac`` (configuration resent after every port reset),
-       ``egress_reset``. Gate state not built yet.
+       ``egress_reset``, ``walker_reset``, ``egress_walker``, ``top_gate_mac_reset``.
    * - R5
      - A schedule change, a short cycle or a time step just after an event leaves two events of one stream
        gate between visits of the gate engine, which the header table cannot represent.
      - major
-     - The header table holds the next three events of each gate, including config changes, cycle restarts
-       and steps, and stream-gate cycle times below 2 us are refused.
-     - Not built yet (stream gates).
+     - The header table holds the last eight events of each gate with their epochs, including config
+       changes, cycle restarts and steps, and stream-gate intervals and cycle times below 2 us are refused.
+     - ``psfp_short_cycle``, ``psfp_many_gates``, ``psfp_step``, ``top_psfp_short_gate``.
+   * - R6
+     - The pre-match ignores the per-output first-cell lock, so a reserved first cell can reach an output in
+       the slot after a best-effort first cell whose frame the ready flags do not yet show. If both take
+       from the shared pool, the later one can find no room.
+     - major
+     - A reserved first cell takes from its own class's guaranteed part, which other first cells never use.
+       The specification sets the condition under which that part always holds the reserved frame (a
+       guaranteed minimum of 32 cells plus the frames waiting for their gate, and the reserved class sent
+       to that output from its reserved input only). Outside that condition the guarantee does not hold, and
+       obuf's bound checker reports it.
+     - ``sched_window``, ``top_resv_before``, ``top_resv_burst16``. A configuration outside the condition is
+       listed as a known issue, no test drives it.

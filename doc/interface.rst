@@ -147,6 +147,43 @@ data zero). The registers are listed under Registers below. ``irq`` is a level, 
 interrupt status bit is set. ``pps`` is high while the nanoseconds field of the PTP clock is below
 500,000,000, so its rising edge marks each second.
 
+Schedules
+=========
+
+Every schedule is written in schedule time, a 64-bit count of nanoseconds since the PTP epoch (seconds times
+10\ :sup:`9` plus nanoseconds). Base times are written in that form, and cycle times, cycle time extensions,
+window durations and intervals are whole nanoseconds of 32 bits. The reservation table, the gate control list
+of each port and the 256 stream gates follow the cycle timer and list config rules of IEEE 802.1Q, 8.6.9,
+with a base time in the past and cycle time extension. A commit (``COMMIT_CTRL``) takes the master time at
+the write plus 32,768 ns as the current time of those rules for every schedule in ``COMMIT_MASK``, so
+schedules with different base times and cycle times change at the boundaries their own rules give.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Schedule
+     - Seen at the ports
+   * - Reservation table
+     - Each slot of the crossbar takes the window in force at the schedule time of its first beat at the
+       crossbar. In that slot every reserved pair whose input holds an eligible cell of the window's class set
+       is connected, with the highest such class. A reserved pair with no such cell is lent to the other
+       traffic for that slot only.
+   * - Gate control list
+     - A gate event applies in the MAC cycle whose first beat is nearest its time, the first cycle whose
+       replica time is at least the event time less 3.2 ns. A frame of a closed class does not start, and a
+       frame starts only if it ends before its class closes, unless it is preemptable, preemption is on and
+       the MAC is held. A frame waiting for its gate starts within 6.4 ns of the programmed opening.
+       ``tx_hold`` follows Set-And-Hold-MAC and Set-And-Release-MAC with the advances of the port's
+       transmission selection registers.
+   * - Stream gates
+     - A frame gets the state of its stream gate in force at its receive time stamp, in the time epoch of that
+       stamp.
+
+A time step (``STEP_CTRL``) takes effect at the master time at the write plus 32,768 ns, in the master, every
+replica and every schedule at once, and starts a new time epoch. Windows and gate events after the step fall
+where the stepped time puts them. A time set (``TIME_CTRL.SET``) takes effect about 64 core cycles after the
+write and without a lead. Windows and gates around a set are not guaranteed.
+
 Concurrent requests
 ===================
 
@@ -165,6 +202,21 @@ Concurrent requests
      - The lookup sees either the old or the new entry, never a mix of the two.
    * - A clear of a stream's blocked flag and an oversize frame of that stream
      - Order is free. The flag ends either cleared or set again by the frame.
+   * - A commit while a schedule of any earlier commit is still pending
+     - Refused (``COMMIT_STATUS.REFUSED``, ``IRQ_STATUS.COMMIT_REFUSED``). The pending change goes ahead
+       unchanged.
+   * - A table write to a schedule list (tables 4, 6 and 7) while that schedule is pending
+     - Refused with status REFUSED. The list that will become operational is not disturbed.
+   * - A step request while a step is pending, or in the cycle after a request
+     - Refused (``STEP_STATUS.REFUSED``, ``IRQ_STATUS.STEP_REFUSED``). The pending step applies unchanged.
+   * - A commit and a step whose leads overlap
+     - Both take effect. A commit made while a step is pending has its current time moved by the step, and
+       a change time that the step jumps over takes effect at the step.
+   * - A counter event and ``COUNTER_CTRL.CLEAR`` on the same counter
+     - The counter is cleared when the sweep reaches it. An event before that instant is lost with the clear,
+       and an event after it is counted.
+   * - An interrupt event and a write of one to its ``IRQ_STATUS`` bit in the same cycle
+     - The bit stays set.
 
 Resets
 ======
