@@ -42,8 +42,11 @@ Testbench
        ``+test=NAME``.
    * - Reference model
      - ``dv/model/``
-     - Frames, forwarding (VLAN, MAC table with learning, aging and static entries, link-local trap) and the
-       ideal PTP clock.
+     - Frames, forwarding (VLAN, MAC table with learning, aging and static entries, link-local trap), the
+       ideal PTP clock with timed steps, the schedule timeline (802.1Qbv list config with base time in the
+       past and extension, the window of every slot, the gate state of every MAC cycle, the earliest start of
+       every frame, credit of the shapers, joint commit) and policing (stream gates, meters, maximum SDU,
+       blocking and the per-stream counters).
    * - Top
      - ``dv/top/tb_top.sv``
      - Clocks, the DUT, interfaces, power-up reset and the watchdog.
@@ -348,38 +351,127 @@ All tests run on the 4-port build except the three whose names end in 16. Seeds 
      - Review case R4, configuration resent after a MAC reset
      - Passes
 
-The whole set takes about 510 s of simulation, run two at a time, of which the four 16-port tests take 220 s.
-
-Not covered
------------
-
-Gate control lists, the reservation table, stream gates, meters, guard band, hold and release, shapers and
-timed time steps are not built, so use cases 1, 2 and 5, review findings 2 and 4 to 8, and the time step
-part of use case 4 have no top-level test. The stream identification and filter tables (maximum SDU,
-blocking) are covered by the ingress testbench only. Strict priority between classes at an output is not
-checked at the top level, only the order within each class.
-
-The following tests are planned for the parts not built yet:
+The schedule tests check every crossbar slot against the model's window and every transmitted frame against
+the model's gate states and earliest start. The policing tests run the policing model of
+``dv/model/alk_psfp_model.svh``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Planned test
+   * - Test
      - Stimulus and checks
      - Covers
-   * - Blocked fetched frame
-     - Preemption on, classes 0 and 1 preemptable. A class 1 frame is fetched to start just before its gate
-       closes, and an express 1,518 B frame takes the line first. The class 1 frame must be flushed and
-       returned, class 0 must send in its open window, and switching preemption off must complete.
+     - Status
+   * - ``top_sched_tables``
+     - Reservation windows and gate control list entries written, read back and refused (duplicate inputs,
+       short windows and intervals, writes while pending).
+     - Table access of the schedules
+     - Passes
+   * - ``top_resv_lend``
+     - A reserved pair with an empty VOQ while best-effort traffic waits for the same output, then a scheduled
+       cell.
+     - Lending for one slot, pre-match in the next
+     - Passes
+   * - ``top_resv_early``
+     - A scheduled frame that arrives one cell time before its window.
+     - Corner case of the requirements
+     - Passes
+   * - ``top_resv_before``
+     - A best-effort first cell granted to the output in the slot before a window.
+     - Review case R6, the lock does not delay the reserved class
+     - Passes
+   * - ``top_resv_burst16``
+     - All 16 inputs burst into one output as its window opens, 16 ports.
+     - Reserved input crosses in the first slots
+     - Passes
+   * - ``top_resv_min``
+     - Minimum windows (32 ns) at plus and minus 200 ppm, every slot checked at the crossbar.
+     - Review finding 8
+     - Passes
+   * - ``top_resv_step``
+     - Steps of +300 ns, -500 ns, +2,999 ns and +1 s landing inside open windows at plus and minus 200 ppm.
+     - Review finding 5, windows follow the stepped time
+     - Passes
+   * - ``top_sched_time``
+     - Steps forward and backward under traffic at plus and minus 200 ppm, time stamps against the ideal clock.
+     - Use case 4
+     - Fails, listed in ``dv/known_failures.txt``
+   * - ``top_sched_change``
+     - Reservation table and gate lists committed together with a base time in the past and extension active,
+       checked slot by slot and frame by frame.
+     - Use case 2, review finding 2
+     - Fails, listed
+   * - ``top_sched_change_bases``
+     - Two schedules with different base times committed together.
+     - Use case 2
+     - Passes
+   * - ``top_sched_change_cut``
+     - A change that truncates the last old cycle.
+     - Use case 2
+     - Passes
+   * - ``top_uc1_guard16``, ``top_uc1_preempt16``
+     - All 16 ports at 100% best-effort load of 64 to 1,518 B frames and 2,000 scheduled frames on eight
+       streams, once with the guard band and once with preemption; start error and loss printed.
+     - Use case 1, review finding 6
+     - See ``dv/known_failures.txt``
+   * - ``top_gate_guard``
+     - A 1,518 B best-effort frame that would overlap a window, held back by the guard band, and with
+       preemption started and preempted through hold.
+     - Corner case of the requirements
+     - Passes
+   * - ``top_gate_flush``
+     - A preemptable frame whose gate closes while an express frame holds the line.
      - Review case R1
-   * - Gate state after a MAC reset
-     - A gate list with a 10 ms interval with class 0 closed. MAC domain p alone is reset 1 ms into the
-       interval. No class 0 frame may start before the interval ends, and open classes must send at once.
+     - Fails, listed
+   * - ``top_gate_mac_reset``
+     - A MAC reset of one port in the middle of a long closed interval.
      - Review case R4, gate part
-   * - Stream gate across a schedule change
-     - The old list opens a stream gate 100 ns before a config change at T that closes it. Frames stamped
-       within 100 ns either side of T must get the state in force at their stamp.
-     - Review case R5 and finding 4
+     - Passes
+   * - ``top_gate_preempt_toggle``
+     - Preemption switched on and off under traffic with gate lists.
+     - Review finding 11
+     - Passes
+   * - ``top_cbs``
+     - Two shaped classes of one port against their idle slopes.
+     - Credit-based shapers
+     - Passes
+   * - ``top_runt_storm``
+     - Runts shorter than 64 B back to back at line rate on every port between good frames.
+     - Runts dropped and counted, frames around them intact
+     - Passes
+   * - ``top_psfp_uc5``
+     - A camera stream sends oversize frames, frames outside its stream gate's open intervals and frames above
+       its rate, beside three good streams.
+     - Use case 5
+     - Passes
+   * - ``top_psfp_gate_edges``, ``top_psfp_gate_edges16``
+     - 32 gates on 32 streams, frames stamped 8 to 100 ns either side of opens and closes.
+     - Review finding 4
+     - Passes (16-port run not finished at the time of writing)
+   * - ``top_psfp_line_rate``, ``top_psfp_line_rate16``
+     - 64 B frames at line rate on every port, all metered.
+     - Review finding 10
+     - Passes
+   * - ``top_psfp_short_gate``
+     - Stream-gate intervals and cycles at the 2,000 ns minimum, and below it refused.
+     - Review case R5
+     - Passes
+   * - ``top_psfp_counters``
+     - Random traffic, then every 64-bit counter read atomically and compared with the model, cleared and
+       compared again.
+     - Counters
+     - Passes
+   * - ``top_psfp_irq``, ``top_psfp_irq_learn16``
+     - Every interrupt source set, enabled, disabled and cleared.
+     - Interrupts
+     - Passes
+
+Not covered
+-----------
+
+The stream identification and filter tables (maximum SDU, blocking) are covered at the top level only
+through the policing tests. Strict priority between classes at an output is not checked at the top level,
+only the order within each class. A backward step across a schedule change time is not modelled.
 
 Results
 =======
