@@ -53,7 +53,10 @@ set ::sources {}
 foreach list [env_list SYN_FILELISTS] {
   read_filelist $list
 }
-set options [list -top $top -parameter NUM_PORTS=$ports -empty_blackboxes]
+set options [list -top $top -empty_blackboxes]
+foreach parameter [env_list SYN_PARAMETERS] {
+  lappend options -parameter $parameter
+}
 foreach name [lsort -unique $::defines] {
   lappend options -define $name
 }
@@ -61,7 +64,7 @@ foreach dir [lsort -unique $::includes] {
   lappend options -include $dir
 }
 read_rtl {*}$options {*}[lsort -unique $::sources]
-set_reset_inputs [list rst_core mac_rst]
+set_reset_inputs [env_list SYN_RESETS]
 set_design_rules -same_polarity
 read_sdc $::env(SYN_SDC)
 
