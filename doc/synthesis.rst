@@ -53,9 +53,11 @@ decides whether a build meets its clock.
 Measured results
 ================
 
-Both builds were run with ``make synth`` on a machine of two cores, with two threads, while simulations
-shared the machine. The RTL was that of this document's revision, with every unit at its state before the
-schedule rework.
+Both builds were synthesized with the settings of ``make synth`` (libraries, constraints, file lists and
+options) on a shared machine, with every failing endpoint listed instead of the first 200. The 16-port run
+of ``make synth`` itself was stopped by the memory limit of the machine while simulations shared it, so
+its figures come from that listing. The input buffer, the MAC table and the RAM wrappers were those of
+this document's revision, and the other units were at an earlier revision.
 
 .. list-table::
    :header-rows: 1
@@ -64,26 +66,300 @@ schedule rework.
      - Cells
      - Area (um2)
      - Macros
+     - Static timing, core clock
      - Layout estimate, core clock
      - Wall time, peak memory
    * - 4 ports
-     - 536,520
-     - 326,786
+     - 544,893
+     - 328,060
      - 48 of 256x256, 18 of 256x32, 190 of 512x8, 288 register files 128x64
-     - met, 7 ps to spare
-     - 1 min 31 s, 1.7 GB
+     - missed by 137 ps, 10 endpoints
+     - missed by 30 ps
+     - 6 min 50 s, 1.7 GB
    * - 16 ports
-     - 2,524,128
-     - 1,243,033
+     - 2,522,567
+     - 1,244,378
      - 192 of 256x256, 18 of 256x32, 190 of 512x8, 1,152 register files 128x64
-     - missed by 201 ps
-     - 8 min 41 s, 6.6 GB
+     - missed by 75 ps, 449 endpoints
+     - missed by 61 ps
+     - 16 min 55 s, 7.0 GB
 
-Every MAC clock has more than 2,100 ps of slack in both builds. In the 16-port build the paths that miss
-the core clock by the estimate all run from the phase offset of port 0's time loop to the error stage of
-the other ports' loops in ``alk_time``. The static timing also shows misses on the address nets of the
-MAC table, which reach 80 macros per bank, and on the frame size of the input buffer's admission, which
-reaches 128 queue counters. The estimate meets both once they are buffered.
+Every MAC clock has more than 2,000 ps of slack in both builds. No endpoint of the MAC table or of the
+input buffer misses the core clock in static timing in either build. The paths that missed it in the
+previous run were restructured as the unit specifications describe, with these results in the 16-port
+build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Before
+     - After
+   * - MAC table, request select of a bank to the address and enables of its 78 macros
+     - -1,077 ps
+     - met, the address is registered with one copy for every eight macros
+   * - Input buffer, cell count of the admitted frame to the head flags and counters of 128 queues
+     - -983 ps
+     - met, the count is registered before the enqueue and the queue counters take it a cycle later
+
+The remaining static misses of the 16-port build lie in the register write decode of the management
+interface, in the core reset input to the receive and transmit channels, in the class space counters of
+the output buffer and in the time loop. By the layout estimate only paths of the time unit miss, in the
+16-port build from the phase offset of port 0's loop to the error stage of the other ports' loops.
+
+Units alone
+-----------
+
+The scheduler, the register block and the time unit are also synthesized each as its own top with
+``make synth-units`` (``syn/units.mk``), in the 16-port build with the macro RAMs and the libraries of
+``make synth``. ``syn/alk_unit.sdc`` puts the core clock of 1,875 ps on ``clk_core`` (``clk`` on the
+scheduler) and a clock of 6,400 ps on every ``mac_clk`` input, each asynchronous to all the others. Every
+other input and output is timed against the core clock, with a fifth of the period taken outside the unit.
+
+The policer, transmission selection and the transmit port are synthesized the same way. Transmission
+selection and the transmit port exist once per port, so they are built without ``NUM_PORTS``, and each has
+a single ``mac_clk`` input. Their ports in the MAC domain, listed per unit in ``syn/units.mk``, are timed
+against ``mac_clk``, again with a fifth of its period outside the unit, and the reset inputs of each unit
+are named there as well. The policer's run before already kept its octet budgets in a RAM, without which it
+does not synthesize.
+
+The runs before took the RTL before the changes below, and the runs after took the RTL of this revision,
+with those paths pipelined or restructured. All ran with four threads on a shared machine. Slacks are the
+worst static slack of the netlist, in ps, with the number of failing endpoints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells, registers, area (um2), after
+     - Core clock, before
+     - Core clock, after
+     - MAC clocks, before
+     - MAC clocks, after
+     - Layout estimate, after
+   * - ``alk_sched``
+     - 93,101, 12,409, 21,197
+     - -188 (31)
+     - -265 (30), all in the list timer
+     - none
+     - none
+     - missed by 4 ps, in the list timer
+   * - ``alk_csr``
+     - 136,819, 30,330, 35,499
+     - -589 (412)
+     - +58 (0)
+     - above +5,900
+     - above +5,900
+     - met, 2 ps to spare
+   * - ``alk_time``
+     - 445,546, 123,872, 66,392
+     - -348 (89)
+     - +60 (0)
+     - -330 (61)
+     - +236 (0)
+     - met, 58 ps to spare
+   * - ``alk_sched``, list timer changed
+     - 93,426, 12,701, 21,292
+     - -265 (30)
+     - +65 (0)
+     - none
+     - none
+     - met, 62 ps to spare
+   * - ``alk_psfp``
+     - 176,415, 44,897, 65,319
+     - -423 (734)
+     - -339 (688)
+     - none
+     - none
+     - missed by 114 ps, in a step search add
+   * - ``alk_tsel``
+     - 52,019, 11,045, 8,494
+     - -163 (6)
+     - +103 (0)
+     - +145 (0)
+     - +66 (0)
+     - met, 46 ps to spare
+   * - ``alk_port_tx``
+     - 21,684, 5,930, 3,160
+     - +517 (0)
+     - +517 (0)
+     - +3,349 (0)
+     - +3,349 (0)
+     - met, 259 ps to spare
+
+The paths that missed, the cause and the change. The slack before is that of the first run, or, for a path
+that first missed in a later run, of that run. A miss by far makes synthesis relax the whole clock, so the
+slacks of later runs differ from the first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Cause
+     - Change
+     - Before
+     - After
+   * - ``alk_time`` step request to the offset magnitude
+     - 64-bit negation of the request port in the request cycle
+     - negated after the request, in two 32-bit halves
+     - -348
+     - met
+   * - ``alk_time`` replica fraction to the shadow seconds (MAC clock)
+     - four chained adds in the cycle that adds the offset
+     - seconds of the offset added a MAC cycle later, wrap count registered
+     - -330
+     - met
+   * - ``alk_time`` loop phase offset to every port's error stage
+     - one offset register, merged across the 16 loops, and a three-term add after its long wires
+     - a kept copy of the offset terms in every loop, added in stage 2
+     - -296 by the estimate, second run
+     - met
+   * - ``alk_time`` increment to the master ns
+     - 33-bit add and 33-bit wrap subtraction in one cycle
+     - 8-bit add beside a 24-bit increment, wrap from a compare with the last 1024-ns block of the second
+     - -168
+     - met
+   * - ``alk_time`` increment to the master registers through ``step_apply``
+     - reach test of the step after the advance, then a select of every master register
+     - reach test made a cycle ahead for both values of the fraction carry
+     - -121, fourth run
+     - met
+   * - ``alk_time`` calculator remainder
+     - three 35-bit trial subtractions and a select per radix-4 step
+     - trial subtractions split at bit 17, upper half formed for both borrows
+     - -116
+     - met
+   * - ``alk_time`` MAC increment products
+     - 4-bit by 30-bit multiply behind the byte select
+     - product of each half byte taken from the sixteen multiples
+     - -16
+     - met
+   * - ``alk_time`` loop seconds of the load value
+     - 48-bit increment behind the wrap select
+     - seconds plus one formed in two halves in stages 2 and 3
+     - -82
+     - met
+   * - ``alk_csr`` stream counter address to its 48 register files
+     - read and write address nets of 48 macros driven from the update pipeline
+     - RAM input registers with a copy per eight macros, one more forwarding stage
+     - -589
+     - met
+   * - ``alk_csr`` counter base choice and add
+     - five-way forward select, 33-bit add, then a 32-bit increment and the macro data nets
+     - one-hot select registered in stage 1, each lane added in parts of 16, 24 and 24 bits
+     - -40
+     - met
+   * - ``alk_sched`` walker step offset
+     - 32-bit adds of the step offset in one phase each
+     - step offset added in 16-bit quarters over four phases
+     - -46
+     - met
+   * - ``alk_sched`` table bank to the RAM address of a bank
+     - bank compare in front of the address net of 30 macros
+     - bank decoded into a registered flag per bank in the check cycle
+     - -24
+     - met
+   * - ``alk_sched`` walker window end
+     - high half plus carry on an adder shared between walker states
+     - high half plus one formed in the read state
+     - -2
+     - met
+   * - List timer view time from ``step_offset`` (scheduler and transmission selection)
+     - offset from the input added in the last two stages, behind the select of the step
+     - offset registered, stepped view formed beside the plain one in 16-bit parts with and without a
+       carry, the last stage only selects
+     - -265
+     - met
+   * - List timer admin span of the change time
+     - 33-bit add of cycle time and extension in one cycle
+     - two 16-bit halves with a registered carry
+     - -71
+     - met
+   * - List timer adders of the change and sequence stages
+     - subtrahend inverted behind the issue register, upper half added with the carry in the result stage
+     - subtrahend issued inverted, 16-bit parts with and without a carry, a chain of selects in the
+       result stage
+     - -42
+     - met
+   * - ``alk_tsel`` walker view time
+     - select by epoch between two upper halves that still add their carry
+     - 16-bit parts with and without a carry, the last stage only selects
+     - -10
+     - met
+   * - ``alk_psfp`` octet budgets of the gate stage
+     - 256 x 32 array of flops, which synthesis refuses as a memory over 4,096 bits
+     - RAM through the wrapper, written from the register behind the gate stage, two writes forwarded
+     - no netlist
+     - met
+   * - ``alk_psfp`` octets left, budget interval counts and gate flags
+     - forward select, compare and subtract in series, then the 256 interval counts and flags
+     - every source reduced before the select, counts and flags written from the register of the next
+       stage and forwarded to the frames behind
+     - -85, ninth run
+     - met
+   * - ``alk_psfp`` meter time from ``sched_now``
+     - three-term 16-bit difference, 33-bit add and the word carry behind the input
+     - value to subtract formed a cycle ahead, 16-bit add, carry corrected by a compare beside it
+     - -253
+     - met
+   * - ``alk_psfp`` meter products
+     - 16 by 16 bit products from registers that feed eight products
+     - 8 by 16 bit parts from a copy of the operands per product, joined with the clamp a stage later
+     - -204
+     - -73
+   * - ``alk_psfp`` step instant from ``step_at`` and ``step_offset``
+     - 33-bit add of two inputs
+     - inputs registered, 16-bit parts added apart, their carries taken in during the scan
+     - -229
+     - met
+   * - ``alk_psfp`` commit change time from the calculator answer
+     - compare and add of the answer in its own cycle
+     - answer registered, one more state per gate
+     - -211
+     - met
+   * - ``alk_psfp`` horizons from ``sched_now``
+     - input added behind the select of the applied step
+     - time registered, both sums formed, the select delayed alike
+     - -208
+     - -111
+   * - ``alk_psfp`` header lookup of the slot head
+     - 256-way read of the heads by the gate that also drives the slot RAM addresses
+     - read in two steps of 16, from four kept copies of the gate
+     - -350
+     - met
+   * - ``alk_psfp`` join of tails and header results
+     - head meter looked up among the 256 busy flags, then the arbiter
+     - head meter compared with the 12 meters in the meter pipeline
+     - -47, sixth run
+     - -157
+
+The misses left in the scheduler build are in the list timer of the library, which the scheduler
+instantiates: the view time from ``step_offset`` (-265 static, -4 by the estimate), the admin span of the
+change time (-71) and the adds of the change and sequence stages (-42 to -10). The iSLIP matcher has 137 ps
+of static slack, the walker 165 ps and the reservation table 100 ps. Two paths that missed in the first run
+met later without a change once the clock was no longer relaxed: the fraction carry of the master clock
+(-125) and the write address of the register block to its configuration registers (-22). The latter missed
+by 43 ps in one intermediate run of the register block, whose estimate meets by 2 ps, so its static slack
+moves by some tens of ps with any change of the netlist.
+
+The list timer paths were then restructured as listed above, and the scheduler meets the core clock with
+65 ps of static slack. Transmission selection meets both clocks. Its MAC clock runs the launcher's
+guard band, from the replica time through the distance to the next close to the launch decision, in about
+3.8 ns. Its static slack moved between -68 and +274 ps across runs with small changes elsewhere in the
+unit, with a fifth of the 6,400 ps period taken on each side. The credit-based shapers are not among the
+200 latest MAC paths, which end at +533 ps.
+
+The policer does not meet the core clock by static timing. Its worst misses are the address nets of the
+gate engine's RAMs (the pool of 36 macros, the walk, the interval sums and the slot heads), from the init
+sweep flag and the step search, at -339 ps. Each net reaches many macro pins. The change that removes them
+is the input stage of the RAM wrapper, which delays every read of the gate walk by a cycle and moves its
+write back onto the cycles of the visits, and it was not made. The other misses are 32-bit adds of the gate
+walk, the step search and the horizons, the meter products and sums, and the join. Synthesis builds many of
+them as ripple chains of full adders, and shares one such chain between the limit and the compare of the
+step search. Their slack moves by up to 150 ps between runs whose RTL differs elsewhere (the join, unchanged
+over its last four runs, was met twice and missed by 157 ps at worst), so the figures of the last run above
+are one sample. By the estimate the policer missed by 154 ps before, on the meter time from ``step_offset``,
+and by 17 to 114 ps in the last four runs, each time on a 32-bit add of the gate engine.
 
 Continuous integration
 ======================

@@ -17,6 +17,21 @@ for {set p 0} {$p < [llength $mac_ports]} {incr p} {
   create_clock -name mac_clk_$p -period $mac_period [get_ports "mac_clk\[$p\]"]
   lappend mac_groups -group mac_clk_$p
 }
+
+# a unit of one port has a single MAC clock, and the build names the ports of its domain
+set domain_names {}
+if {[llength $mac_ports] == 0 && [llength [get_ports -quiet mac_clk]] == 1} {
+  set mac_ports [get_ports mac_clk]
+  create_clock -name mac_clk -period $mac_period $mac_ports
+  lappend mac_groups -group mac_clk
+  if {[info exists ::env(SYN_MAC_PORTS)]} {
+    foreach name [split [string trim $::env(SYN_MAC_PORTS)]] {
+      foreach port [get_ports -quiet $name] {
+        lappend domain_names [get_full_name $port]
+      }
+    }
+  }
+}
 if {[llength $mac_groups] > 0} {
   set_clock_groups -asynchronous -group clk_core {*}$mac_groups
 }
@@ -27,15 +42,35 @@ foreach port $mac_ports {
   lappend clock_names [get_full_name $port]
 }
 set inputs {}
+set mac_inputs {}
 foreach port [all_inputs] {
-  if {[lsearch -exact $clock_names [get_full_name $port]] < 0} {
+  set name [get_full_name $port]
+  if {[lsearch -exact $domain_names $name] >= 0} {
+    lappend mac_inputs $port
+  } elseif {[lsearch -exact $clock_names $name] < 0} {
     lappend inputs $port
+  }
+}
+set outputs {}
+set mac_outputs {}
+foreach port [all_outputs] {
+  if {[lsearch -exact $domain_names [get_full_name $port]] >= 0} {
+    lappend mac_outputs $port
+  } else {
+    lappend outputs $port
   }
 }
 set core_delay [expr {$io_share * $core_period}]
 set_input_delay -max $core_delay -clock clk_core $inputs
 set_input_delay -min 0 -clock clk_core $inputs
-set_output_delay -max $core_delay -clock clk_core [all_outputs]
-set_output_delay -min 0 -clock clk_core [all_outputs]
+set_output_delay -max $core_delay -clock clk_core $outputs
+set_output_delay -min 0 -clock clk_core $outputs
+if {[llength $domain_names] > 0} {
+  set mac_delay [expr {$io_share * $mac_period}]
+  set_input_delay -max $mac_delay -clock mac_clk $mac_inputs
+  set_input_delay -min 0 -clock mac_clk $mac_inputs
+  set_output_delay -max $mac_delay -clock mac_clk $mac_outputs
+  set_output_delay -min 0 -clock mac_clk $mac_outputs
+}
 
 set_max_fanout 24 [current_design]

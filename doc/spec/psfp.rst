@@ -354,8 +354,8 @@ Header table and walk
 
 One engine visits the 256 gates in turn, one every two cycles, so it comes back to a gate every 960 ns.
 At each visit it writes at most one event of the gate (time, epoch, gate state, IPV, octet maximum) into
-the gate's header table, as soon as the event lies no further than 4,096 ns ahead of ``sched_now``. The
-header table keeps the last eight events of every gate. The header phase takes the newest event at or
+the gate's header table, as soon as the event lies no further than 4,096 ns ahead of ``sched_now`` as it
+was three cycles before. The header table keeps the last eight events of every gate. The header phase takes the newest event at or
 before the frame's stamp (the oldest if all are later). An event of the stamp's epoch is at or before it
 when its time is at or before ``TSNS``. An event of the next epoch (stamp epoch plus one, modulo 16) was
 written ahead of a step and lies after the stamp, and an event of any other epoch lies before it. A frame must reach the header phase within 1 us of its
@@ -371,8 +371,10 @@ Every event starts a new interval of its gate. A frame that reaches an open gate
 octet maximum passes only while the octets of the frames passed in the same interval, its own included, do
 not exceed the maximum. A frame that finds the gate closed is dropped and, with ``INV_RX_EN``, sets
 ``INV_RX``. A frame dropped for the octet budget sets ``OCTETS`` when ``OCTETS_EN`` is set. While either
-flag is set every frame that reaches the gate is dropped. Software clears a flag by writing word 1 with the
-flag's bit set. The enables act from their write, not from a commit. The interval is recognized by an 8-bit
+flag is set every frame that reaches the gate is dropped. A flag is written in the cycle after the frame
+that sets it, and the next frame of the gate already finds the gate closed. Software clears a flag by
+writing word 1 with the flag's bit set. A clearing write in the cycle of the frame or in the next one loses
+to the frame. The enables act from their write, not from a commit. The interval is recognized by an 8-bit
 event count kept with the budget. Each event of a gate retires the gate's stored budget when the stored
 count equals the event's own, so an interval 256 events later always starts with a full budget.
 
@@ -494,8 +496,15 @@ RAM accesses
      - single
      - none
      - sum walk 267 writes, step search 267 reads, never together
+   * - Octets left of the interval budgets, 256 x 32
+     - one read, one write
+     - 1 read and 1 write per frame at a gate with an octet maximum
+     - 533 on each port
 
-Octet budgets, status flags and blocked flags are flops.
+The octets left and the interval counts of the budgets are written a cycle after the gate stage, from its
+output register, and the gate stage takes both from the two writes that its read missed. An event that
+retires a budget still on its way keeps it from being stored. The interval counts, status flags and blocked
+flags are flops.
 
 Tables 4, 5 and 8
 =================

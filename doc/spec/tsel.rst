@@ -455,28 +455,18 @@ epoch and after a reset, time order within an epoch at the ring input and output
      - pass
    * - ``walker_past_running``
      - running list with extension, then a new list with its base in the past
-     - fails, see below
+     - pass
    * - ``walker_calc_queue``
      - commit while every list runs and the calculator queue is at its worst (20.5 us)
-     - fails, see below
+     - pass
 
 Known limitations
 -----------------
 
-* The list timer misses a change when the cycle in progress at the commit's CurrentTime also contains
-  ConfigChangeTime. That cycle is not cut, the next one starts after the change time, and the old list runs
-  on (``walker_past_running``).
-* The list timer hands over no cycle while it waits for the calculator after a commit or a step. With
-  a short queue the events of a running list are then sent later than 2 us ahead (1,362 ns in
-  ``walker_ext``). With the worst queue of 20.5 us the walk falls behind by about 18 us and events are sent
-  after their time (``walker_calc_queue``).
 * After a step the cycle cut at the step instant is short and the next one is prepared only when it is
   handed over, so events just after a step are sent at least 1.5 us ahead instead of 1.9 us.
 * After a port reset the head of the ring can lag the schedule by a few cycles, so the event after the
   resent NOW can already be up to 16 ns in the past. The launcher applies it at once.
-* The full-chip lint and structural check were not run with the walker, because ``rtl/tsel/tsel.f`` does not
-  yet list ``alk_tsel_walker_exec.v`` and ``alk_tsel_walker_ring.v``. Verilator ``-Wall``, slang and the
-  structural check pass on the walker and the list timer alone.
 
 Gate events
 ===========

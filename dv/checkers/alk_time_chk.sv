@@ -267,8 +267,16 @@ module alk_time_step_chk (
     input logic step_apply,
     input logic set_apply,
     input logic [3:0] step_epoch,
-    input logic [63:0] step_at
+    input logic [63:0] step_at,
+    input logic step_ready,
+    input logic [17:0] remain_after
 );
+
+  // the reach of step_at is decided a cycle ahead; it must match the direct test of the cycle
+  a_reach_ahead :
+  assert property (@(posedge clk) disable iff (rst)
+      step_ready |-> step_apply == (remain_after[17] || remain_after == 18'd0))
+  else $error("step apply differs from the reach of step_at in its cycle");
 
   a_apply_while_pending :
   assert property (@(posedge clk) disable iff (rst) step_apply |-> step_pending)

@@ -132,6 +132,7 @@ module alk_list_timer_change #(
   reg  [   CW-1:0] admin_cycle_reg;
   reg  [   CW-1:0] admin_ext_reg;
   reg  [     CW:0] admin_span_reg;
+  reg  [     16:0] span_low_reg;
   reg  [LEN_W-1:0] admin_len_reg;
   reg              admin_enable_reg;
 
@@ -259,7 +260,15 @@ module alk_list_timer_change #(
       commit_shift_reg  <= step_pending && (sched_epoch != step_epoch);
       commit_epoch_reg  <= (step_pending && (sched_epoch != step_epoch)) ? step_epoch : sched_epoch;
     end
-    admin_span_reg <= {1'b0, admin_cycle_reg} + {1'b0, admin_ext_reg};
+  end
+
+  // span in two halves with a registered carry, ready long before the change can use it
+  always @(posedge clk) begin
+    span_low_reg   <= {1'b0, admin_cycle_reg[15:0]} + {1'b0, admin_ext_reg[15:0]};
+    admin_span_reg <= {
+      {1'b0, admin_cycle_reg[CW-1:16]} + {1'b0, admin_ext_reg[CW-1:16]} + {16'd0, span_low_reg[16]},
+      span_low_reg[15:0]
+    };
   end
 
   always @(posedge clk) begin
@@ -399,7 +408,7 @@ module alk_list_timer_change #(
           if (!add_busy) begin
             add_issue_reg <= 1'b1;
             add_a_reg     <= change_time_reg;
-            add_b_reg     <= view_time;
+            add_b_reg     <= ~view_time;
             add_sub_reg   <= 1'b1;
             add_dest_reg  <= DEST_R0;
             lock_req_reg  <= 1'b1;
@@ -411,7 +420,7 @@ module alk_list_timer_change #(
           if (lock_grant) begin
             add_issue_reg <= 1'b1;
             add_a_reg     <= cur_end;
-            add_b_reg     <= change_time_reg;
+            add_b_reg     <= ~change_time_reg;
             add_sub_reg   <= 1'b1;
             add_dest_reg  <= DEST_R1;
             state_reg     <= ST_COMMIT_END;
@@ -451,7 +460,7 @@ module alk_list_timer_change #(
           if (lock_grant) begin
             add_issue_reg <= 1'b1;
             add_a_reg     <= cur_end;
-            add_b_reg     <= step_at;
+            add_b_reg     <= ~step_at;
             add_sub_reg   <= 1'b1;
             add_dest_reg  <= DEST_R1;
             state_reg     <= ST_STEP_OP;
@@ -461,7 +470,7 @@ module alk_list_timer_change #(
         ST_STEP_OP: begin
           add_issue_reg <= 1'b1;
           add_a_reg     <= step_at;
-          add_b_reg     <= change_time_reg;
+          add_b_reg     <= ~change_time_reg;
           add_sub_reg   <= 1'b1;
           add_dest_reg  <= DEST_R2;
           state_reg     <= ST_STEP_CUT;
@@ -471,7 +480,7 @@ module alk_list_timer_change #(
           if (!add_busy) begin
             add_issue_reg <= 1'b1;
             add_a_reg     <= post_from_reg;
-            add_b_reg     <= change_time_reg;
+            add_b_reg     <= ~change_time_reg;
             add_sub_reg   <= 1'b1;
             add_dest_reg  <= DEST_R3;
             act_drop_reg  <= 1'b1;
@@ -497,7 +506,7 @@ module alk_list_timer_change #(
             end
             add_issue_reg <= 1'b1;
             add_a_reg     <= view_time;
-            add_b_reg     <= change_time_reg;
+            add_b_reg     <= ~change_time_reg;
             add_sub_reg   <= 1'b1;
             add_dest_reg  <= DEST_R3;
             state_reg     <= ST_STEP_SELECT;

@@ -420,22 +420,22 @@ module alk_list_timer_seq #(
           case (count_reg)
             3'd0: begin
               add_a_reg    <= change_time;
-              add_b_reg    <= prep_start_reg;
+              add_b_reg    <= ~prep_start_reg;
               add_dest_reg <= DEST_R0;
             end
             3'd1: begin
               add_a_reg    <= step_at;
-              add_b_reg    <= prep_start_reg;
+              add_b_reg    <= ~prep_start_reg;
               add_dest_reg <= DEST_R1;
             end
             3'd2: begin
               add_a_reg    <= prep_base_reg;
-              add_b_reg    <= prep_start_reg;
+              add_b_reg    <= ~prep_start_reg;
               add_dest_reg <= DEST_R2;
             end
             3'd3: begin
               add_a_reg    <= prep_start_reg;
-              add_b_reg    <= current_time;
+              add_b_reg    <= ~current_time;
               add_dest_reg <= DEST_R3;
             end
             default: begin

@@ -96,6 +96,7 @@ module alk_psfp #(
   wire [    FILTER_W-1:0] filter_rdata;
   wire                    look_valid;
   wire [          GW-1:0] look_gate;
+  wire [        4*GW-1:0] look_gate_copies;
   wire [            63:0] look_time;
   wire [`ALK_EPOCH_W-1:0] look_epoch;
   wire [  `ALK_SGS_W-1:0] look_state;
@@ -130,6 +131,7 @@ module alk_psfp #(
       .filter_rdata    (filter_rdata),
       .look_valid      (look_valid),
       .look_gate       (look_gate),
+      .look_gate_copies(look_gate_copies),
       .look_time       (look_time),
       .look_epoch      (look_epoch),
       .look_state      (look_state),
@@ -138,30 +140,32 @@ module alk_psfp #(
   );
 
   // tail phase
-  wire [       HANDLE_W-1:0] tbl_blocked_index;
-  wire                       tbl_blocked_value;
-  wire                       tbl_blocked_we;
-  wire                       tbl_blocked_wvalue;
-  wire                       meter_grant_ok;
-  wire [`ALK_MTR_METERS-1:0] meter_busy;
-  wire                       meter_frame_valid;
-  wire                       meter_frame_metered;
-  wire [             MW-1:0] meter_frame_meter;
-  wire [     `ALK_LEN_W-1:0] meter_frame_len;
-  wire                       meter_frame_dei;
-  wire                       meter_reach;
-  wire [                1:0] meter_color;
-  wire                       meter_drop_yellow;
-  wire [  `ALK_SG_GATES-1:0] gate_inv_rx_en;
-  wire [  `ALK_SG_GATES-1:0] gate_octets_en;
-  wire [  `ALK_SG_GATES-1:0] gate_inv_rx_flag;
-  wire [  `ALK_SG_GATES-1:0] gate_octets_flag;
-  wire                       gate_set_inv_rx;
-  wire                       gate_set_octets;
-  wire [             GW-1:0] gate_set_gate;
-  wire                       gate_event_valid;
-  wire [             GW-1:0] gate_event_gate;
-  wire [  `ALK_SG_SEQ_W-1:0] gate_event_seq;
+  wire [         HANDLE_W-1:0] tbl_blocked_index;
+  wire                         tbl_blocked_value;
+  wire                         tbl_blocked_we;
+  wire                         tbl_blocked_wvalue;
+  wire                         meter_grant_ok;
+  wire [  `ALK_MTR_METERS-1:0] meter_busy;
+  wire [   `ALK_MTR_DEPTH-1:0] meter_stage_metered;
+  wire [`ALK_MTR_DEPTH*MW-1:0] meter_stage_meters;
+  wire                         meter_frame_valid;
+  wire                         meter_frame_metered;
+  wire [               MW-1:0] meter_frame_meter;
+  wire [       `ALK_LEN_W-1:0] meter_frame_len;
+  wire                         meter_frame_dei;
+  wire                         meter_reach;
+  wire [                  1:0] meter_color;
+  wire                         meter_drop_yellow;
+  wire [    `ALK_SG_GATES-1:0] gate_inv_rx_en;
+  wire [    `ALK_SG_GATES-1:0] gate_octets_en;
+  wire [    `ALK_SG_GATES-1:0] gate_inv_rx_flag;
+  wire [    `ALK_SG_GATES-1:0] gate_octets_flag;
+  wire                         gate_set_inv_rx;
+  wire                         gate_set_octets;
+  wire [               GW-1:0] gate_set_gate;
+  wire                         gate_event_valid;
+  wire [               GW-1:0] gate_event_gate;
+  wire [    `ALK_SG_SEQ_W-1:0] gate_event_seq;
 
   alk_psfp_tail #(
       .NUM_PORTS(NUM_PORTS)
@@ -188,6 +192,8 @@ module alk_psfp #(
       .blocked_wvalue     (tbl_blocked_wvalue),
       .meter_grant_ok     (meter_grant_ok),
       .meter_busy         (meter_busy),
+      .meter_stage_metered(meter_stage_metered),
+      .meter_stage_meters (meter_stage_meters),
       .meter_frame_valid  (meter_frame_valid),
       .meter_frame_metered(meter_frame_metered),
       .meter_frame_meter  (meter_frame_meter),
@@ -224,6 +230,8 @@ module alk_psfp #(
       .step_offset_lo   (step_offset[15:0]),
       .grant_ok         (meter_grant_ok),
       .busy             (meter_busy),
+      .stage_metered    (meter_stage_metered),
+      .stage_meters     (meter_stage_meters),
       .frame_valid      (meter_frame_valid),
       .frame_metered    (meter_frame_metered),
       .frame_meter      (meter_frame_meter),
@@ -276,6 +284,7 @@ module alk_psfp #(
       .evt_change_error(evt_change_error),
       .look_valid      (look_valid),
       .look_gate       (look_gate),
+      .look_gate_copies(look_gate_copies),
       .look_time       (look_time),
       .look_epoch      (look_epoch),
       .look_state      (look_state),

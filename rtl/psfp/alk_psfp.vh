@@ -16,6 +16,7 @@
 `define ALK_SG_SUM_W        44
 `define ALK_MTR_METERS      256
 `define ALK_MTR_W           8
+`define ALK_MTR_DEPTH       12
 
 // stream gate list entry, table 4, index 0 to 2047
 `define ALK_SGE_OPEN        0

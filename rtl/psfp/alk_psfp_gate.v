@@ -27,6 +27,7 @@ module alk_psfp_gate (
     output wire                        evt_change_error,
     input  wire                        look_valid,
     input  wire [  `ALK_SG_GATE_W-1:0] look_gate,
+    input  wire [4*`ALK_SG_GATE_W-1:0] look_gate_copies,
     input  wire [                63:0] look_time,
     input  wire [    `ALK_EPOCH_W-1:0] look_epoch,
     output wire [      `ALK_SGS_W-1:0] look_state,
@@ -117,29 +118,41 @@ module alk_psfp_gate (
 
   // horizons: events up to the time plus the lookahead are written; gates on their stepped walk
   // see the new time, which until the step is the time plus the offset
-  reg  [63:0] new_addend_reg;
-  reg  [32:0] horizon_lo_reg;
-  reg  [31:0] horizon_hi_reg;
-  reg  [63:0] horizon_reg;
-  reg  [32:0] horizon_new_lo_reg;
-  reg  [31:0] horizon_new_hi_reg;
-  reg  [63:0] horizon_new_reg;
-  reg  [32:0] addend_lo_reg;
-  reg  [31:0] offset_hi_reg;
-  wire [63:0] addend = step_applied_reg ? LOOKAHEAD : new_addend_reg;
+  reg [63:0] new_addend_reg;
+  reg [32:0] horizon_lo_reg;
+  reg [31:0] horizon_hi_reg;
+  reg [63:0] horizon_reg;
+  reg [32:0] horizon_new_lo_reg;
+  reg [31:0] horizon_new_hi_reg;
+  reg [63:0] horizon_new_reg;
+  reg [32:0] addend_lo_reg;
+  reg [31:0] offset_hi_reg;
+  reg [63:0] now_reg;
+  reg        applied_reg;
+  reg        applied_late_reg;
 
+  // The time is taken through a register before its adds, so both horizons run a cycle later,
+  // and the flag of the applied step is delayed alike. The stepped sum is formed beside the
+  // plain one and the flag picks one of them, to keep its fan-out out of the adders.
   always @(posedge clk) begin
+    now_reg <= sched_now;
     addend_lo_reg <= {1'b0, step_offset[31:0]} + {1'b0, LOOKAHEAD[31:0]};
     offset_hi_reg <= step_offset[63:32];
     new_addend_reg <= {offset_hi_reg + {31'd0, addend_lo_reg[32]}, addend_lo_reg[31:0]};
-    horizon_lo_reg <= {1'b0, sched_now[31:0]} + {1'b0, LOOKAHEAD[31:0]};
-    horizon_hi_reg <= sched_now[63:32];
+    horizon_lo_reg <= {1'b0, now_reg[31:0]} + {1'b0, LOOKAHEAD[31:0]};
+    horizon_hi_reg <= now_reg[63:32];
     horizon_reg <= {horizon_hi_reg + {31'd0, horizon_lo_reg[32]}, horizon_lo_reg[31:0]};
-    horizon_new_lo_reg <= {1'b0, sched_now[31:0]} + {1'b0, addend[31:0]};
-    horizon_new_hi_reg <= sched_now[63:32] + addend[63:32];
-    horizon_new_reg <= {
-      horizon_new_hi_reg + {31'd0, horizon_new_lo_reg[32]}, horizon_new_lo_reg[31:0]
-    };
+    horizon_new_lo_reg <= {1'b0, now_reg[31:0]} + {1'b0, new_addend_reg[31:0]};
+    horizon_new_hi_reg <= now_reg[63:32] + new_addend_reg[63:32];
+    applied_reg <= step_applied_reg;
+    applied_late_reg <= applied_reg;
+    if (applied_late_reg) begin
+      horizon_new_reg <= {horizon_hi_reg + {31'd0, horizon_lo_reg[32]}, horizon_lo_reg[31:0]};
+    end else begin
+      horizon_new_reg <= {
+        horizon_new_hi_reg + {31'd0, horizon_new_lo_reg[32]}, horizon_new_lo_reg[31:0]
+      };
+    end
   end
 
   // ram ports
@@ -225,6 +238,7 @@ module alk_psfp_gate (
       .write_slot  (out_slot),
       .look_valid  (look_valid),
       .look_gate   (look_gate),
+      .look_copies (look_gate_copies),
       .look_time   (look_time),
       .look_epoch  (look_epoch),
       .look_state  (look_state)

@@ -42,6 +42,7 @@ module alk_psfp_gate_commit (
   localparam [3:0] C_SUM = 4'd6;
   localparam [3:0] C_WRITE = 4'd7;
   localparam [3:0] C_NEXT = 4'd8;
+  localparam [3:0] C_START = 4'd9;
 
   reg [3:0] state_reg;
   reg [GN-1:0] commit_set_reg;
@@ -52,6 +53,7 @@ module alk_psfp_gate_commit (
   reg [63:0] start_reg;
   reg future_reg;
   reg [32:0] sum_lo_reg;
+  reg [31:0] start_hi_inc_reg;
   reg same_reg;
   reg [63:0] change_reg;
   reg error_reg;
@@ -101,8 +103,11 @@ module alk_psfp_gate_commit (
         end
         C_RESP: begin
           if (calc_resp) begin
-            state_reg <= C_SUM;
+            state_reg <= C_START;
           end
+        end
+        C_START: begin
+          state_reg <= C_SUM;
         end
         C_SUM: begin
           state_reg <= C_WRITE;
@@ -121,6 +126,7 @@ module alk_psfp_gate_commit (
   end
 
   // change time: base in the future, the start of the cycle in progress if it is now, else the next
+  // The answer of the calculator is registered before it is compared and added.
   always @(posedge clk) begin
     if (take) begin
       commit_time_reg <= commit_time;
@@ -133,14 +139,17 @@ module alk_psfp_gate_commit (
     if (state_reg == C_RESP) begin
       start_reg  <= calc_start;
       future_reg <= calc_future;
-      same_reg   <= calc_start == commit_time_reg;
-      sum_lo_reg <= {1'b0, calc_start[31:0]} + {1'b0, cycle_reg};
+    end
+    if (state_reg == C_START) begin
+      same_reg         <= start_reg == commit_time_reg;
+      sum_lo_reg       <= {1'b0, start_reg[31:0]} + {1'b0, cycle_reg};
+      start_hi_inc_reg <= start_reg[63:32] + 32'd1;
     end
     if (state_reg == C_SUM) begin
       if (future_reg || same_reg) begin
         change_reg <= start_reg;
       end else begin
-        change_reg <= {start_reg[63:32] + {31'd0, sum_lo_reg[32]}, sum_lo_reg[31:0]};
+        change_reg <= {sum_lo_reg[32] ? start_hi_inc_reg : start_reg[63:32], sum_lo_reg[31:0]};
       end
     end
   end

@@ -2,18 +2,19 @@
 `include "alk_psfp.vh"
 
 module alk_psfp_gate_look (
-    input  wire                      clk,
-    input  wire                      rst,
-    input  wire                      sweep_active,
-    input  wire [`ALK_SG_GATE_W-1:0] sweep_index,
-    input  wire                      write_valid,
-    input  wire [`ALK_SG_GATE_W-1:0] write_gate,
-    input  wire [    `ALK_SGT_W-1:0] write_slot,
-    input  wire                      look_valid,
-    input  wire [`ALK_SG_GATE_W-1:0] look_gate,
-    input  wire [              63:0] look_time,
-    input  wire [  `ALK_EPOCH_W-1:0] look_epoch,
-    output wire [    `ALK_SGS_W-1:0] look_state
+    input  wire                        clk,
+    input  wire                        rst,
+    input  wire                        sweep_active,
+    input  wire [  `ALK_SG_GATE_W-1:0] sweep_index,
+    input  wire                        write_valid,
+    input  wire [  `ALK_SG_GATE_W-1:0] write_gate,
+    input  wire [      `ALK_SGT_W-1:0] write_slot,
+    input  wire                        look_valid,
+    input  wire [  `ALK_SG_GATE_W-1:0] look_gate,
+    input  wire [4*`ALK_SG_GATE_W-1:0] look_copies,
+    input  wire [                63:0] look_time,
+    input  wire [    `ALK_EPOCH_W-1:0] look_epoch,
+    output wire [      `ALK_SGS_W-1:0] look_state
 );
 
   localparam GW = `ALK_SG_GATE_W;
@@ -97,26 +98,36 @@ module alk_psfp_gate_look (
   endfunction
 
   // lookup: the newest slot at or before the stamp
+  // The head of the gate is read in two steps, by the low and then the high half of the gate
+  // number, from copies of the gate that drive no RAM address.
+  localparam GROUPS = GN / 16;
+
   reg [  63:0] look1_time_reg;
   reg [EW-1:0] look1_epoch_reg;
-  reg [SW-1:0] look1_head_reg;
+  reg [SW-1:0] look1_part_reg  [0:GROUPS-1];
+  reg [GW-1:4] look1_group_reg;
 
   always @(posedge clk) begin
     look1_time_reg  <= look_time;
     look1_epoch_reg <= look_epoch;
-    look1_head_reg  <= head_reg[look_gate];
+    look1_group_reg <= look_copies[GW-1:4];
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      look1_part_reg[g] <= head_reg[{g[GW-5:0], look_copies[(g/4)*GW+:4]}];
+    end
   end
+
+  wire [   SW-1:0] look1_head = look1_part_reg[look1_group_reg];
 
   // A slot of the stamp's epoch is compared by time. A slot of the next epoch was written ahead
   // by a stepped walk and lies after the stamp, and a slot of any other epoch lies before it.
-  reg [      2:0] look2_cmp_reg  [0:SN-1];
-  reg [   SN-1:0] look2_same_reg;
-  reg [   SN-1:0] look2_next_reg;
-  reg [SGS_W-1:0] look2_state_reg[0:SN-1];
-  reg [   SW-1:0] look2_head_reg;
+  reg  [      2:0] look2_cmp_reg                                [0:SN-1];
+  reg  [   SN-1:0] look2_same_reg;
+  reg  [   SN-1:0] look2_next_reg;
+  reg  [SGS_W-1:0] look2_state_reg                              [0:SN-1];
+  reg  [   SW-1:0] look2_head_reg;
 
   always @(posedge clk) begin
-    look2_head_reg <= look1_head_reg;
+    look2_head_reg <= look1_head;
     for (s = 0; s < SN; s = s + 1) begin
       look2_cmp_reg[s]   <= half_cmp(look1_time_reg, slot_rdata[s][63:0]);
       look2_same_reg[s]  <= slot_rdata[s][SLOT_W-1-:EW] == look1_epoch_reg;

@@ -66,10 +66,12 @@ module alk_psfp_gate_step (
   reg [3:0] a_state_reg;
   reg [GW-1:0] a_gate_reg;
   reg a_last_reg;
-  reg [32:0] target_lo_reg;
+  reg [63:0] step_at_in_reg;
+  reg [63:0] offset_in_reg;
+  reg [16:0] target_part_reg[0:3];
+  wire [2:1] target_carry;
+  integer q;
   reg [63:0] target_reg;
-  reg [31:0] step_at_hi_reg;
-  reg [31:0] offset_hi_reg;
   reg oper_wait_reg;
   reg adm_wait_reg;
   reg [63:0] a_base_reg;
@@ -174,17 +176,29 @@ module alk_psfp_gate_step (
     end
   end
 
-  // the step's instant in the new time
+  // the step's instant in the new time, from inputs taken through registers
+  // Both inputs are those of the cycle in which the step was seen, and they hold still while
+  // it is pending. The 16-bit parts are added apart, and their carries are taken in by every
+  // scan, which comes before any hand-over. A part passes a carry on when it carried out
+  // itself, or when it is all ones and takes one in.
+  assign target_carry[1] = target_part_reg[1][16] ||
+      (target_part_reg[0][16] && (target_part_reg[1][15:0] == 16'hffff));
+  assign target_carry[2] = target_part_reg[2][16] ||
+      (target_carry[1] && (target_part_reg[2][15:0] == 16'hffff));
+
   always @(posedge clk) begin
-    if (a_state_reg == A_IDLE) begin
-      step_at_hi_reg <= step_at[63:32];
-      offset_hi_reg  <= step_offset[63:32];
-      target_lo_reg  <= {1'b0, step_at[31:0]} + {1'b0, step_offset[31:0]};
-    end
+    step_at_in_reg <= step_at;
+    offset_in_reg  <= step_offset;
     if (a_state_reg == A_TARGET) begin
-      target_reg <= {
-        step_at_hi_reg + offset_hi_reg + {31'd0, target_lo_reg[32]}, target_lo_reg[31:0]
-      };
+      for (q = 0; q < 4; q = q + 1) begin
+        target_part_reg[q] <= {1'b0, step_at_in_reg[q*16+:16]} + {1'b0, offset_in_reg[q*16+:16]};
+      end
+    end
+    if (a_state_reg == A_SCAN) begin
+      target_reg[15:0]  <= target_part_reg[0][15:0];
+      target_reg[31:16] <= target_part_reg[1][15:0] + {15'd0, target_part_reg[0][16]};
+      target_reg[47:32] <= target_part_reg[2][15:0] + {15'd0, target_carry[1]};
+      target_reg[63:48] <= target_part_reg[3][15:0] + {15'd0, target_carry[2]};
     end
   end
 

@@ -29,6 +29,7 @@ module alk_psfp_head #(
     output wire [            FILTER_W-1:0] filter_rdata,
     output wire                            look_valid,
     output wire [      `ALK_SG_GATE_W-1:0] look_gate,
+    output wire [    4*`ALK_SG_GATE_W-1:0] look_gate_copies,
     output wire [                    63:0] look_time,
     output wire [        `ALK_EPOCH_W-1:0] look_epoch,
     input  wire [          `ALK_SGS_W-1:0] look_state,
@@ -317,6 +318,21 @@ module alk_psfp_head #(
       look_entry_reg[d] <= look_entry_reg[d-1];
     end
   end
+
+  // The gate of stage 5 also drives the 256-way read of the slot heads, so that read gets copies
+  // of its own, a quarter of the heads each. The keep attribute stops synthesis from joining them.
+  genvar c;
+  generate
+    for (c = 0; c < 4; c = c + 1) begin : g_gate_copy
+      (* keep *) reg [GW-1:0] gate_copy_reg;
+
+      always @(posedge clk) begin
+        gate_copy_reg <= h4_queue_data[`ALK_PSQ_GATE+:GW];
+      end
+
+      assign look_gate_copies[c*GW+:GW] = gate_copy_reg;
+    end
+  endgenerate
 
   assign look_valid = look_valid_reg[0];
   assign look_gate  = look_entry_reg[0][`ALK_PSQ_GATE+:GW];

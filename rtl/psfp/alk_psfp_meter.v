@@ -2,32 +2,34 @@
 `include "alk_psfp.vh"
 
 module alk_psfp_meter (
-    input  wire                        clk,
-    input  wire                        rst,
-    input  wire                        sweep_active,
-    input  wire [      `ALK_MTR_W-1:0] sweep_index,
-    input  wire [                15:0] sched_now_lo,
-    input  wire                        step_apply,
-    input  wire [                15:0] step_offset_lo,
-    output wire                        grant_ok,
-    output wire [ `ALK_MTR_METERS-1:0] busy,
-    input  wire                        frame_valid,
-    input  wire                        frame_metered,
-    input  wire [      `ALK_MTR_W-1:0] frame_meter,
-    input  wire [      `ALK_LEN_W-1:0] frame_len,
-    input  wire                        frame_dei,
-    input  wire                        frame_reach,
-    output wire [                 1:0] frame_color,
-    output wire                        frame_drop_yellow,
-    input  wire                        tbl_cmd_valid,
-    input  wire [   `ALK_TBL_ID_W-1:0] tbl_cmd_table,
-    input  wire [   `ALK_TBL_OP_W-1:0] tbl_cmd_op,
-    input  wire [`ALK_TBL_INDEX_W-1:0] tbl_cmd_index,
-    input  wire [ `ALK_TBL_DATA_W-1:0] tbl_cmd_data,
-    output wire                        tbl_done,
-    output wire [   `ALK_TBL_ST_W-1:0] tbl_status,
-    output wire [`ALK_TBL_INDEX_W-1:0] tbl_index,
-    output wire [ `ALK_TBL_DATA_W-1:0] tbl_rdata
+    input  wire                                 clk,
+    input  wire                                 rst,
+    input  wire                                 sweep_active,
+    input  wire [               `ALK_MTR_W-1:0] sweep_index,
+    input  wire [                         15:0] sched_now_lo,
+    input  wire                                 step_apply,
+    input  wire [                         15:0] step_offset_lo,
+    output wire                                 grant_ok,
+    output wire [          `ALK_MTR_METERS-1:0] busy,
+    output wire [           `ALK_MTR_DEPTH-1:0] stage_metered,
+    output wire [`ALK_MTR_DEPTH*`ALK_MTR_W-1:0] stage_meters,
+    input  wire                                 frame_valid,
+    input  wire                                 frame_metered,
+    input  wire [               `ALK_MTR_W-1:0] frame_meter,
+    input  wire [               `ALK_LEN_W-1:0] frame_len,
+    input  wire                                 frame_dei,
+    input  wire                                 frame_reach,
+    output wire [                          1:0] frame_color,
+    output wire                                 frame_drop_yellow,
+    input  wire                                 tbl_cmd_valid,
+    input  wire [            `ALK_TBL_ID_W-1:0] tbl_cmd_table,
+    input  wire [            `ALK_TBL_OP_W-1:0] tbl_cmd_op,
+    input  wire [         `ALK_TBL_INDEX_W-1:0] tbl_cmd_index,
+    input  wire [          `ALK_TBL_DATA_W-1:0] tbl_cmd_data,
+    output wire                                 tbl_done,
+    output wire [            `ALK_TBL_ST_W-1:0] tbl_status,
+    output wire [         `ALK_TBL_INDEX_W-1:0] tbl_index,
+    output wire [          `ALK_TBL_DATA_W-1:0] tbl_rdata
 );
 
   localparam MW = `ALK_MTR_W;
@@ -35,7 +37,7 @@ module alk_psfp_meter (
   localparam CFG_W = `ALK_MTE_W;
   localparam WORD_W = CFG_W + 32 + 32 + 64;
   localparam LW = `ALK_LEN_W;
-  localparam DEPTH = 12;
+  localparam DEPTH = `ALK_MTR_DEPTH;
 
   // RAM word: configuration, committed and excess buckets, time of last update
   localparam W_C = CFG_W;
@@ -45,26 +47,33 @@ module alk_psfp_meter (
   // meter time
   // The time follows sched_now cycle by cycle but leaves out the jump of a step, so a step
   // neither mints nor destroys tokens. Only the low 16 bits are needed for one cycle's advance.
-  reg [31:0] mtime_lo_reg;
-  reg [31:0] mtime_hi_reg;
-  reg [31:0] mtime_hi_next_reg;
-  reg [15:0] sched_prev_reg;
-  reg step_seen_reg;
-  wire [15:0] mtime_delta = sched_now_lo - sched_prev_reg - (step_seen_reg ? step_offset_lo : 16'd0);
-  wire [32:0] mtime_lo_sum = {1'b0, mtime_lo_reg} + {17'd0, mtime_delta};
+  // The value to subtract is formed a cycle ahead, and the difference of the two registers is
+  // added to the new time, so only a 16-bit add follows the input. The carry out of the low
+  // half is that add's own, corrected where the time and the low half lie on different sides
+  // of the value subtracted, which a compare beside the add tells.
+  reg  [31:0] mtime_lo_reg;
+  reg  [31:0] mtime_hi_reg;
+  reg  [31:0] mtime_hi_next_reg;
+  reg  [15:0] sched_sub_reg;
+  wire [15:0] mtime_gap = mtime_lo_reg[15:0] - sched_sub_reg;
+  wire [16:0] mtime_lo_sum = {1'b0, sched_now_lo} + {1'b0, mtime_gap};
+  wire [15:0] mtime_lo_new = mtime_lo_sum[15:0];
+  wire        now_below = sched_now_lo < sched_sub_reg;
+  wire        lo_below = mtime_lo_reg[15:0] < sched_sub_reg;
+  wire        mtime_carry = (now_below == lo_below) ? mtime_lo_sum[16] : now_below;
+  wire [15:0] mtime_upper = mtime_lo_reg[31:16];
+  wire        mtime_wrap = mtime_carry && (mtime_upper == 16'hffff);
 
   always @(posedge clk) begin
     if (rst) begin
       mtime_lo_reg      <= 32'd0;
       mtime_hi_reg      <= 32'd0;
       mtime_hi_next_reg <= 32'd1;
-      sched_prev_reg    <= sched_now_lo;
-      step_seen_reg     <= 1'b0;
+      sched_sub_reg     <= sched_now_lo;
     end else begin
-      mtime_lo_reg   <= mtime_lo_sum[31:0];
-      sched_prev_reg <= sched_now_lo;
-      step_seen_reg  <= step_apply;
-      if (mtime_lo_sum[32]) begin
+      mtime_lo_reg  <= {mtime_carry ? mtime_upper + 16'd1 : mtime_upper, mtime_lo_new};
+      sched_sub_reg <= sched_now_lo + (step_apply ? step_offset_lo : 16'd0);
+      if (mtime_wrap) begin
         mtime_hi_reg      <= mtime_hi_next_reg;
         mtime_hi_next_reg <= mtime_hi_next_reg + 1'b1;
       end
@@ -208,7 +217,6 @@ module alk_psfp_meter (
   reg [63:0] s2_now_reg;
   reg [LW-1:0] s2_len_reg;
   reg s2_dei_reg;
-  reg [31:0] s2_diff_lo_reg;
   reg s2_borrow_reg;
   reg s2_hi_same_reg;
   reg s2_hi_next_reg;
@@ -218,30 +226,74 @@ module alk_psfp_meter (
     s2_now_reg     <= s1_now_reg;
     s2_len_reg     <= s1_len_reg;
     s2_dei_reg     <= s1_dei_reg;
-    s2_diff_lo_reg <= s1_diff_lo[31:0];
     s2_borrow_reg  <= s1_diff_lo[32];
     s2_hi_same_reg <= s1_now_reg[63:32] == s1_last_hi;
     s2_hi_next_reg <= s1_now_reg[63:32] == s1_last_hi_next;
   end
 
-  // stage 2, elapsed time clamped to 32 bits
+  // stage 2, elapsed time clamped to 32 bits, and the first parts of the products
   wire s2_small = s2_borrow_reg ? s2_hi_next_reg : s2_hi_same_reg;
 
   reg [WORD_W-1:0] s3_word_reg;
   reg [63:0] s3_now_reg;
   reg [LW-1:0] s3_len_reg;
   reg s3_dei_reg;
-  reg [31:0] s3_elapsed_reg;
+  reg s3_small_reg;
+
+  // products of rate and elapsed time in 16-bit halves, each formed from two 8 by 16 bit parts
+  // over stages 2 and 3
+  // The parts are taken from the unclamped difference, and stage 3 puts the product of a
+  // clamped time, half * 0xffff, in their place, so the clamp costs no cycle. Every product
+  // has its own copy of both halves, so no bit drives the rows of more than one product, and
+  // the keep attribute stops synthesis from joining the copies again.
+  wire [31:0] s1_cir = ram_rdata[`ALK_MTE_CIR];
+  wire [31:0] s1_eir = ram_rdata[`ALK_MTE_EIR];
+  reg [23:0] s3_cpart_lo_reg[0:3];
+  reg [23:0] s3_cpart_hi_reg[0:3];
+  reg [23:0] s3_epart_lo_reg[0:3];
+  reg [23:0] s3_epart_hi_reg[0:3];
+  wire [15:0] s2_crate[0:3];
+  wire [15:0] s2_ctime[0:3];
+  wire [15:0] s2_erate[0:3];
+  wire [15:0] s2_etime[0:3];
+
+  genvar q;
+  generate
+    for (q = 0; q < 4; q = q + 1) begin : g_operand
+      (* keep *)reg [15:0] crate_reg;
+      (* keep *)reg [15:0] ctime_reg;
+      (* keep *)reg [15:0] erate_reg;
+      (* keep *)reg [15:0] etime_reg;
+
+      always @(posedge clk) begin
+        crate_reg <= s1_cir[(q/2)*16+:16];
+        ctime_reg <= s1_diff_lo[(q%2)*16+:16];
+        erate_reg <= s1_eir[(q/2)*16+:16];
+        etime_reg <= s1_diff_lo[(q%2)*16+:16];
+      end
+
+      assign s2_crate[q] = crate_reg;
+      assign s2_ctime[q] = ctime_reg;
+      assign s2_erate[q] = erate_reg;
+      assign s2_etime[q] = etime_reg;
+    end
+  endgenerate
 
   always @(posedge clk) begin
-    s3_word_reg    <= s2_word_reg;
-    s3_now_reg     <= s2_now_reg;
-    s3_len_reg     <= s2_len_reg;
-    s3_dei_reg     <= s2_dei_reg;
-    s3_elapsed_reg <= s2_small ? s2_diff_lo_reg : 32'hffff_ffff;
+    s3_word_reg  <= s2_word_reg;
+    s3_now_reg   <= s2_now_reg;
+    s3_len_reg   <= s2_len_reg;
+    s3_dei_reg   <= s2_dei_reg;
+    s3_small_reg <= s2_small;
+    for (k = 0; k < 4; k = k + 1) begin
+      s3_cpart_lo_reg[k] <= s2_crate[k][7:0] * s2_ctime[k];
+      s3_cpart_hi_reg[k] <= s2_crate[k][15:8] * s2_ctime[k];
+      s3_epart_lo_reg[k] <= s2_erate[k][7:0] * s2_etime[k];
+      s3_epart_hi_reg[k] <= s2_erate[k][15:8] * s2_etime[k];
+    end
   end
 
-  // stage 3, partial products of rate and elapsed time
+  // stage 3, products joined, or those of the clamped time
   wire [31:0] s3_cir = s3_word_reg[`ALK_MTE_CIR];
   wire [31:0] s3_eir = s3_word_reg[`ALK_MTE_EIR];
 
@@ -253,18 +305,19 @@ module alk_psfp_meter (
   reg [31:0] s4_epp_reg[0:3];
 
   always @(posedge clk) begin
-    s4_word_reg   <= s3_word_reg;
-    s4_now_reg    <= s3_now_reg;
-    s4_len_reg    <= s3_len_reg;
-    s4_dei_reg    <= s3_dei_reg;
-    s4_cpp_reg[0] <= s3_cir[15:0] * s3_elapsed_reg[15:0];
-    s4_cpp_reg[1] <= s3_cir[15:0] * s3_elapsed_reg[31:16];
-    s4_cpp_reg[2] <= s3_cir[31:16] * s3_elapsed_reg[15:0];
-    s4_cpp_reg[3] <= s3_cir[31:16] * s3_elapsed_reg[31:16];
-    s4_epp_reg[0] <= s3_eir[15:0] * s3_elapsed_reg[15:0];
-    s4_epp_reg[1] <= s3_eir[15:0] * s3_elapsed_reg[31:16];
-    s4_epp_reg[2] <= s3_eir[31:16] * s3_elapsed_reg[15:0];
-    s4_epp_reg[3] <= s3_eir[31:16] * s3_elapsed_reg[31:16];
+    s4_word_reg <= s3_word_reg;
+    s4_now_reg  <= s3_now_reg;
+    s4_len_reg  <= s3_len_reg;
+    s4_dei_reg  <= s3_dei_reg;
+    for (k = 0; k < 4; k = k + 1) begin
+      if (s3_small_reg) begin
+        s4_cpp_reg[k] <= {8'd0, s3_cpart_lo_reg[k]} + {s3_cpart_hi_reg[k], 8'd0};
+        s4_epp_reg[k] <= {8'd0, s3_epart_lo_reg[k]} + {s3_epart_hi_reg[k], 8'd0};
+      end else begin
+        s4_cpp_reg[k] <= {s3_cir[k[1]*16+:16], 16'd0} - {16'd0, s3_cir[k[1]*16+:16]};
+        s4_epp_reg[k] <= {s3_eir[k[1]*16+:16], 16'd0} - {16'd0, s3_eir[k[1]*16+:16]};
+      end
+    end
   end
 
   // stage 4, middle sum of the products shifted down by 16
@@ -451,6 +504,16 @@ module alk_psfp_meter (
   end
 
   assign busy = busy_reg;
+
+  // the meters in the pipeline are exactly the busy ones, since a meter joins only while not busy
+  assign stage_metered = stage_metered_reg;
+
+  genvar g;
+  generate
+    for (g = 0; g < DEPTH; g = g + 1) begin : g_stage_meter
+      assign stage_meters[g*MW+:MW] = stage_meter_reg[g];
+    end
+  endgenerate
 
   // table sequencing
   always @(posedge clk) begin

@@ -26,6 +26,8 @@ module alk_psfp_tail #(
     input  wire                                               blocked_wvalue,
     input  wire                                               meter_grant_ok,
     input  wire [                        `ALK_MTR_METERS-1:0] meter_busy,
+    input  wire [                         `ALK_MTR_DEPTH-1:0] meter_stage_metered,
+    input  wire [              `ALK_MTR_DEPTH*`ALK_MTR_W-1:0] meter_stage_meters,
     output wire                                               meter_frame_valid,
     output wire                                               meter_frame_metered,
     output wire [                             `ALK_MTR_W-1:0] meter_frame_meter,
@@ -88,8 +90,8 @@ module alk_psfp_tail #(
     end
   endgenerate
 
-  // queue status is watched by the bound checker only
-  wire                      unused_queue = &{1'b0, queue_wr_ready, queue_count};
+  // queue status and the busy meters are watched by the bound checker only
+  wire                      unused_queue = &{1'b0, queue_wr_ready, queue_count, meter_busy};
 
   // join of tail and header result, round robin over ready ports
   // A metered frame joins only in a cycle the meter RAM can read it in and never while an
@@ -104,10 +106,23 @@ module alk_psfp_tail #(
   reg     [    QUEUE_W-1:0] join_queue;
   integer                   i;
 
+  // A meter is busy exactly while it is in the meter pipeline, so the head frame's meter is
+  // compared with the pipeline's twelve rather than looked up among all 256.
   generate
     for (p = 0; p < N; p = p + 1) begin : g_join
+      wire    [MW-1:0] head_meter = queue_rd_data[p*QUEUE_W+`ALK_PSQ_METER+:MW];
+      reg              head_busy;
+      integer          st;
+
+      always @(*) begin
+        head_busy = 1'b0;
+        for (st = 0; st < `ALK_MTR_DEPTH; st = st + 1) begin
+          head_busy = head_busy || (meter_stage_metered[st] && (meter_stage_meters[st*MW+:MW] == head_meter));
+        end
+      end
+
       assign join_metered[p] = queue_rd_data[p*QUEUE_W+`ALK_PSQ_METER_EN];
-      assign join_meter_free[p] = meter_grant_ok && !meter_busy[queue_rd_data[p*QUEUE_W+`ALK_PSQ_METER+:MW]];
+      assign join_meter_free[p] = meter_grant_ok && !head_busy;
     end
   endgenerate
 
@@ -315,11 +330,12 @@ module alk_psfp_tail #(
   wire unused_tail = &{1'b0, decide_tail_reg[`ALK_TAIL_MSGTYPE], decide_tail_reg[`ALK_TAIL_SEQID]};
 
   // interval octet budget per gate: sequence of the interval and octets left
-  // The budget of stage 10 is forwarded from stage 11, whose write the flops show only a
-  // cycle later.
+  // Both are written from the register of stage 11, the sequence into flops and the octets left
+  // into a RAM that returns old data on a same-gate read, so stage 10 takes both from the writes
+  // of stages 11 and 12 that its read at stage 9 missed.
   reg [GN-1:0] budget_valid_reg;
   reg [QW-1:0] budget_seq_reg[0:GN-1];
-  reg [31:0] budget_left_reg[0:GN-1];
+  wire [31:0] g10_left;
   wire [F_W-1:0] f9 = tail_fields_reg[GATE_STAGE-1];
   wire [F_W-1:0] f10 = tail_fields_reg[GATE_STAGE];
   wire [GW-1:0] gate9 = f9[F_GATE+:GW];
@@ -329,41 +345,106 @@ module alk_psfp_tail #(
   wire unused_f9 = &{1'b0, f9, state9, state10};
   reg g10_valid_reg;
   reg [QW-1:0] g10_seq_reg;
-  reg [31:0] g10_left_reg;
   reg g10_new_pass_reg;
   reg [31:0] g10_new_left_reg;
   reg budget_we11_reg;
   reg [GW-1:0] budget_gate11_reg;
   reg [QW-1:0] budget_seq11_reg;
   reg [31:0] budget_left11_reg;
+  reg budget_we12_reg;
+  reg [GW-1:0] budget_gate12_reg;
+  reg [QW-1:0] budget_seq12_reg;
+  reg [31:0] budget_left12_reg;
+
+  alk_ram_1r1w #(
+      .DEPTH (GN),
+      .WIDTH (32),
+      .ADDR_W(GW)
+  ) u_budget_left (
+      .clk  (clk),
+      .ren  (tail_valid_reg[GATE_STAGE-1]),
+      .raddr(gate9),
+      .rdata(g10_left),
+      .wen  (budget_we11_reg),
+      .waddr(budget_gate11_reg),
+      .wdata(budget_left11_reg)
+  );
 
   always @(posedge clk) begin
     g10_valid_reg    <= budget_valid_reg[gate9];
     g10_seq_reg      <= budget_seq_reg[gate9];
-    g10_left_reg     <= budget_left_reg[gate9];
     g10_new_pass_reg <= state9[`ALK_SGS_OCTET_MAX] >= {21'd0, f9[F_LEN+:LW]};
     g10_new_left_reg <= state9[`ALK_SGS_OCTET_MAX] - {21'd0, f9[F_LEN+:LW]};
   end
 
   // stage 10, stream gate
   wire forward10 = budget_we11_reg && (budget_gate11_reg == gate10);
-  wire [QW-1:0] seq10 = forward10 ? budget_seq11_reg : g10_seq_reg;
-  wire [31:0] left10 = forward10 ? budget_left11_reg : g10_left_reg;
+  wire forward12 = budget_we12_reg && (budget_gate12_reg == gate10);
+  reg [QW-1:0] seq10;
+
+  always @(*) begin
+    if (forward10) begin
+      seq10 = budget_seq11_reg;
+    end else if (forward12) begin
+      seq10 = budget_seq12_reg;
+    end else begin
+      seq10 = g10_seq_reg;
+    end
+  end
+
   wire [LW-1:0] len10 = f10[F_LEN+:LW];
-  wire same_interval10 = (forward10 || g10_valid_reg) && (seq10 == state10[`ALK_SGS_SEQ]);
+  wire same_interval10 = (forward10 || forward12 || g10_valid_reg) && (seq10 == state10[`ALK_SGS_SEQ]);
   wire limited10 = state10[`ALK_SGS_OCTET_MAX] != 32'd0;
-  wire budget_pass10 = !limited10 || (same_interval10 ? (left10 >= {21'd0, len10}) : g10_new_pass_reg);
-  wire [31:0] budget_left10 = same_interval10 ? left10 - {21'd0, len10} : g10_new_left_reg;
+
+  // each source of the octets left is tested and reduced by the length before the forward
+  // select, so the select follows the adders instead of leading into them
+  wire [32:0] rest11 = {1'b0, budget_left11_reg} - {22'd0, len10};
+  wire [32:0] rest12 = {1'b0, budget_left12_reg} - {22'd0, len10};
+  wire [32:0] rest_ram = {1'b0, g10_left} - {22'd0, len10};
+  reg [32:0] rest10;
+
+  always @(*) begin
+    if (forward10) begin
+      rest10 = rest11;
+    end else if (forward12) begin
+      rest10 = rest12;
+    end else begin
+      rest10 = rest_ram;
+    end
+  end
+
+  wire budget_pass10 = !limited10 || (same_interval10 ? !rest10[32] : g10_new_pass_reg);
+  wire [31:0] budget_left10 = same_interval10 ? rest10[31:0] : g10_new_left_reg;
   wire reach_gate10 = tail_valid_reg[GATE_STAGE] && (f10[F_REASON+:RW] == `ALK_DROP_NONE) && f10[F_GATE_EN];
-  wire flag_closed10 = inv_rx_flag[gate10] || octets_flag[gate10];
+  reg set_inv_rx_reg;
+  reg set_octets_reg;
+  reg [GW-1:0] set_gate_reg;
+  wire flag_pending10 = (set_inv_rx_reg || set_octets_reg) && (set_gate_reg == gate10);
+  wire flag_closed10 = inv_rx_flag[gate10] || octets_flag[gate10] || flag_pending10;
   wire open10 = state10[`ALK_SGS_OPEN] && !flag_closed10;
   wire gate_drop10 = reach_gate10 && (!open10 || !budget_pass10);
   wire budget_we10 = reach_gate10 && open10 && limited10 && budget_pass10;
   reg [RW-1:0] reason10;
 
-  assign set_inv_rx = reach_gate10 && !open10 && inv_rx_en[gate10];
-  assign set_octets = reach_gate10 && open10 && !budget_pass10 && octets_en[gate10];
-  assign set_gate   = gate10;
+  // The flags are set from a register, to keep the 256 flags of the gate unit out of the gate
+  // stage, and the flag on its way closes the gate for the frame behind.
+  always @(posedge clk) begin
+    if (rst) begin
+      set_inv_rx_reg <= 1'b0;
+      set_octets_reg <= 1'b0;
+    end else begin
+      set_inv_rx_reg <= reach_gate10 && !open10 && inv_rx_en[gate10];
+      set_octets_reg <= reach_gate10 && open10 && !budget_pass10 && octets_en[gate10];
+    end
+  end
+
+  always @(posedge clk) begin
+    set_gate_reg <= gate10;
+  end
+
+  assign set_inv_rx = set_inv_rx_reg;
+  assign set_octets = set_octets_reg;
+  assign set_gate   = set_gate_reg;
 
   always @(*) begin
     reason10 = f10[F_REASON+:RW];
@@ -373,20 +454,25 @@ module alk_psfp_tail #(
   end
 
   // An event that reuses the sequence number of a stored budget retires it, so an interval
-  // 256 events later never inherits an old budget.
+  // 256 events later never inherits an old budget. A budget still on its way from stage 11 is
+  // retired by not storing it.
   wire event_retire = event_valid && (budget_seq_reg[event_gate] == event_seq);
+  wire event_retire11 = event_valid && budget_we11_reg && (budget_gate11_reg == event_gate) &&
+      (budget_seq11_reg == event_seq);
 
   always @(posedge clk) begin
     if (rst) begin
       budget_we11_reg  <= 1'b0;
+      budget_we12_reg  <= 1'b0;
       budget_valid_reg <= {GN{1'b0}};
     end else begin
       budget_we11_reg <= budget_we10;
-      if (event_retire) begin
+      budget_we12_reg <= budget_we11_reg;
+      if (event_retire || event_retire11) begin
         budget_valid_reg[event_gate] <= 1'b0;
       end
-      if (budget_we10) begin
-        budget_valid_reg[gate10] <= 1'b1;
+      if (budget_we11_reg && !event_retire11) begin
+        budget_valid_reg[budget_gate11_reg] <= 1'b1;
       end
     end
   end
@@ -395,9 +481,11 @@ module alk_psfp_tail #(
     budget_gate11_reg <= gate10;
     budget_seq11_reg  <= state10[`ALK_SGS_SEQ];
     budget_left11_reg <= budget_left10;
-    if (budget_we10) begin
-      budget_seq_reg[gate10]  <= state10[`ALK_SGS_SEQ];
-      budget_left_reg[gate10] <= budget_left10;
+    budget_gate12_reg <= budget_gate11_reg;
+    budget_seq12_reg  <= budget_seq11_reg;
+    budget_left12_reg <= budget_left11_reg;
+    if (budget_we11_reg) begin
+      budget_seq_reg[budget_gate11_reg] <= budget_seq11_reg;
     end
   end
 

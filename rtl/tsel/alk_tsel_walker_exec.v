@@ -113,10 +113,15 @@ module alk_tsel_walker_exec #(
   reg [TW-1:0] offset_ahead_reg;
   reg [HW-1:0] same_low_reg;
   reg [HW-1:0] same_high_reg;
+  reg [HW-1:0] same_high_carry_reg;
   reg same_carry_reg;
-  reg [HW-1:0] next_low_reg;
-  reg [HW-1:0] next_high_reg;
-  reg next_carry_reg;
+  reg [16:0] next_part0_reg;
+  reg [16:0] next_part1_reg;
+  reg [16:0] next_part1_carry_reg;
+  reg [16:0] next_part2_reg;
+  reg [16:0] next_part2_carry_reg;
+  reg [15:0] next_part3_reg;
+  reg [15:0] next_part3_carry_reg;
   reg [EW-1:0] view_epoch_reg;
   reg view_step_pending_reg;
   reg [EW-1:0] view_step_epoch_reg;
@@ -173,6 +178,11 @@ module alk_tsel_walker_exec #(
   endfunction
 
   // view time: two cycles of adds, the step offset folded in beforehand
+  // The upper half of the plain view and the 16-bit parts of the stepped one are formed with and
+  // without a carry in, so the last cycle only selects.
+  wire [16:0] next_part1 = next_part0_reg[16] ? next_part1_carry_reg : next_part1_reg;
+  wire [16:0] next_part2 = next_part1[16] ? next_part2_carry_reg : next_part2_reg;
+  wire [15:0] next_part3 = next_part2[16] ? next_part3_carry_reg : next_part3_reg;
   always @(posedge clk) begin
     now_reg <= sched_now;
     now_epoch_reg <= sched_epoch;
@@ -186,8 +196,14 @@ module alk_tsel_walker_exec #(
 
     {same_carry_reg, same_low_reg} <= {1'b0, now_reg[HW-1:0]} + {1'b0, LOOKAHEAD};
     same_high_reg <= now_reg[TW-1:HW];
-    {next_carry_reg, next_low_reg} <= {1'b0, now_reg[HW-1:0]} + {1'b0, offset_ahead_reg[HW-1:0]};
-    next_high_reg <= now_reg[TW-1:HW] + offset_ahead_reg[TW-1:HW];
+    same_high_carry_reg <= now_reg[TW-1:HW] + {{(HW - 1) {1'b0}}, 1'b1};
+    next_part0_reg <= {1'b0, now_reg[15:0]} + {1'b0, offset_ahead_reg[15:0]};
+    next_part1_reg <= {1'b0, now_reg[31:16]} + {1'b0, offset_ahead_reg[31:16]};
+    next_part1_carry_reg <= {1'b0, now_reg[31:16]} + {1'b0, offset_ahead_reg[31:16]} + 17'd1;
+    next_part2_reg <= {1'b0, now_reg[47:32]} + {1'b0, offset_ahead_reg[47:32]};
+    next_part2_carry_reg <= {1'b0, now_reg[47:32]} + {1'b0, offset_ahead_reg[47:32]} + 17'd1;
+    next_part3_reg <= now_reg[63:48] + offset_ahead_reg[63:48];
+    next_part3_carry_reg <= now_reg[63:48] + offset_ahead_reg[63:48] + 16'd1;
     view_epoch_reg <= now_epoch_reg;
     view_step_pending_reg <= now_step_pending_reg;
     view_step_epoch_reg <= now_step_epoch_reg;
@@ -195,9 +211,9 @@ module alk_tsel_walker_exec #(
     // a cycle of the coming epoch is seen through the offset until the master jumps
     if (view_step_pending_reg && (epoch_reg == view_step_epoch_reg) &&
         (view_step_epoch_reg != view_epoch_reg)) begin
-      view_reg <= {next_high_reg + {{(HW - 1) {1'b0}}, next_carry_reg}, next_low_reg};
+      view_reg <= {next_part3, next_part2[15:0], next_part1[15:0], next_part0_reg[15:0]};
     end else begin
-      view_reg <= {same_high_reg + {{(HW - 1) {1'b0}}, same_carry_reg}, same_low_reg};
+      view_reg <= {same_carry_reg ? same_high_carry_reg : same_high_reg, same_low_reg};
     end
     old_walk_reg <= view_step_pending_reg && (epoch_reg != view_step_epoch_reg);
   end
