@@ -105,7 +105,7 @@ def main():
     random_source(opts.seed, seed_file)
     drawn = shuf(keys, seed_file)
     per_kind = {"control": opts.count // 2, "data": opts.count - opts.count // 2}
-    next_id = len(rows) + 1
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     for key in drawn:
         path, number, kind = key.rsplit(":", 2)
         if per_kind[kind] == 0:
@@ -132,7 +132,7 @@ def main():
             break
 
     with open(opts.table, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=["id", "file", "line", "kind", "operator", "old", "new", "test", "status"])
+        writer = csv.DictWriter(handle, fieldnames=["id", "file", "line", "kind", "operator", "old", "new", "test", "status", "reason"], restval="")
         writer.writeheader()
         writer.writerows(rows)
     print("%d rows in %s" % (len(rows), opts.table))
