@@ -30,7 +30,7 @@ define end_checks
 	@if [ -s $(BUILD)/checks/failed ]; then echo "failed: $$(cat $(BUILD)/checks/failed | tr '\n' ' ')"; rm -f $(BUILD)/checks/failed; exit 1; fi
 endef
 
-.PHONY: all lint test elab ci clean manifest versions synth
+.PHONY: all lint test test-long elab ci clean manifest versions synth
 
 all: lint test elab
 
@@ -60,15 +60,19 @@ elab:
 manifest:
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/tests.txt
-	@$(foreach t,$(TESTS),echo "$(t)|$($(t)_FILES)|$($(t)_TOP)|$($(t)_SEED)|$($(t)_ARGS)|$($(t)_RANDOM_INIT)|$($(t)_TIMEOUT)" >> $(BUILD)/tests.txt;)
+	@$(foreach t,$(if $(LONG),$(TESTS_LONG),$(TESTS)),echo "$(t)|$($(t)_FILES)|$($(t)_TOP)|$($(t)_SEED)|$($(t)_ARGS)|$($(t)_RANDOM_INIT)|$($(t)_TIMEOUT)" >> $(BUILD)/tests.txt;)
 	@touch $(BUILD)/tests.txt
 
 test: manifest
 	@mkdir -p $(BUILD)/checks
 	@rm -f $(BUILD)/checks/failed
 	@$(SIM_RUNNER) $(BUILD)/tests.txt --out $(BUILD)/test $(if $(ONLY),--only $(ONLY)) || echo test/simulator >> $(BUILD)/checks/failed
-	$(if $(ONLY),,$(call run_check,test/verilator-top_unicast,bash dv/top/verilator_run.sh unicast 11))
+	$(if $(ONLY)$(LONG),,$(call run_check,test/verilator-top_unicast,bash dv/top/verilator_run.sh unicast 11))
 	$(end_checks)
+
+# the acceptance runs that take over an hour each, kept out of make test
+test-long:
+	@$(MAKE) --no-print-directory test LONG=1
 
 ci:
 	@bash dv/ci_checks.sh

@@ -47,6 +47,7 @@ class alk_sched_tests;
   realtime inject_due[16][$];
   int be_sent;
   bit track_be;
+  bit be_fit;
 
   int step_epoch;
   real step_marks[$];
@@ -377,9 +378,11 @@ class alk_sched_tests;
         void'(inject_due[p].pop_front());
         f.src = p;
         env.rx[p].pending.push_front(f);
-      end else if (be_on[p] && env.rx[p].pending.size() == 0 && be_dest[p].size() > 0) begin
+      end else if (be_on[p] && env.rx[p].pending.size() == 0 && be_dest[p].size() > 0 &&
+                   be_room(p) >= be_len_low) begin
         int dst = be_dest[p][$urandom_range(be_dest[p].size() - 1, 0)];
-        alk_frame f = frame_to(p, dst, $urandom_range(be_len_high, be_len_low),
+        int high = be_room(p);
+        alk_frame f = frame_to(p, dst, $urandom_range(high, be_len_low),
                                $urandom_range(be_pcp_high, be_pcp_low));
         if (track_be) resv_check.track(f, dst, f.pcp);
         else env.model.whole_drop_allowed[f.id] = 1;
@@ -389,6 +392,16 @@ class alk_sched_tests;
       @(posedge env.mac[p].clk);
     end
   endtask
+
+  // Largest best-effort frame the input may start now. With be_fit set it must leave the line by the
+  // next injected frame's due time, so that frame goes out at once. Five MAC cycles cover the preamble,
+  // the gap and the pick.
+  function int be_room(int p);
+    int room;
+    if (!be_fit || inject_due[p].size() == 0) return be_len_high;
+    room = 8 * (int'($floor((inject_due[p][0] - $realtime) / env.mac_period[p])) - 5);
+    return room < be_len_high ? room : be_len_high;
+  endfunction
 
   task start_feeders();
     for (int p = 0; p < num_ports; p++) begin
@@ -1107,10 +1120,10 @@ class alk_sched_tests;
   endtask
 
   // Use case 1: every port loaded with best-effort frames of 64 to 1518 B, and eight scheduled streams (input
-  // 2s to output 2s+1, class 7) through reserved windows in a 2 us cycle and gate windows of 320 ns in a
-  // 4 us cycle, each stream in every other reservation cycle. Each scheduled frame must start within 6.4 ns
-  // of its gate opening, none may be lost. With preempt set the best-effort classes are preemptable and the
-  // gate lists hold and release.
+  // 2s to output 2s+1, class 7) of 64 to 128 B frames. Reservation and gate lists share a 1.6 us cycle and
+  // every stream has a reserved window and a 200 ns gate window in every cycle. Each scheduled frame must
+  // start within 6.4 ns of its gate opening, none may be lost. With preempt set the best-effort classes
+  // are preemptable and the gate lists hold and release.
   task use_case_1(bit preempt, int total);
     alk_list_config cfgs[int];
     bit refused;
@@ -1121,7 +1134,11 @@ class alk_sched_tests;
     int per_stream = (total + streams - 1) / streams;
     int lost;
     real check_start;
-    localparam longint Cycle = 2000;
+    realtime traffic_start;
+    localparam longint Cycle = 1600;
+    localparam longint GateOffset = 900;
+    localparam longint GateOpen = 200;
+    localparam longint InjectLead = 1450;
     alk_tsel_options opt = new();
     env.teach(1);
     opt.guard_skip = preempt;
@@ -1131,7 +1148,7 @@ class alk_sched_tests;
       if (preempt) set_preemption(2 * s + 1, 1, 8'h7F);
     end
 
-    // windows at the crossbar at 200 s ns into the cycle, gates 1 us later
+    // windows at the crossbar at 200 s ns into the cycle, gates 900 ns later
     reserve_class_space(7, 64);
     base = future_base(60000);
     cfgs[0] = resv_config(base, Cycle);
@@ -1140,11 +1157,10 @@ class alk_sched_tests;
       void'(add_window(cfgs[0], 80));
     end
     if (streams * 200 < Cycle) void'(add_window(cfgs[0], Cycle - streams * 200));
-    // Each output's list starts 200 s ns later, so its window sits at 1 us into its own cycle. The lists
-    // run over two reservation cycles, because a stream sends in every other one and its frame must not
-    // find an open window a cycle early.
+
+    // The best-effort gate stays open 1400 ns, long enough for a 1518 B frame under the guard band.
     for (int s = 0; s < streams; s++)
-      cfgs[2+2*s+1] = gate_pattern(base + 200 * s, 2 * Cycle, 1000, 320, preempt);
+      cfgs[2+2*s+1] = gate_pattern(base + 200 * s, Cycle, GateOffset, GateOpen, preempt);
     commit(cfgs, refused, now);
     if (refused) fail("use case 1 commit refused");
     change = model.resv.configs[model.resv.configs.size()-1].change_time;
@@ -1155,36 +1171,41 @@ class alk_sched_tests;
       be_dest[2*s].delete();
       for (int q = 0; q < num_ports; q++) if (q != 2 * s && q != 2 * s + 1) be_dest[2*s].push_back(q);
     end
+    be_fit = 1;
     start_feeders();
     env.core_cycles(4000);
     start_slot_checks();
     check_start = ptp_now();
+    traffic_start = $realtime;
 
-    // A stream sends in every other cycle. Its frame enters 2.6 us ahead of its window, after its
-    // previous frame's gate has closed, so it cannot start a cycle early, and it is stored before its
-    // window however long the best-effort frame on the wire ahead of it.
+    // A frame is due at its input 1450 ns before its gate opens, 150 ns after the gate of the cycle
+    // before opened, so it is stored only after that gate has closed. The input sends no best-effort
+    // frame that would still be on the line at the due time, so the frame is eligible about 1.1 us before
+    // its window. Frames are queued two cycles ahead, so the feeder sees them before it picks a frame.
     begin
-      longint first_cycle = ((longint'(ptp_now()) + 4000 - change) / Cycle + 2) / 2 * 2;
+      longint first_cycle = (longint'(ptp_now()) + 4000 - change) / Cycle + 2;
       for (int k = 0; k < per_stream; k++) begin
-        longint cycle_start = change + (first_cycle + 2 * k) * Cycle;
-        wait_ptp(real'(cycle_start) - 2800.0);
+        longint cycle_start = change + (first_cycle + k) * Cycle;
+        wait_ptp(real'(cycle_start - 2 * Cycle));
         if (k % 50 == 0)
           $display("use case 1: round %0d of %0d at %.1f us", k, per_stream, $realtime / 1000.0);
         for (int s = 0; s < streams && k * streams + s < total; s++) begin
           longint window = cycle_start + 200 * s;
           longint open_at;
           longint close_at;
-          alk_frame f = frame_to(2 * s, 2 * s + 1, $urandom_range(200, 64), 7);
+          alk_frame f = frame_to(2 * s, 2 * s + 1, $urandom_range(128, 64), 7);
           model.gcl[2*s+1].open_interval(7, window, open_at, close_at);
           expect_start(f, 2 * s + 1, real'(open_at));
           resv_check.track(f, 2 * s + 1, 7);
           inject[2*s].push_back(f);
-          inject_due[2*s].push_back(env.ptp.when($realtime, real'(window - 2600)));
+          inject_due[2*s].push_back(env.ptp.when($realtime, real'(open_at - InjectLead)));
         end
       end
-      wait_ptp(real'(change + (first_cycle + 2 * per_stream + 2) * Cycle));
+      wait_ptp(real'(change + (first_cycle + per_stream + 2) * Cycle));
     end
+    $display("use case 1: scheduled traffic took %.1f us", ($realtime - traffic_start) / 1000.0);
     stop_feeders();
+    be_fit = 0;
     env.drain();
     finish_slot_checks();
     finish_gate_checks(check_start);

@@ -224,17 +224,20 @@ top_sched_change_cut_TOP   := tb_top
 top_sched_change_cut_SEED  := 67
 top_sched_change_cut_ARGS  := +test=sched_change_cut
 
-TESTS += top_uc1_guard16
+# use case 1 takes over an hour of wall time per run, so it runs in make test-long
+TESTS_LONG += top_uc1_guard16
 top_uc1_guard16_FILES := $(TOP_TB_FILES_16)
 top_uc1_guard16_TOP   := tb_top
 top_uc1_guard16_SEED  := 60
 top_uc1_guard16_ARGS  := +test=uc1_guard +timeout_us=6000
+top_uc1_guard16_TIMEOUT := 8400
 
-TESTS += top_uc1_preempt16
+TESTS_LONG += top_uc1_preempt16
 top_uc1_preempt16_FILES := $(TOP_TB_FILES_16)
 top_uc1_preempt16_TOP   := tb_top
 top_uc1_preempt16_SEED  := 61
 top_uc1_preempt16_ARGS  := +test=uc1_preempt +timeout_us=6000
+top_uc1_preempt16_TIMEOUT := 8400
 
 TESTS += top_gate_guard
 top_gate_guard_FILES := $(TOP_TB_FILES)
