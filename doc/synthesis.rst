@@ -166,12 +166,12 @@ worst static slack of the netlist, in ps, with the number of failing endpoints.
      - none
      - met, 62 ps to spare
    * - ``alk_psfp``
-     - 176,415, 44,897, 65,319
+     - 175,835, 44,898, 65,300
      - -423 (734)
-     - -339 (688)
+     - -344 (531)
      - none
      - none
-     - missed by 114 ps, in a step search add
+     - missed by 11 ps, in the meter time difference
    * - ``alk_tsel``
      - 52,019, 11,045, 8,494
      - -163 (6)
@@ -332,6 +332,26 @@ slacks of later runs differ from the first.
      - head meter compared with the 12 meters in the meter pipeline
      - -47, sixth run
      - -157
+   * - ``alk_psfp`` step search limit and compare
+     - one ripple chain of 33 bits behind the state decode, shared by the limit add and the compare
+     - limit added in 16-bit halves with the upper half formed for both carries, compare in halves
+     - -114 by the estimate
+     - met
+   * - ``alk_psfp`` step search to the address of the interval sums
+     - compare result, candidate add and start add in series before the address net of 24 macros
+     - candidate, its range check and its address formed for both compare results, picked last
+     - -315
+     - not among the 200 latest endpoints
+   * - ``alk_psfp`` init sweep flag to the walk RAM address
+     - one sweep flag for the whole unit, selecting the address and data of every RAM
+     - the gate engine takes its own copy of the flag
+     - -339
+     - not among the 200 latest endpoints
+   * - ``alk_psfp`` meter time difference
+     - 33-bit difference straight behind the meter RAM data
+     - difference in 16-bit halves, the upper half formed for both borrows
+     - -32 by the estimate, with the three changes above
+     - -11 by the estimate
 
 The misses left in the scheduler build are in the list timer of the library, which the scheduler
 instantiates: the view time from ``step_offset`` (-265 static, -4 by the estimate), the admin span of the
@@ -350,16 +370,23 @@ unit, with a fifth of the 6,400 ps period taken on each side. The credit-based s
 200 latest MAC paths, which end at +533 ps.
 
 The policer does not meet the core clock by static timing. Its worst misses are the address nets of the
-gate engine's RAMs (the pool of 36 macros, the walk, the interval sums and the slot heads), from the init
-sweep flag and the step search, at -339 ps. Each net reaches many macro pins. The change that removes them
-is the input stage of the RAM wrapper, which delays every read of the gate walk by a cycle and moves its
-write back onto the cycles of the visits, and it was not made. The other misses are 32-bit adds of the gate
-walk, the step search and the horizons, the meter products and sums, and the join. Synthesis builds many of
-them as ripple chains of full adders, and shares one such chain between the limit and the compare of the
-step search. Their slack moves by up to 150 ps between runs whose RTL differs elsewhere (the join, unchanged
-over its last four runs, was met twice and missed by 157 ps at worst), so the figures of the last run above
-are one sample. By the estimate the policer missed by 154 ps before, on the meter time from ``step_offset``,
-and by 17 to 114 ps in the last four runs, each time on a 32-bit add of the gate engine.
+gate engine's list pool (36 macros) from the init sweep flag, at -344 ps, and the 200 latest endpoints of
+the last run are all on that net, so the slack of the other paths is known only to be above -332 ps. A
+second flag register for the pool alone was tried and was merged with the gate engine's copy by synthesis,
+and placing the sweep select last on the pool port made the static slack worse (-887 ps), so neither was
+kept. The change that removes these misses is the input stage of the RAM wrapper, which delays every read
+of the gate walk by a cycle and moves its write back onto the cycles of the visits, and it was not made.
+
+The other misses of the runs before were 32-bit adds of the gate walk, the step search and the horizons, the
+meter products and sums, and the join. Synthesis builds many of them as ripple chains of full adders, and
+shared one such chain between the limit and the compare of the step search until these were split into
+halves. Whether the horizons, the meter products, the join and the adds of the gate walk still miss is not
+known from the last run, whose 200 latest endpoints are all on the pool address net. Their slack moves by up
+to 150 ps between runs whose RTL differs elsewhere (the join, unchanged over its last four runs, was met
+twice and missed by 157 ps at worst), so the figures of the last run above are one sample. By the estimate
+the policer missed by 154 ps before, on the meter time from ``step_offset``, and by 17 to 114 ps in four
+later runs, each time on a 32-bit add of the gate engine. After the changes to the step search, the sweep
+flag and the meter time difference it misses by 11 ps, on the meter time difference behind the RAM data.
 
 Continuous integration
 ======================

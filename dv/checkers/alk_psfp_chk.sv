@@ -7,6 +7,7 @@ module alk_psfp_chk #(
     input logic                 clk,
     input logic                 rst,
     input logic                 init_done,
+    input logic                 gate_sweep,
     input logic [NUM_PORTS-1:0] s_tail_valid,
     input logic [NUM_PORTS-1:0] s_tail_ready,
     input logic [NUM_PORTS-1:0] m_verdict_valid,
@@ -58,6 +59,9 @@ module alk_psfp_chk #(
       m_learn_valid && !m_learn_ready |=> m_learn_valid && $stable(
       m_learn_data
   ));
+
+  a_gate_sweep_copy :
+  assert property (@(posedge clk) disable iff (rst) gate_sweep == !init_done);
 
   a_no_result_in_init :
   assert property (@(posedge clk) disable iff (rst) !init_done |-> !s_res_valid);
@@ -152,6 +156,7 @@ bind alk_psfp alk_psfp_chk #(
     .clk(clk),
     .rst(rst),
     .init_done(init_done),
+    .gate_sweep(gate_sweep_reg),
     .s_tail_valid(s_tail_valid),
     .s_tail_ready(s_tail_ready),
     .m_verdict_valid(m_verdict_valid),

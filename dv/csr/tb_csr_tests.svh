@@ -1107,6 +1107,40 @@
     end
   endtask
 
+  // schedule time read while a step is pending, up to and past the step
+  task automatic test_step_reads();
+    bit [31:0] lo, hi;
+    bit        answered;
+    bit        found;
+    int        reads;
+    wr(STEP_OFFSET_LO, 32'd1000);
+    wr(STEP_OFFSET_HI, 32'd0);
+    model_write(STEP_OFFSET_LO, 32'd1000, 4'hF);
+    model_write(STEP_OFFSET_HI, 32'd0, 4'hF);
+    wr(STEP_CTRL, 1);
+    while (!step_pending) @(posedge clk_core);
+    reads = 0;
+    while (step_pending || reads < 4) begin
+      if (!step_pending) reads++;
+      answered = 0;
+      fork
+        begin
+          rd(SCHED_TIME_LO, lo);
+          rd(SCHED_TIME_HI, hi);
+          answered = 1;
+        end
+        repeat (200) @(posedge clk_core);
+      join_any
+      disable fork;
+      check(answered, "a schedule time read got no response while a step was pending");
+      if (!answered) break;
+      found = 0;
+      foreach (sched_hist[c]) if (sched_hist[c] == {hi, lo}) found = 1;
+      check(found, $sformatf("schedule time %h never existed", {hi, lo}));
+    end
+    wr(IRQ_STATUS, 32'h180);
+  endtask
+
   // steps, schedule time and replica lock
   task automatic test_step();
     bit [63:0] offset;
@@ -1385,6 +1419,7 @@
     if (test == "all" || test == "mac") test_mac();
     if (test == "all" || test == "commit") test_commit();
     if (test == "all" || test == "step") test_step();
+    if (test == "all" || test == "step_reads") test_step_reads();
     if (test == "all" || test == "sched") test_sched_blocks();
     if (test == "all" || test == "irq") test_irq();
     if (test == "all" || test == "time") test_time();

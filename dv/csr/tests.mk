@@ -99,3 +99,9 @@ csr_cnt_ram_FILES := dv/csr/tb_csr_cnt_ram.f
 csr_cnt_ram_TOP   := tb_csr_cnt_ram
 csr_cnt_ram_SEED  := 17
 csr_cnt_ram_ARGS  :=
+
+TESTS += csr_step_reads
+csr_step_reads_FILES := dv/csr/tb_csr.f
+csr_step_reads_TOP   := tb_csr
+csr_step_reads_SEED  := 18
+csr_step_reads_ARGS  := +test=step_reads

@@ -66,15 +66,20 @@ module alk_psfp #(
   // init sweep, long enough for the gate list pool
   reg [SWEEP_W-1:0] sweep_reg;
   reg               init_done_reg;
+  reg               gate_sweep_reg;
 
+  // The gate engine takes its own copy of the sweep flag because the flag selects the address
+  // and data of every gate RAM, a load that would slow the flag of the other units.
   always @(posedge clk) begin
     if (rst) begin
-      sweep_reg     <= {SWEEP_W{1'b0}};
-      init_done_reg <= 1'b0;
+      sweep_reg      <= {SWEEP_W{1'b0}};
+      init_done_reg  <= 1'b0;
+      gate_sweep_reg <= 1'b1;
     end else if (!init_done_reg) begin
       sweep_reg <= sweep_reg + 1'b1;
       if (sweep_reg == {SWEEP_W{1'b1}}) begin
-        init_done_reg <= 1'b1;
+        init_done_reg  <= 1'b1;
+        gate_sweep_reg <= 1'b0;
       end
     end
   end
@@ -261,7 +266,7 @@ module alk_psfp #(
   alk_psfp_gate u_gate (
       .clk             (clk),
       .rst             (rst),
-      .sweep_active    (!init_done_reg),
+      .sweep_active    (gate_sweep_reg),
       .sweep_index     (sweep_reg),
       .sched_now       (sched_now),
       .sched_epoch     (sched_epoch),

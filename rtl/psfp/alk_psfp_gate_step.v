@@ -280,9 +280,26 @@ module alk_psfp_gate_step (
   wire take_cand = cmp_ready_reg && cmp_le;
   wire [LW-1:0] k_now = take_cand ? cand_reg : k_reg;
   wire [UW-1:0] k_sum_now = take_cand ? cmp_sum_reg : k_sum_reg;
-  wire [LW:0] cand = {1'b0, k_now} + ({{LW{1'b0}}, 1'b1} << bit_reg);
-  wire cand_ok = cand < {1'b0, b_len_reg};
-  wire [UW-1:0] limit = {limit_hi_reg, limit_lo_reg[31:0]};
+  // The next candidate and its sum address are formed for both outcomes of the last compare
+  // and picked late, to keep the compare out of the adds in front of the sum macros.
+  wire [LW-1:0] probe_step = {{(LW - 1) {1'b0}}, 1'b1} << bit_reg;
+  wire [LW:0] cand_keep = {1'b0, k_reg} + {1'b0, probe_step};
+  wire [LW:0] cand_take = {1'b0, cand_reg} + {1'b0, probe_step};
+  wire cand_keep_ok = cand_keep < {1'b0, b_len_reg};
+  wire cand_take_ok = cand_take < {1'b0, b_len_reg};
+  wire [PW-1:0] probe_keep_addr = b_start_reg + cand_keep[PW-1:0];
+  wire [PW-1:0] probe_take_addr = b_start_reg + cand_take[PW-1:0];
+  wire [LW-1:0] cand = take_cand ? cand_take[LW-1:0] : cand_keep[LW-1:0];
+  wire cand_ok = take_cand ? cand_take_ok : cand_keep_ok;
+  wire [PW-1:0] probe_addr = take_cand ? probe_take_addr : probe_keep_addr;
+
+  // limit add and compare in 16-bit halves
+  wire [16:0] limit_low_sum = {1'b0, sum_rdata[15:0]} + {1'b0, b_offset_reg[15:0]};
+  wire [16:0] limit_high_sum = {1'b0, sum_rdata[31:16]} + {1'b0, b_offset_reg[31:16]};
+  wire [16:0] limit_high_carry = {1'b0, sum_rdata[31:16]} + {1'b0, b_offset_reg[31:16]} + 17'd1;
+  wire low_le = sum_rdata[15:0] <= limit_lo_reg[15:0];
+  wire middle_lt = sum_rdata[31:16] < limit_lo_reg[31:16];
+  wire middle_eq = sum_rdata[31:16] == limit_lo_reg[31:16];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -372,7 +389,9 @@ module alk_psfp_gate_step (
     // sum at the list start and the limit of the search, in halves
     if (b_state_reg == B_BASE_DATA) begin
       b_base_reg   <= sum_rdata;
-      limit_lo_reg <= {1'b0, sum_rdata[31:0]} + {1'b0, b_offset_reg};
+      limit_lo_reg <= {
+        limit_low_sum[16] ? limit_high_carry : limit_high_sum, limit_low_sum[15:0]
+      };
     end
     if (b_state_reg == B_LIMIT) begin
       limit_hi_reg <= b_base_reg[UW-1:32] + {{(UH - 1) {1'b0}}, limit_lo_reg[32]};
@@ -385,16 +404,16 @@ module alk_psfp_gate_step (
     if (b_state_reg == B_PROBE) begin
       k_reg     <= k_now;
       k_sum_reg <= k_sum_now;
-      cand_reg  <= cand[LW-1:0];
+      cand_reg  <= cand;
       if (!cand_ok && (bit_reg != {BW{1'b0}})) begin
         bit_reg <= bit_reg - 1'b1;
       end
     end
     if (b_state_reg == B_COMPARE) begin
       cmp_reg <= {
-        sum_rdata[UW-1:32] < limit[UW-1:32],
-        sum_rdata[UW-1:32] == limit[UW-1:32],
-        sum_rdata[31:0] <= limit[31:0]
+        sum_rdata[UW-1:32] < limit_hi_reg,
+        sum_rdata[UW-1:32] == limit_hi_reg,
+        middle_lt || (middle_eq && low_le)
       };
       cmp_sum_reg <= sum_rdata;
       if (bit_reg != {BW{1'b0}}) begin
@@ -447,7 +466,7 @@ module alk_psfp_gate_step (
   assign pool_want = (b_state_reg == B_POOL) && !pool_wait_reg;
   assign pool_addr = b_start_reg + k_reg[PW-1:0];
   assign sum_read = ((b_state_reg == B_BASE) && sum_clean) || ((b_state_reg == B_PROBE) && cand_ok);
-  assign sum_addr = (b_state_reg == B_BASE) ? b_start_reg : b_start_reg + cand[PW-1:0];
+  assign sum_addr = (b_state_reg == B_BASE) ? b_start_reg : probe_addr;
   assign save_want = b_state_reg == B_SAVE;
   assign save_gate = b_gate_reg;
   assign save_data = {b_running_reg, index_reg, next_reg, end_reg, entry_reg};

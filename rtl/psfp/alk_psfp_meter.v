@@ -210,7 +210,15 @@ module alk_psfp_meter (
 
   wire [31:0] s1_last_lo = ram_rdata[W_LAST+:32];
   wire [31:0] s1_last_hi = ram_rdata[W_LAST+32+:32];
-  wire [32:0] s1_diff_lo = {1'b0, s1_now_reg[31:0]} - {1'b0, s1_last_lo};
+
+  // The RAM data arrive late in the cycle, so the difference is taken in 16-bit halves and the
+  // upper half is formed for both borrows of the lower one.
+  wire [16:0] s1_diff_low = {1'b0, s1_now_reg[15:0]} - {1'b0, s1_last_lo[15:0]};
+  wire [16:0] s1_diff_high = {1'b0, s1_now_reg[31:16]} - {1'b0, s1_last_lo[31:16]};
+  wire [16:0] s1_diff_high_borrow = {1'b0, s1_now_reg[31:16]} - {1'b0, s1_last_lo[31:16]} - 17'd1;
+  wire [32:0] s1_diff_lo = {
+    s1_diff_low[16] ? s1_diff_high_borrow : s1_diff_high, s1_diff_low[15:0]
+  };
   wire [31:0] s1_last_hi_next = s1_last_hi + 1'b1;
 
   reg [WORD_W-1:0] s2_word_reg;
