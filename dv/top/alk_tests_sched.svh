@@ -155,6 +155,9 @@ class alk_sched_tests;
         break;
       end
     end
+    // the delay can end on a core clock edge, where a bus request driven now would be sampled too late
+    // and withdrawn in the same step, so callers resume on a falling edge
+    @(negedge env.axil.vif.clk);
   endtask
 
   // Schedule time read through SCHED_TIME against the ideal clock over the span of the read.

@@ -3,16 +3,19 @@
 Alkanet-TSN is a 16-port 10 Gb/s time-sensitive Ethernet switch core for a 533 MHz core clock on ASAP7. Frames
 are received in each port's MAC clock domain, time-stamped, parsed, looked up, policed and stored whole as
 chains of 64-byte cells in the input buffer of their ingress port. Once per 8-cycle cell time a scheduler
-connects inputs to outputs through a registered crossbar. Each output reassembles frames into eight class
+connects inputs to outputs through a registered crossbar: the reservation table pins the pairs of the
+window in force, and iSLIP fills the remaining ports. Each output reassembles frames into eight class
 queues, and transmission selection starts each frame in the MAC domain against a local replica of the PTP
-clock.
+clock, following the port's 802.1Qbv gate control list.
 
 ```
  MAC rx ─► port_rx ─► ibuf[i] ══► xbar ══► obuf[o] ─► port_tx ─► MAC tx (express, preemptable, hold)
               │          ▲   ▲       ▲        │   ▲       ▲
               ▼          │   │grant  │config  │   │fetch  │launch
           fdb ─► psfp ───┘   └ sched ┘ ◄ ready┘   └───── tsel[o]
- time: PTP master in the core, one replica per MAC domain      csr: AXI4-Lite, tables, counters
+                              ▲ reservation table       gate lists, CBS, hold
+ time: PTP master, timed steps, cycle-start calculator, one replica per MAC domain
+ csr:  AXI4-Lite, tables, joint commit, counters, interrupts
 ```
 
 ## Features
@@ -20,16 +23,20 @@ clock.
 | Feature | State |
 | --- | --- |
 | Store-and-forward path through every unit, 16 ports (4 in the reduced build) | see measured results |
-| Parser for two VLAN tags, PTP event detection, receive time stamps | built |
-| 8K-entry MAC table in two banks, learning, aging, static entries, VLAN membership | built |
+| Parser for two VLAN tags, PTP event detection, receive time stamps in PTP and schedule time | built |
+| 8K-entry MAC table in two banks, learning of new and moved stations, aging, static entries, VLAN membership | built |
 | Stream identification, 1,024 stream filters, maximum SDU and blocking | built |
+| 256 stream gates (802.1Qci) with admin and operational lists, invalid-receive and octets-exceeded closing | built |
+| 256 two-rate three-color color-aware meters, one frame every two cycles | built |
 | Input buffer with 128 VOQs, multicast by reference count, admission on cells and descriptors, PFC and PAUSE | built |
+| Reservation table of 1,024 windows per bank, walker, pre-match of reserved pairs and lending | built |
 | Three-iteration iSLIP with eight priority levels and a per-output first-cell lock | built |
-| Output buffer with a reassembly context per input and class and guaranteed space per class | built |
-| Egress launcher per channel, express and preemptable channels, egress time stamps | built |
-| PTP master clock with rate adjustment, disciplined replicas per MAC domain, PPS | built |
-| Reservation table, 802.1Qbv gate lists, guard band, hold and release, CBS | not built |
-| Stream gates and meters, timed steps, 64-bit counters in RAM, interrupts beyond time stamps | not built |
+| Output buffer with a reassembly context per input and class, guaranteed space per class, channel flush | built |
+| 802.1Qbv gate control lists of 256 entries per port, gate events in the MAC domain, guard band | built |
+| Hold and release of the MAC merge sublayer, two credit-based shapers per port, express and preemptable channels | built |
+| PTP master clock with rate adjustment, timed steps with epochs, disciplined replicas per MAC domain, PPS | built |
+| Cycle-start calculator shared by every schedule engine, joint commit of schedules | built |
+| 64-bit counters in RAM per port, port and class, stream filter and meter; interrupts | built |
 
 ## Use
 
@@ -37,12 +44,17 @@ clock.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the 16-port and 4-port builds |
 | `make test` | every unit and top-level test on fixed seeds with assertions on, and one top-level test built with Verilator |
+| `make test-long` | the two use case 1 acceptance runs (2,000 scheduled frames on 16 loaded ports), about 70 minutes each |
 | `make elab` | structural check of the whole design for latches, loops, undriven and multiply driven nets |
 | `make mutants` | the mutant table against its tests |
+| `make synth` | synthesis of the 16-port and 4-port builds for ASAP7 at the slow corner, with a summary (`doc/synthesis.rst`) |
+| `make synth-units` | synthesis of single units as their own top at 16 ports |
 | `make formal` | proofs at small sizes (`doc/formal.rst`) |
 | `make ci` | lint, elab, test, mutants and formal, closing with a line `N passed, N failed` |
 
-The test command is `make ci`, which `.ci/run` calls after installing what it needs. The tools behind these
+The test command is `make ci`, which `.ci/run` calls after installing what it needs. CI does not run
+`make test-long` or `make synth`, because either alone would take most of the two-hour budget of a
+two-core machine. The tools behind these
 targets and their versions are listed in `tools/README.rst`.
 
 ## Layout
@@ -74,36 +86,40 @@ Nothing has been synthesized for timing sign-off or laid out yet.
 
 ## Known issues
 
-Features not built yet:
+Not set up or not run:
 
-1. The reservation table, its walker and the pre-match of reserved pairs. Every port is matched by iSLIP alone.
-2. The 802.1Qbv gate control lists, their walker and gate events, the guard band, hold and release
-   (`tx_hold` stays low) and the credit-based shapers. The launcher treats every gate as open.
-3. The joint commit register for schedules and the channel flush that returns a fetched frame whose final
-   check fails (review case R1). Frames are freed only on commit, and return on port reset.
-4. Stream gates and meters. Their filter fields are stored and read back but have no effect, and the gate and
-   red drop reasons are never given.
-5. Timed steps with epochs and the cycle-start calculator. A time set applies at once and every replica
-   re-acquires, which takes about 17 us.
-6. The 64-bit counters in RAM with increment pipelines. Counters are 32-bit registers that wrap.
-7. Line and branch coverage of the RTL from the top-level testbench (`make coverage`) and synthesis and layout
-   (`make synth`, `make pnr`) are not set up.
+1. `make pnr` (layout of the 4-port build) and `make coverage` (line and branch coverage from the top-level
+   testbench in Verilator) are not set up. CI does not run `make synth` (see `doc/synthesis.rst`).
+2. No clock-crossing check is run. Bypassing a synchronizer (for example on `pfc_req`) is invisible to
+   simulation.
+
+Failing tests kept in the suite (`dv/known_failures.txt`):
+
+3. `top_gate_flush`: a preemptable frame fetched just before an express frame arrives waits behind the frame
+   the express frame preempted, because a flush is taken only while its channel is free. The class behind it
+   misses its window and later rounds follow.
+4. `top_sched_change`, `top_sched_time`, `top_uc1_guard16` and `top_uc1_preempt16`, each with the reason given
+   in that file.
 
 Weaknesses found by tests, proofs or reasoning:
 
-8. Learning a new station in every frame at 238 Mpps with addresses spread over both banks drops up to 8 of
-   600 learns. Each station is learned from a later frame (`fdb_balanced`).
-9. Every error-free frame with learning enabled sends a learn request, also for a station already known on its
-   port, so learn drops are counted under storms even for known stations.
-10. Runts shorter than 64 bytes arriving back to back at line rate on many ports can outrun the header and tail
-    FIFOs of the receive path and the verdict queue of the input buffer, which are sized for 64-byte frames.
-    Bound assertions flag an overflow. No test drives this case.
-11. After a port reset, first cells that arrive at the output buffer within 32 cycles of the release are
-    discarded and counted, because they may have been granted while the port was held.
-12. A receive time stamp record is not produced while the port's replica is not locked.
-13. The formal proofs of the output buffer space and the asynchronous FIFO are bounded (12 and 60 steps).
-    The whole output buffer and the input buffer are not proved.
-14. Bypassing a synchronizer (for example on `pfc_req`) is invisible to simulation, and no clock-crossing check
-    is run.
+5. A reserved class is protected from the per-output first-cell lock by its own guaranteed output buffer
+   space. This holds only under the configuration that the scheduler specification states (review case R6).
+6. A MAC control frame inserted after a launch delays that frame past its gate close, because a launched
+   frame cannot be withdrawn.
+7. A forward time step that jumps over a stream gate's pending change starts the gate's new list late, and a
+   backward step that lands inside a commit's lead can show a stream gate's new initial state early. Windows
+   and gates around a time set (as opposed to a step) are not guaranteed.
+8. A commit and a step whose leads overlap take two calculator round trips in turn, which the leads cover
+   only while the calculator queue is under half its worst.
+9. After a port reset, first cells that arrive at the output buffer within 32 cycles of the release are
+   discarded and counted, because they may have been granted while the port was held.
+10. A receive time stamp record is not produced while the port's replica is not locked.
+11. The formal proofs of the output buffer space, the asynchronous FIFO and the transmission selection gate
+    invariant are bounded (12, 60, and 26 and 20 steps). The whole output and input buffers are not proved,
+    and the gate proof leaves out steps, epochs and configuration changes.
+12. Reads of stream and meter counters wait while the policer sends a statistics record in every cycle, so
+    their read latency is not bounded.
+13. Timing at the slow corner: see the synthesis results above for the paths that still miss 1.875 ns.
 
 Failing tests and checks kept in the suite are listed in `dv/known_failures.txt` with their reasons.
