@@ -273,9 +273,18 @@ module alk_ibuf_admit_chk #(
     input logic [CC_W-1:0] uncommitted_reg
 );
 
+  // The unit's reset is a registered copy, which is unknown in the first cycle after power-up, so the
+  // check waits for the first reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   // the free count kept for the VOQ limit always complements the held count
   a_uncommitted :
-  assert property (@(posedge clk) disable iff (rst) int'(total_cells_reg) + int'(uncommitted_reg) == 1024);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+    int'(total_cells_reg) + int'(uncommitted_reg) == 1024);
 
 endmodule
 
