@@ -70,19 +70,28 @@ targets and their versions are listed in `tools/README.rst`.
 ## Measured results
 
 Every figure below was measured by the named make target, in simulation by the named test on its fixed seed.
-Nothing has been synthesized for timing sign-off or laid out yet.
+Synthesis figures are at the ASAP7 slow corner before layout. Nothing has been laid out yet.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| Egress utilization, 64 B frames at line rate, uniform random destinations, 4 ports | at least 99%, no drops | 99.95% worst port, no drops | `make test` (`top_line_rate`) |
-| The same, 16 ports | at least 99%, no drops | 99.90% worst port, no drops | `make test` (`top_line_rate16`) |
-| Receive and transmit time stamp error against the ideal clock | at most 1.875 ns | 0.501 ns and 0.510 ns | `make test` (`top_ptp_timestamps`) |
-| Replica error, MAC clocks at plus and minus 100 ppm, rate at plus and minus 200 ppm | at most 1 ns | 0.059 ns | `make test` (`time_replica`) |
-| Back-to-back 64 B frames per egress channel, MAC always ready | 10 Gb/s | 11.67 Gb/s offered on each channel (the launcher is not the limit) | `make test` (`egress_rate`) |
+| Egress utilization, 64 B frames at line rate, uniform random destinations, 4 ports | at least 99%, no drops | 100.0% worst port, no drops | `make test` (`top_line_rate`) |
+| The same, 16 ports | at least 99%, no drops | 99.80% worst port, no drops | `make test` (`top_line_rate16`) |
+| Receive and transmit time stamp error against the ideal clock | at most 1.875 ns | 0.522 ns and 0.524 ns | `make test` (`top_ptp_timestamps`) |
+| Replica error across steps of 1 ns to 2 s both ways at plus and minus 200 ppm | at most 1 ns | 0.56 ns (replica schedule time at a MAC edge) | `make test` (`time_step`) |
+| Start of a frame waiting for its gate, launcher alone | within 6.4 ns of the opening | 4 ns worst over 40 windows | `make test` (`egress_gate_open`) |
+| The same at top level, schedules committed with a base time in the past | within 6.4 ns | 3.6 ns worst; one frame of 29 at 14.6 ns in `top_sched_change` | `make test` (`top_sched_change_bases`, `top_sched_change`) |
+| Use case 1, 2,000 scheduled frames on 16 loaded ports | within 6.4 ns, no loss | not completed; 80 frames gave 3.7 ns with no loss except one frame at 7.6 ns | `make test-long` (`top_uc1_guard16`) |
+| Reserved pairs connected in every slot of their windows, 16 inputs bursting into one output | every slot | every slot | `make test` (`top_resv_burst16`) |
+| Windows after a step inside an open window, plus and minus 200 ppm | no window lost, doubled or shortened | none; class 7 starts within 3.5 ns | `make test` (`top_resv_step`) |
+| Shaped class with a 1.5 Gb/s idle slope at 10 Gb/s | 15% of the line | 15.19% | `make test` (`top_cbs`) |
+| Policed 64 B frames at line rate on every port, all metered | no frame lost | none lost | `make test` (`top_psfp_line_rate`) |
 | Matched pairs per slot, every VOQ full, 16 ports | close to 16 | 15.95 | `make test` (`sched_full`) |
 | MAC table lookups, DA and SA in one bank, 16 ports | 238 Mpps (one frame per 2.24 cycles) | one frame per 2.0 cycles (266 Mpps) | `make test` (`fdb_rate`) |
 | Lossless flood with two paused outputs | no lossless loss | no loss, PFC raised | `make test` (`ibuf_pfc_flood`) |
 | Mutants killed or shown equivalent | 30 of 30, at most two waived | 26 killed, 4 equivalent, none waived | `make mutants` |
+| Worst static slack of each unit alone, core clock 1.875 ns | no negative slack | scheduler +65 ps, registers +58 ps, time +60 ps, transmission selection +103 ps, transmit port +517 ps, policer -344 ps | `make synth-units` |
+
+`doc/synthesis.rst` lists every path that was closed and the policer paths that still miss.
 
 ## Known issues
 
@@ -120,6 +129,10 @@ Weaknesses found by tests, proofs or reasoning:
     and the gate proof leaves out steps, epochs and configuration changes.
 12. Reads of stream and meter counters wait while the policer sends a statistics record in every cycle, so
     their read latency is not bounded.
-13. Timing at the slow corner: see the synthesis results above for the paths that still miss 1.875 ns.
+13. The policer still misses the core clock at the slow corner after two attempts: -344 ps static slack on the
+    address nets of its gate-list pool RAM and 11 ps short in the layout estimate of synthesis. The fix, the
+    RAM wrapper's registered inputs with the extra cycle taken into the gate walk, is not built. The
+    launcher's guard band arithmetic in the MAC domain varies between -68 and +274 ps of static slack from
+    run to run.
 
 Failing tests and checks kept in the suite are listed in `dv/known_failures.txt` with their reasons.
