@@ -21,3 +21,4 @@ Alkanet-TSN
    design_review
    verification
    formal
+   synthesis
