@@ -82,20 +82,7 @@ module alk_psfp_gate_look (
     end
   endgenerate
 
-  function [2:0] half_cmp;
-    input [63:0] a;
-    input [63:0] b;
-    begin
-      half_cmp = {a[63:32] < b[63:32], a[63:32] == b[63:32], a[31:0] < b[31:0]};
-    end
-  endfunction
-
-  function less;
-    input [2:0] h;
-    begin
-      less = h[2] || (h[1] && h[0]);
-    end
-  endfunction
+  `include "alk_psfp_cmp.vh"
 
   // lookup: the newest slot at or before the stamp
   // The head of the gate is read in two steps, by the low and then the high half of the gate

@@ -71,20 +71,7 @@ module alk_psfp_gate_walk (
   localparam [2:0] EV_STEP = 3'd6;
   localparam [2:0] EV_STEP_IDLE = 3'd7;
 
-  function [2:0] half_cmp;
-    input [63:0] a;
-    input [63:0] b;
-    begin
-      half_cmp = {a[63:32] < b[63:32], a[63:32] == b[63:32], a[31:0] < b[31:0]};
-    end
-  endfunction
-
-  function less;
-    input [2:0] h;
-    begin
-      less = h[2] || (h[1] && h[0]);
-    end
-  endfunction
+  `include "alk_psfp_cmp.vh"
 
   // the idle field holds the state inverted in its open bit, so a swept word reads open
   function [SN_W-1:0] idle_state;
