@@ -147,6 +147,27 @@ data zero). The registers are listed under Registers below. ``irq`` is a level, 
 interrupt status bit is set. ``pps`` is high while the nanoseconds field of the PTP clock is below
 500,000,000, so its rising edge marks each second.
 
+A 64-bit counter is read through ``CNT_LO`` (after ``CNT_SEL``) or a per-port counter window, and its high
+word is then read from ``CNT_HI``. The read latency of a counter, counted in core cycles from the rising
+edge that completes the read address handshake to the first rising edge at which ``rvalid`` is high, is
+fixed and does not depend on traffic. A register read takes 3 cycles counted this way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter read
+     - ``rvalid`` after the address handshake
+   * - Port and class counters (``CNT_LO``, per-port counter windows)
+     - 11 cycles
+   * - Stream filter and meter counters (``CNT_LO``)
+     - 10 cycles
+   * - MAC table counters
+     - 6 cycles
+
+These latencies hold with every counter group updated in every cycle, including a statistics record of the
+policer in every cycle. Events that are still in a counter's update pipeline when it is read are not in the
+value returned.
+
 Schedules
 =========
 
@@ -209,9 +230,13 @@ Concurrent requests
      - Refused with status REFUSED. The list that will become operational is not disturbed.
    * - A step request while a step is pending, or in the cycle after a request
      - Refused (``STEP_STATUS.REFUSED``, ``IRQ_STATUS.STEP_REFUSED``). The pending step applies unchanged.
-   * - A commit and a step whose leads overlap
-     - Both take effect. A commit made while a step is pending has its current time moved by the step, and
-       a change time that the step jumps over takes effect at the step.
+   * - A step request while a commit is in its lead (``COMMIT_STATUS.LEAD``, from the accepted commit
+       until the schedule time reaches ``COMMIT_TIME``)
+     - Refused (``STEP_STATUS.REFUSED``, ``IRQ_STATUS.STEP_REFUSED``). The commit goes ahead unchanged.
+   * - A commit while a step is pending (``STEP_STATUS.PENDING``)
+     - Refused (``COMMIT_STATUS.REFUSED``, ``IRQ_STATUS.COMMIT_REFUSED``). The step applies unchanged.
+   * - A step requested after a commit's lead, while a changed schedule waits for its change time
+     - Both take effect. A change time that the step jumps over takes effect at the step.
    * - A counter event and ``COUNTER_CTRL.CLEAR`` on the same counter
      - The counter is cleared when the sweep reaches it. An event before that instant is lost with the clear,
        and an event after it is counted.

@@ -407,6 +407,9 @@ port p. Schedule times are 64-bit counts of nanoseconds since the PTP epoch, spl
      - 0x00000000
      - [0] ``PENDING`` (RO), some schedule is pending. [1] ``REFUSED`` (RO), the last commit was refused,
        until the next accepted commit. [2] ``CHANGE_ERROR`` (W1C), the flag of ``IRQ_STATUS.CHANGE_ERROR``.
+       [3] ``LEAD`` (RO), the last accepted commit is in its lead. It is set in the cycle after the write
+       takes effect and clears in the cycle after the first one whose schedule time is at or past
+       ``COMMIT_TIME``. A step request is refused while it is set.
    * - 0x050C
      - ``COMMIT_TIME_LO``
      - RO
@@ -436,8 +439,9 @@ port p. Schedule times are 64-bit counts of nanoseconds since the PTP epoch, spl
      - ``STEP_STATUS``
      - RO
      - 0x00000000
-     - [0] ``PENDING``, a step is pending. [7:4] ``EPOCH``, the current time epoch. [8] ``REFUSED``, the last
-       request was refused. It is cleared by the next request.
+     - [0] ``PENDING``, a step is pending. A commit is refused while it is set. [7:4] ``EPOCH``, the
+       current time epoch. [8] ``REFUSED``, the last request was refused, because a step was pending or
+       because a commit was in its lead. It is cleared by the next request that is taken.
    * - 0x0530
      - ``STEP_TIME_LO``
      - RO
@@ -476,8 +480,12 @@ port p. Schedule times are 64-bit counts of nanoseconds since the PTP epoch, spl
      - Bit p is set while the time replica of port p is locked.
 
 A write of one to ``COMMIT_CTRL.COMMIT`` with an empty ``COMMIT_MASK`` does nothing. Otherwise the commit is
-refused while any schedule is pending, which sets ``REFUSED`` and ``IRQ_STATUS.COMMIT_REFUSED`` and sends
-nothing. An accepted commit clears ``REFUSED`` and, two cycles after the write takes effect, sends one
+refused while any schedule is pending or a step is pending, and in the cycle after a step request, which sets
+``REFUSED`` and ``IRQ_STATUS.COMMIT_REFUSED`` and sends nothing. A write of one to ``STEP_CTRL`` while
+``COMMIT_STATUS.LEAD`` is set is refused in the same way (``STEP_STATUS.REFUSED``,
+``IRQ_STATUS.STEP_REFUSED``) and never reaches the time unit. The two rules keep the cycle-start
+calculator's work for a commit and for a step from queuing behind each other, because each lead covers one
+round trip of the calculator's worst queue and not two. An accepted commit clears ``REFUSED`` and, two cycles after the write takes effect, sends one
 ``sch_commit_valid`` pulse with the mask and a CurrentTime of the schedule time in the cycle the write took
 effect plus 32,768 ns. A schedule counts as pending from its accepted commit until its engine's pending flag
 has risen and fallen again. An engine must raise its flag within 14 cycles of the pulse, because a schedule
