@@ -56,11 +56,14 @@ while the other half of the write is awaited, while the response is not yet take
      - The cycle after the address handshake.
    * - ``rvalid``, registers
      - Three cycles after the address handshake.
-   * - ``rvalid``, time stamp pops and fdb counters
+   * - ``rvalid``, time stamp pops
      - Four cycles after the address handshake.
-   * - ``rvalid``, counters in RAM
-     - Ten cycles after the address handshake, plus one cycle for each cycle in which the counter's group
-       has an update to make when the read is due. The walked groups always have one.
+   * - ``rvalid``, fdb counters
+     - Six cycles after the address handshake.
+   * - ``rvalid``, stream filter and meter counters
+     - Ten cycles after the address handshake.
+   * - ``rvalid``, port and class counters
+     - Eleven cycles after the address handshake.
 
 A write of an unmapped or reserved address is answered with SLVERR and has no effect. A read of one is
 answered with SLVERR and zero data.
@@ -162,12 +165,21 @@ in the next, and ``sch_commit_valid`` is a one-cycle pulse in the cycle after th
 ``IRQ_STATUS.COMMIT_DONE`` is set in the cycle after the last schedule of an accepted commit leaves pending.
 A pulse of ``evt_change_error[s]`` from any engine sets the change error flag.
 
+A commit is also refused while ``step_pending`` is high and in the cycle of ``step_req``. An accepted commit
+sets ``COMMIT_STATUS.LEAD`` and keeps the low word of ``sched_now`` from the cycle of the write. The bit
+clears in the cycle after the first one in which ``sched_now`` less that word, a 32-bit difference, reaches
+the commit lead. A time set that moves the low word back makes the difference wrap, so it ends the lead as
+well. While the bit is set a step request is refused, as below. Without the two refusals the engines could
+need the calculator for a commit and for a step in turn within one lead, which the lead does not cover
+for the calculator's worst queue.
+
 Steps
 -----
 
 A write of one to ``STEP_CTRL.STEP`` sends a one-cycle ``step_req`` in the next cycle with
-``step_req_offset``, the two ``STEP_OFFSET`` words, and clears ``STEP_STATUS.REFUSED``. The time unit decides
-whether the step is taken. ``evt_step_refused`` sets ``REFUSED`` and its interrupt bit, and
+``step_req_offset``, the two ``STEP_OFFSET`` words, and clears ``STEP_STATUS.REFUSED``. While
+``COMMIT_STATUS.LEAD`` is set the write sends no ``step_req``, sets ``REFUSED`` and, in the next cycle, the
+interrupt bit ``STEP_REFUSED``. Otherwise the time unit decides whether the step is taken. ``evt_step_refused`` sets ``REFUSED`` and its interrupt bit, and
 ``evt_step_applied`` sets its interrupt bit. ``STEP_TIME`` follows ``step_at`` while ``step_pending`` is high
 and keeps the last value after it. ``STEP_STATUS`` shows ``step_pending`` and ``sched_epoch`` directly.
 
@@ -263,11 +275,14 @@ holds 2,097,151. No event is lost at any event rate. An event reaches the RAM wo
 Register reads
 --------------
 
-A read of a counter in RAM sends the group, address and lane to the counters, which issue the RAM read in
-the first cycle with no update at stage 0. In the walked groups the walk leaves the next cycle free. The
-stream and meter pipelines have a free cycle whenever psfp sends no record, which is at least every other
-cycle in normal traffic. The read returns the RAM word as it was, so updates still in the pipeline are not
-in it. The low and high words come from the same RAM read, and the high word is copied into ``CNT_HI``.
+A read of a counter in RAM sends the group, address and lane to the counters. In the walked groups the
+walk leaves the next cycle free, and the read takes the RAM read port in that cycle. The stream and meter
+groups cannot do the same, because psfp sends its records without back-pressure and may send one in every
+cycle. Each of them therefore keeps a mirror RAM of the same size (1,024 x 384 and 256 x 192 bits), written
+with every word the update pipeline writes and read only by register reads, which take its read port at
+once. The read returns the RAM word as it was, so updates still in the pipeline are not in it. The low and
+high words come from the same RAM read, and the high word is copied into ``CNT_HI``. Neither latency
+depends on traffic.
 
 Clear
 -----
@@ -444,6 +459,14 @@ drove, expected registers from a register model written from the register map.
      - Empty mask ignored, accepted commit with its mask and time across a carry of the low word, refusal
        while a schedule of the mask or another one is pending and right after a commit, done, a schedule that
        never raises pending, change error cleared from either register.
+   * - ``csr_counter_latency``
+     - Read latency of every counter group, the fdb counters and a register, with every event in every
+       cycle on every port and a policer record in every cycle, spread over all filters and meters and then
+       on one filter and meter. Every counter against the model afterwards.
+   * - ``csr_commit_step``
+     - A step request in a commit's lead refused with its status and interrupt bits and kept from the time
+       unit, the lead bit against the schedule time around the commit time, a step after the lead taken, a
+       commit while the step is pending refused, the step applied unchanged and a commit after it taken.
    * - ``csr_step``
      - Step request and offset, refusal while pending, applied step and epoch, step time, atomic schedule
        time read across a carry, replica unlock bits with their enable and interrupt.

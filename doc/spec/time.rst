@@ -349,7 +349,9 @@ A client waits at most for one request of every other client, 18 times 37 cycles
 counting the cycle in which each is taken. The
 worst queue, every client at once while the stream gate engine asks for all 256 gates, is (256 + 16 + 1)
 requests of at most 40 cycles, 20.5 us, which is below the step lead and the commit lead of 32,768 ns, so
-every engine knows its position after a step or a commit before it is needed.
+every engine knows its position after a step or a commit before it is needed. Two such queues in turn would
+not fit in one lead, so the register block refuses a step request during a commit's lead and a commit while
+a step is pending.
 
 Time stamp queues
 =================

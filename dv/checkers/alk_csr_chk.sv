@@ -177,7 +177,8 @@ endmodule
 // counter pipeline: one read at a time, answered four cycles after it takes the port
 module alk_csr_cnt_ram_chk #(
     parameter DEPTH  = 1024,
-    parameter ADDR_W = 10
+    parameter ADDR_W = 10,
+    parameter MIRROR = 0
 ) (
     input logic              clk,
     input logic              rst,
@@ -199,8 +200,12 @@ module alk_csr_cnt_ram_chk #(
   else $error("counter read not answered four cycles after it took the port");
 
   a_read_after_ops :
-  assert property (@(posedge clk) disable iff (rst) rd_take |-> !op_valid)
+  assert property (@(posedge clk) disable iff (rst) rd_take && MIRROR == 0 |-> !op_valid)
   else $error("counter read took the port from an update");
+
+  a_mirror_read_at_once :
+  assert property (@(posedge clk) disable iff (rst) rd_start && MIRROR != 0 |=> rd_take)
+  else $error("counter read of a mirrored group waited for the port");
 
   a_write_range :
   assert property (@(posedge clk) disable iff (rst) write_valid |-> write_addr < DEPTH)
@@ -251,7 +256,8 @@ bind alk_csr_cnt_walk alk_csr_cnt_walk_chk #(
 
 bind alk_csr_cnt_ram alk_csr_cnt_ram_chk #(
     .DEPTH (DEPTH),
-    .ADDR_W(ADDR_W)
+    .ADDR_W(ADDR_W),
+    .MIRROR(MIRROR)
 ) u_alk_csr_cnt_ram_chk (
     .clk           (clk),
     .rst           (rst),

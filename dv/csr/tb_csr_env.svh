@@ -187,8 +187,8 @@
     end
   end
 
-  // counted events; a mode of 2 raises every event in every cycle, and a mode of 3 leaves the
-  // event inputs to a directed test
+  // counted events; a mode of 2 raises every event in every cycle, a mode of 3 leaves the event
+  // inputs to a directed test, and a mode of 4 raises every event in every cycle on spread counters
   int          event_mode;
   bit          force_learn_drop;
   int          hot_filter;
@@ -212,7 +212,7 @@
   endtask
 
   function automatic bit chance(input int one_in);
-    if (event_mode == 2) return 1'b1;
+    if (event_mode == 2 || event_mode == 4) return 1'b1;
     return event_mode == 1 && $urandom_range(0, one_in - 1) == 0;
   endfunction
 
@@ -256,6 +256,11 @@
     if (event_mode == 2) begin
       pst_data[`ALK_PST_METER_EN] = 1'b1;
       pst_data[`ALK_PST_COLOR] = 2'd2;
+    end
+    if (event_mode == 4) begin
+      pst_data[`ALK_PST_FILTER] = 10'($urandom_range(0, 1023));
+      pst_data[`ALK_PST_METER] = 8'($urandom_range(0, 255));
+      pst_data[`ALK_PST_METER_EN] = 1'b1;
     end
   endfunction
 

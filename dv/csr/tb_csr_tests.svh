@@ -1087,7 +1087,8 @@
     repeat (30) @(posedge clk_core);
     rd(IRQ_STATUS, word);
     check(word[4], "no commit done for a schedule that never went pending");
-    rd_expect(COMMIT_STATUS, 2, "after a silent schedule");
+    rd(COMMIT_STATUS, word);
+    check(word == (32'h2 | 32'(lead_expected()) << 3), $sformatf("status %h after a silent schedule", word));
     wr(IRQ_STATUS, 32'h30);
 
     // change error from any engine, cleared from either register
@@ -1102,9 +1103,102 @@
       check(word[6], "change error not in the interrupt status");
       if (round == 0) wr(COMMIT_STATUS, 32'h4);
       else wr(IRQ_STATUS, 32'h40);
-      rd_expect(COMMIT_STATUS, 2, "after clearing the change error");
+      rd(COMMIT_STATUS, word);
+      check(word == (32'h2 | 32'(lead_expected()) << 3), $sformatf("status %h after clearing the change error",
+                                                                   word));
       rd_expect(IRQ_STATUS, 0, "after clearing the change error");
     end
+  endtask
+
+  // the lead bit a read of COMMIT_STATUS must show: the read samples in the cycle after its
+  // handshake, and the bit clears in the cycle after the schedule time reaches the commit time
+  function automatic bit lead_expected();
+    return commit_pulses != 0 && sched_hist[ar_cycle] < last_commit_time;
+  endfunction
+
+  task automatic wait_commit_lead();
+    bit [31:0] word;
+    int        polls = 0;
+    do begin
+      rd(COMMIT_STATUS, word);
+      polls++;
+    end while (word[3] && polls < 2000);
+    check(!word[3], "commit lead did not end");
+  endtask
+
+  // a commit and a step in each other's lead: the later request is refused
+  task automatic test_commit_step();
+    bit [63:0] expected;
+    bit [63:0] offset;
+    bit [31:0] word;
+    bit [3:0]  epoch;
+    int        earlier_commits;
+    int        earlier_steps;
+    int        polls;
+    wr(IRQ_STATUS, 32'h1FFF);
+    wait_commit_lead();
+    offset = 64'd5000;
+    wr(STEP_OFFSET_LO, offset[31:0]);
+    wr(STEP_OFFSET_HI, offset[63:32]);
+    model_write(STEP_OFFSET_LO, offset[31:0], 4'hF);
+    model_write(STEP_OFFSET_HI, offset[63:32], 4'hF);
+
+    // a step request inside a commit's lead never reaches the time unit
+    earlier_commits = commit_pulses;
+    commit(32'h1, expected);
+    check(commit_pulses == earlier_commits + 1, "commit with no step pending was not sent");
+    rd(COMMIT_STATUS, word);
+    check(word[3] && !word[1], $sformatf("commit status %h in the lead", word));
+    earlier_steps = step_requests;
+    wr(STEP_CTRL, 1);
+    repeat (4) @(posedge clk_core);
+    check(step_requests == earlier_steps, "a step requested in a commit's lead reached the time unit");
+    rd(STEP_STATUS, word);
+    check(word[8] && !word[0], $sformatf("step status %h after a step in a commit's lead", word));
+    rd(IRQ_STATUS, word);
+    check(word[8], $sformatf("interrupt status %h after a step in a commit's lead", word));
+    wr(IRQ_STATUS, 32'h1FFF);
+
+    // the lead holds until the schedule time reaches the commit time, and clears right after
+    while (sched_now + 64'd7 * 40 < expected) @(posedge clk_core);
+    polls = 0;
+    do begin
+      rd(COMMIT_STATUS, word);
+      check(word[3] == lead_expected(), $sformatf("lead bit %0d with the schedule time %0d against %0d",
+                                                  word[3], sched_hist[ar_cycle + 1], expected));
+      polls++;
+    end while (word[3] && polls < 200);
+    check(!word[3], "commit lead did not end at the commit time");
+
+    // after the lead a step is taken, and a commit while it is pending is refused
+    earlier_steps = step_requests;
+    epoch = sched_epoch;
+    wr(STEP_CTRL, 1);
+    repeat (3) @(posedge clk_core);
+    check(step_requests == earlier_steps + 1, "a step after the commit lead was not sent");
+    rd(STEP_STATUS, word);
+    check(word[0] && !word[8], $sformatf("step status %h after a step past the lead", word));
+    earlier_commits = commit_pulses;
+    commit(32'h2, expected);
+    check(commit_pulses == earlier_commits, "a commit while a step was pending was sent");
+    rd(COMMIT_STATUS, word);
+    check(word[1] && !word[3], $sformatf("commit status %h after a commit while a step was pending", word));
+    rd(IRQ_STATUS, word);
+    check(word[5], $sformatf("interrupt status %h after a commit while a step was pending", word));
+
+    // the step applies unchanged, and a commit after it is taken
+    while (step_pending) @(posedge clk_core);
+    repeat (3) @(posedge clk_core);
+    check(sched_epoch == 4'(epoch + 1), "the step did not apply");
+    check(step_offsets[$] == offset, "the step offset changed");
+    earlier_commits = commit_pulses;
+    commit(32'h2, expected);
+    check(commit_pulses == earlier_commits + 1, "a commit after the step was not sent");
+    rd(COMMIT_STATUS, word);
+    check(!word[1] && word[3], $sformatf("commit status %h after the step", word));
+    wait_engines();
+    wait_commit_lead();
+    wr(IRQ_STATUS, 32'h1FFF);
   endtask
 
   // schedule time read while a step is pending, up to and past the step
@@ -1149,6 +1243,7 @@
     bit        found;
     bit [3:0]  epoch;
     wr(IRQ_STATUS, 32'h1FFF);
+    wait_commit_lead();
     epoch  = sched_epoch;
     offset = {$urandom, $urandom};
     wr(STEP_OFFSET_LO, offset[31:0]);
@@ -1298,11 +1393,14 @@
         evt_change_error = '0;
       end
       7: begin
+        // a step is refused in the lead of the commits above
+        wait_commit_lead();
         wr(STEP_CTRL, 1);
         repeat (4) @(posedge clk_core);
         while (step_pending) @(posedge clk_core);
       end
       8: begin
+        wait_commit_lead();
         wr(STEP_CTRL, 1);
         wr(STEP_CTRL, 1);
         while (step_pending) @(posedge clk_core);
@@ -1370,6 +1468,121 @@
     pps = 1'b0;
   endtask
 
+  // counter read latency: cycles from the edge of the address handshake to the first edge at which
+  // rvalid is high, with rready held high; a read that outlasts the time-out stops the events so it ends
+  localparam int WalkedReadBound = 11;
+  localparam int PolicedReadBound = 10;
+  localparam int RegisterReadCycles = 3;
+  localparam int ReadTimeout = 400;
+
+  task automatic timed_read(input bit [15:0] addr, output bit [31:0] data, output int latency);
+    longint handshake;
+    repeat (stall() + 1) @(negedge clk_core);
+    araddr  = addr;
+    arvalid = 1'b1;
+    rready  = 1'b1;
+    while (!arready) @(negedge clk_core);
+    @(posedge clk_core);
+    handshake = cycle;
+    @(negedge clk_core);
+    arvalid = 1'b0;
+    araddr  = 16'hxxxx;
+    while (!rvalid && cycle - handshake < ReadTimeout) @(negedge clk_core);
+    if (!rvalid) begin
+      latency = ReadTimeout;
+      event_mode = 0;
+      while (!rvalid) @(negedge clk_core);
+    end else begin
+      latency = int'(cycle - handshake);
+    end
+    data = rdata;
+    check(rresp == 2'b00, $sformatf("read %h: rresp %0d", addr, rresp));
+    @(posedge clk_core);
+    @(negedge clk_core);
+    rready = 1'b0;
+  endtask
+
+  task automatic test_counter_latency();
+    bit [31:0] word;
+    int        latency;
+    int        worst[4];
+    int        reads[4];
+    string     names[4] = '{"port", "class", "stream", "meter"};
+    event_mode = 0;
+    wr(COUNTER_CTRL, 1);
+    wait_clear_done();
+    wait_drain();
+    clear_counts();
+
+    // the register path itself, as a reference for the counting
+    timed_read(IRQ_ENABLE, word, latency);
+    check(latency == RegisterReadCycles, $sformatf("register read took %0d cycles, expected %0d", latency,
+                                                   RegisterReadCycles));
+
+    // every group updated in every cycle, the policer's records spread over filters and meters
+    // and then all on one filter and meter
+    hot_filter = 300;
+    hot_meter  = 77;
+    foreach (worst[g]) begin
+      worst[g] = 0;
+      reads[g] = 0;
+    end
+    for (int phase = 0; phase < 2; phase++) begin
+      @(negedge clk_core);
+      event_mode = phase == 0 ? 4 : 2;
+      repeat (50) @(posedge clk_core);
+      for (int i = 0; i < 60 && event_mode != 0; i++) begin
+        int g = i % 4;
+        int index;
+        int counter;
+        case (g)
+          0: begin
+            index = $urandom_range(0, N - 1);
+            counter = $urandom_range(0, 9);
+          end
+          1: begin
+            index = $urandom_range(0, N * 8 - 1);
+            counter = $urandom_range(0, 3);
+          end
+          2: begin
+            index = $urandom_range(0, 1023);
+            counter = $urandom_range(0, 5);
+          end
+          default: begin
+            index = $urandom_range(0, 255);
+            counter = $urandom_range(0, 2);
+          end
+        endcase
+        if (phase == 1 && g == 2) index = hot_filter;
+        if (phase == 1 && g == 3) index = hot_meter;
+        wr(CNT_SEL, {5'd0, 3'(g), 3'd0, 5'(counter), 6'd0, 10'(index)});
+        model_write(CNT_SEL, {5'd0, 3'(g), 3'd0, 5'(counter), 6'd0, 10'(index)}, 4'hF);
+        timed_read(CNT_LO, word, latency);
+        if (latency > worst[g]) worst[g] = latency;
+        reads[g]++;
+        check(latency <= (g < 2 ? WalkedReadBound : PolicedReadBound),
+              $sformatf("%s counter read took %0d cycles under updates in every cycle", names[g], latency));
+        if (g == 0) begin
+          timed_read(CNT_BASE + 128 * index + 4 * counter, word, latency);
+          if (latency > worst[0]) worst[0] = latency;
+          check(latency <= WalkedReadBound, $sformatf("port counter window read took %0d cycles", latency));
+        end
+      end
+      timed_read(CNT_GLOBAL + 4 * (phase + 1), word, latency);
+      check(latency == 6, $sformatf("fdb counter read took %0d cycles", latency));
+      check(event_mode != 0, "a counter read timed out, so the events were stopped");
+    end
+    @(negedge clk_core);
+    event_mode = 0;
+    foreach (worst[g]) begin
+      $display("counter read latency, %s: worst %0d cycles over %0d reads", names[g], worst[g], reads[g]);
+    end
+
+    // nothing was lost to the reads
+    wait_drain();
+    check_all_counters("after reads under updates in every cycle");
+  endtask
+
   // sequence
   initial begin
     string test;
@@ -1415,10 +1628,12 @@
     end
     if (test == "all" || test == "table") test_table(150);
     if (test == "all" || test == "counters") test_counters();
+    if (test == "all" || test == "counter_latency") test_counter_latency();
     if (test == "all" || test == "runt") test_runts();
     if (test == "all" || test == "mac") test_mac();
     if (test == "all" || test == "commit") test_commit();
     if (test == "all" || test == "step") test_step();
+    if (test == "all" || test == "commit_step") test_commit_step();
     if (test == "all" || test == "step_reads") test_step_reads();
     if (test == "all" || test == "sched") test_sched_blocks();
     if (test == "all" || test == "irq") test_irq();

@@ -105,3 +105,15 @@ csr_step_reads_FILES := dv/csr/tb_csr.f
 csr_step_reads_TOP   := tb_csr
 csr_step_reads_SEED  := 18
 csr_step_reads_ARGS  := +test=step_reads
+
+TESTS += csr_counter_latency
+csr_counter_latency_FILES := dv/csr/tb_csr.f
+csr_counter_latency_TOP   := tb_csr
+csr_counter_latency_SEED  := 31
+csr_counter_latency_ARGS  := -G NUM_PORTS=16 +test=counter_latency
+
+TESTS += csr_commit_step
+csr_commit_step_FILES := dv/csr/tb_csr.f
+csr_commit_step_TOP   := tb_csr
+csr_commit_step_SEED  := 32
+csr_commit_step_ARGS  := +test=commit_step

@@ -193,6 +193,7 @@ module alk_csr #(
   wire                             change_error_flag;
   wire                             evt_commit_done;
   wire                             evt_commit_refused;
+  wire                             evt_step_blocked;
   wire                             replica_irq;
   wire                             irq_ts_pending;
   wire                             irq_ts_overflow;
@@ -285,7 +286,7 @@ module alk_csr #(
       .evt_commit_refused(evt_commit_refused),
       .evt_change_error  (evt_change_error),
       .evt_step_applied  (evt_step_applied),
-      .evt_step_refused  (evt_step_refused),
+      .evt_step_refused  (evt_step_refused || evt_step_blocked),
       .replica_irq       (replica_irq),
       .psfp_evt_blocked  (psfp_evt_blocked),
       .fdb_evt_learn_drop(fdb_evt_learn_drop),
@@ -405,6 +406,7 @@ module alk_csr #(
       .cfg_tsel          (cfg_tsel),
       .evt_commit_done   (evt_commit_done),
       .evt_commit_refused(evt_commit_refused),
+      .evt_step_blocked  (evt_step_blocked),
       .replica_irq       (replica_irq)
   );
 

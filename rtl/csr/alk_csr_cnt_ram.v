@@ -5,7 +5,8 @@ module alk_csr_cnt_ram #(
     parameter ADDR_W = 10,
     parameter LANES  = 1,
     parameter INC_W  = 1,
-    parameter SWEEP  = 1
+    parameter SWEEP  = 1,
+    parameter MIRROR = 0
 ) (
     input  wire                   clk,
     input  wire                   rst,
@@ -35,6 +36,7 @@ module alk_csr_cnt_ram #(
   localparam integer LAST_INT = DEPTH - 1;
   localparam [ADDR_W-1:0] LAST = LAST_INT[ADDR_W-1:0];
   localparam SWEEP_ON = (SWEEP != 0);
+  localparam MIRROR_ON = (MIRROR != 0);
 
   // arbitration of the read port
   reg                        rd_pending_reg;
@@ -47,6 +49,7 @@ module alk_csr_cnt_ram #(
   wire                       s0_zero;
   wire [    LANES*INC_W-1:0] s0_inc;
   wire [              W-1:0] ram_rdata;
+  wire [              W-1:0] rd_word;
 
   // stage s of an update is held in bit s of these; the RAM registers its inputs, so stage 0
   // is held one cycle before the read data arrives in stage 1
@@ -100,14 +103,15 @@ module alk_csr_cnt_ram #(
   genvar l;
   genvar k;
 
-  // events first, then a waiting register read, then the clear sweep
-  assign rd_take = rd_pending_reg && !op_valid;
-  assign sweep_take = sweep_reg && !op_valid && !rd_pending_reg;
+  // events first, then a waiting register read, then the clear sweep; a group with a mirror reads
+  // it at once, because its events may take the read port of the update RAM in every cycle
+  assign rd_take = rd_pending_reg && (MIRROR_ON || !op_valid);
+  assign sweep_take = sweep_reg && !op_valid && (MIRROR_ON || !rd_pending_reg);
   assign s0_valid = op_valid || sweep_take;
-  assign s0_addr = op_valid ? op_addr : (sweep_take ? sweep_addr_reg : rd_addr);
+  assign s0_addr = op_valid ? op_addr : (sweep_take || MIRROR_ON ? sweep_addr_reg : rd_addr);
   assign s0_zero = op_valid ? op_zero : 1'b1;
   assign s0_inc = op_valid ? op_inc : {(LANES * INC_W) {1'b0}};
-  assign rd_blocked = rd_pending_reg && op_valid;
+  assign rd_blocked = rd_pending_reg && !MIRROR_ON && op_valid;
   assign clearing = sweep_reg || |(valid_reg[4:0] & zero_reg);
 
   always @(posedge clk) begin
@@ -140,13 +144,45 @@ module alk_csr_cnt_ram #(
       .INPUT_REG(1)
   ) u_ram (
       .clk  (clk),
-      .ren  (s0_valid || rd_take),
+      .ren  (s0_valid || (rd_take && !MIRROR_ON)),
       .raddr(s0_addr),
       .rdata(ram_rdata),
       .wen  (valid_reg[4]),
       .waddr(addr_reg[4*ADDR_W+:ADDR_W]),
       .wdata(wdata)
   );
+
+  // register reads: from the mirror, which takes every write of the update RAM, or else from the
+  // update RAM in a cycle it leaves free
+  generate
+    if (MIRROR_ON) begin : g_mirror
+      wire [W-1:0] mirror_rdata;
+      reg  [W-1:0] mirror_word_reg;
+
+      alk_ram_1r1w #(
+          .DEPTH    (DEPTH),
+          .WIDTH    (W),
+          .ADDR_W   (ADDR_W),
+          .INPUT_REG(1)
+      ) u_mirror (
+          .clk  (clk),
+          .ren  (rd_take),
+          .raddr(rd_addr),
+          .rdata(mirror_rdata),
+          .wen  (valid_reg[4]),
+          .waddr(addr_reg[4*ADDR_W+:ADDR_W]),
+          .wdata(wdata)
+      );
+
+      always @(posedge clk) begin
+        mirror_word_reg <= mirror_rdata;
+      end
+
+      assign rd_word = mirror_word_reg;
+    end else begin : g_shared
+      assign rd_word = base2_reg;
+    end
+  endgenerate
 
   // stage registers
   always @(posedge clk) begin
@@ -287,7 +323,7 @@ module alk_csr_cnt_ram #(
     val6_reg <= val5_reg;
     val7_reg <= val6_reg;
     if (read_reg[2]) begin
-      rd_data <= base2_reg;
+      rd_data <= rd_word;
     end
   end
 

@@ -340,7 +340,8 @@ module alk_csr_counters #(
       .ADDR_W(10),
       .LANES (STREAM_LANES),
       .INC_W (1),
-      .SWEEP (1)
+      .SWEEP (1),
+      .MIRROR(1)
   ) u_stream_ram (
       .clk       (clk),
       .rst       (rst),
@@ -364,7 +365,8 @@ module alk_csr_counters #(
       .ADDR_W(8),
       .LANES (METER_LANES),
       .INC_W (1),
-      .SWEEP (1)
+      .SWEEP (1),
+      .MIRROR(1)
   ) u_meter_ram (
       .clk       (clk),
       .rst       (rst),

@@ -46,6 +46,7 @@ module alk_csr_sched #(
     output wire [NUM_PORTS*`ALK_CSR_TSEL_WORDS*32-1:0] cfg_tsel,
     output reg                                         evt_commit_done,
     output reg                                         evt_commit_refused,
+    output reg                                         evt_step_blocked,
     output wire                                        replica_irq
 );
 
@@ -74,6 +75,12 @@ module alk_csr_sched #(
   reg     [      S-1:0] commit_stage_mask_reg;
   reg     [       32:0] commit_lo_reg;
   reg     [       31:0] commit_hi_reg;
+  reg                   commit_lead_reg;
+  reg     [       31:0] commit_start_reg;
+  wire    [       31:0] commit_elapsed;
+  wire                  step_write;
+  wire                  commit_take;
+  wire                  commit_refuse;
   reg     [       63:0] step_offset_reg;
   reg                   step_refused_reg;
   reg     [       63:0] step_time_reg;
@@ -206,6 +213,10 @@ module alk_csr_sched #(
   assign tsel_at = tsel_reg >> ((rd_port * TW + rd_word) * 32);
   assign tsel_status_at = tsel_status >> (rd_port * 32);
   assign commit_write = wr_en && (wr_addr == `ALK_CSR_COMMIT_CTRL) && wr_set[0];
+  assign step_write = wr_en && (wr_addr == `ALK_CSR_STEP_CTRL) && wr_set[0];
+  assign commit_take = commit_write && (commit_mask_reg != {S{1'b0}});
+  assign commit_refuse = any_pending || step_pending || step_req;
+  assign commit_elapsed = sched_now[31:0] - commit_start_reg;
   assign any_pending = (|sch_pending) || (|inflight_reg);
   assign mask_word = ({{(32 - N) {1'b0}}, commit_mask_reg[S-1:2]} << `ALK_CSR_COMMIT_GCL_LSB) |
       {30'd0, commit_mask_reg[1:0]};
@@ -251,8 +262,10 @@ module alk_csr_sched #(
         commit_mask_reg <= {mask_written[`ALK_CSR_COMMIT_GCL_LSB+:N], mask_written[1:0]};
       end
 
-      if (commit_write && commit_mask_reg != {S{1'b0}}) begin
-        if (any_pending) begin
+      // a commit and a step in each other's lead would queue two calculator round trips, so the
+      // later of the two is refused
+      if (commit_take) begin
+        if (commit_refuse) begin
           commit_refused_reg <= 1'b1;
           evt_commit_refused <= 1'b1;
         end else begin
@@ -276,11 +289,26 @@ module alk_csr_sched #(
     end
   end
 
+  // commit lead, until the schedule time has moved on by the lead; a time set that moves it back
+  // wraps the elapsed time and ends the lead as well
+  always @(posedge clk) begin
+    if (rst) begin
+      commit_lead_reg  <= 1'b0;
+      commit_start_reg <= 32'd0;
+    end else if (commit_take && !commit_refuse) begin
+      commit_lead_reg  <= 1'b1;
+      commit_start_reg <= sched_now[31:0];
+    end else if (commit_elapsed >= COMMIT_LEAD) begin
+      commit_lead_reg <= 1'b0;
+    end
+  end
+
   // steps, schedule time and replica lock
   always @(posedge clk) begin
     if (rst) begin
       step_offset_reg  <= 64'd0;
       step_req         <= 1'b0;
+      evt_step_blocked <= 1'b0;
       step_refused_reg <= 1'b0;
       step_time_reg    <= 64'd0;
       sched_hi_reg     <= 32'd0;
@@ -288,7 +316,8 @@ module alk_csr_sched #(
       unlock_reg       <= {N{1'b0}};
       unlock_en_reg    <= {N{1'b0}};
     end else begin
-      step_req <= wr_en && (wr_addr == `ALK_CSR_STEP_CTRL) && wr_set[0];
+      step_req <= step_write && !commit_lead_reg;
+      evt_step_blocked <= step_write && commit_lead_reg;
       if (wr_en && wr_addr == `ALK_CSR_STEP_OFFSET_LO) begin
         step_offset_reg[31:0] <= merge_word(step_offset_reg[31:0], wr_data, wr_mask);
       end
@@ -297,8 +326,8 @@ module alk_csr_sched #(
       end
       if (evt_step_refused) begin
         step_refused_reg <= 1'b1;
-      end else if (wr_en && wr_addr == `ALK_CSR_STEP_CTRL && wr_set[0]) begin
-        step_refused_reg <= 1'b0;
+      end else if (step_write) begin
+        step_refused_reg <= commit_lead_reg;
       end
       if (step_pending) begin
         step_time_reg <= step_at;
@@ -409,7 +438,7 @@ module alk_csr_sched #(
           rd_data = mask_word;
         end
         `ALK_CSR_COMMIT_STATUS:
-        rd_data = {29'd0, change_error_flag, commit_refused_reg, any_pending};
+        rd_data = {28'd0, commit_lead_reg, change_error_flag, commit_refused_reg, any_pending};
         `ALK_CSR_COMMIT_TIME_LO: rd_data = sch_commit_time[31:0];
         `ALK_CSR_COMMIT_TIME_HI: rd_data = sch_commit_time[63:32];
         `ALK_CSR_STEP_OFFSET_LO: rd_data = step_offset_reg[31:0];
