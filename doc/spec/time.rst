@@ -394,8 +394,10 @@ Timing
 Every core stage holds at most one carry chain of 34 bits, a 24-bit increment beside a 9-bit add, or a
 48-bit increment split in two 24-bit halves with a registered carry. The master ns wrap is found from a
 block compare instead of a subtraction (see Master clock), and ``step_apply`` comes from registers and the
-fraction carry. Each loop holds its own copy of the quasi-static offset terms and adds them in stage 2, so no
-register is shared by the loops of all ports. ``step_at`` is formed in the request cycle from a 32-bit add
+fraction carry. Each loop holds its own copies of the quasi-static terms (the core and MAC increments and the
+detection offset) and adds the offset in stage 2. The copies hold their value in the loop's own mark
+detection cycles, so the copies of two loops are never the same register and synthesis cannot merge them
+into one register that would reach every port. ``step_at`` is formed in the request cycle from a 32-bit add
 of the low half, with the high half plus one formed beside it. The replica add, a 64-bit add with a wrap at
 10^9, runs in the 6.4 ns MAC cycle. The shadow count has the same depth. The cycle that adds the offset to the
 shadow adds its ns with two wrap candidates and registers the wrap count, and the seconds of the offset are

@@ -72,9 +72,11 @@ module alk_time_loop (
   reg  [          20:0] total_low_reg;
   reg  [          19:0] total_high_a_reg;
   reg  [          19:0] total_high_b_reg;
-  // each loop keeps its own copy, because one shared register would reach every port
+  // each loop keeps its own copies, because one shared register would reach every port; they hold
+  // in the loop's own mark cycles, so no two loops' copies are the same register and none are merged
   (* keep *)reg  [          23:0] incr_copy_reg;
   (* keep *)reg  [          23:0] offset_reg;
+  (* keep *)reg  [        IW-1:0] mac_incr_copy_reg;
   reg  [          21:0] lead_low_reg;
   reg  [          41:0] lead_reg;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -212,11 +214,17 @@ module alk_time_loop (
   assign lead_b = {2'b0, offset_reg, 16'b0};
 
   always @(posedge clk) begin
-    total_low_reg <= {1'b0, mac_incr[19:0]} + {1'b0, trim_reg[19:0]};
-    total_high_a_reg <= mac_incr[39:20];
+    if (!detect) begin
+      incr_copy_reg <= incr[39:16];
+      offset_reg <= incr_copy_reg + {1'b0, incr_copy_reg[23:1]} - HALF_NS;
+      mac_incr_copy_reg <= mac_incr;
+    end
+  end
+
+  always @(posedge clk) begin
+    total_low_reg <= {1'b0, mac_incr_copy_reg[19:0]} + {1'b0, trim_reg[19:0]};
+    total_high_a_reg <= mac_incr_copy_reg[39:20];
     total_high_b_reg <= {{8{trim_reg[TRW-1]}}, trim_reg[31:20]};
-    incr_copy_reg <= incr[39:16];
-    offset_reg <= incr_copy_reg + {1'b0, incr_copy_reg[23:1]} - HALF_NS;
     lead_low_reg <= {1'b0, lead_a[20:0]} - {1'b0, lead_b[20:0]};
     lead_reg <= {lead_a[41:21] - lead_b[41:21] - {20'b0, lead_low_reg[21]}, lead_low_reg[20:0]};
   end
