@@ -14,6 +14,21 @@ for the whole frame in its class. A frame joins its class queue only when its la
 frames of a class leave in the order in which they completed, and a partial frame can never block the
 buffer.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``alk_obuf``
+     - Local phase, init sweep, port reset and discard mode, link RAM writes, free list, cell RAM
+   * - ``alk_obuf_reasm``
+     - Arrival of first beats, reassembly contexts and their RAM, frame completion
+   * - ``alk_obuf_queue``
+     - Class queues, frame release, fetch records and flush, head refill, link RAM reads, frame RAM,
+       discard events, and the space counters (``alk_obuf_space``)
+   * - ``alk_obuf_egress``
+     - Egress read of the cell RAM into the two channels
+
 Ports
 =====
 
@@ -550,7 +565,8 @@ every line of the three RTL files and every branch but one, the clamp of the fre
 a minimum changed under traffic can reach. With the flush, Verilator's line coverage of ``obuf_random``,
 ``obuf_small``, ``obuf_limits``, ``obuf_noshared``, ``obuf_drain``, ``obuf_init``, ``obuf_reset_full`` and
 ``obuf_flush`` reaches every line of ``alk_obuf_egress`` and ``alk_obuf_space`` and 321 of the 328 lines
-of ``alk_obuf`` with coverage points, every flush line among them. The seven others free a frame that
+of ``alk_obuf`` with coverage points, every flush line among them. These figures were taken before the
+reassembly and the class queues moved out of ``alk_obuf`` into modules of their own. The seven others free a frame that
 completes in discard mode. ``obuf_reset`` reaches them in the simulator, but under Verilator its random
 stream differs and it stops at its own check that six classes are queued before the short reset.
 

@@ -251,23 +251,23 @@ bind alk_obuf alk_obuf_chk #(
     .free_count           (free_count_reg),
     .link_step            (link_step),
     .reserve_now          (reserve_now),
-    .reserve_cells        (a_cells_reg),
+    .reserve_cells        (reserve_cells),
     .enqueue              (enqueue),
-    .drop_free            (drop_free_reg),
-    .b_cells              (b_cells_reg),
-    .queued_cells         (queued_cells_reg),
-    .frames               (frames_reg),
-    .unfetched            (unfetched_reg),
-    .committed            (committed_reg),
-    .guar_used            (u_space.guar_used_reg),
-    .shared_class         (u_space.shared_class_reg),
-    .shared_used          (u_space.shared_used_reg),
-    .release_pending      (u_space.release_valid_reg),
-    .release_pending_cells(u_space.release_cells_reg),
-    .reserve_avail        (u_space.reserve_avail),
-    .shared_free          (u_space.shared_free_clip),
+    .drop_free            (drop_free),
+    .b_cells              (complete_cells),
+    .queued_cells         (u_queue.queued_cells_reg),
+    .frames               (u_queue.frames_reg),
+    .unfetched            (u_queue.unfetched_reg),
+    .committed            (u_queue.committed_reg),
+    .guar_used            (u_queue.u_space.guar_used_reg),
+    .shared_class         (u_queue.u_space.shared_class_reg),
+    .shared_used          (u_queue.u_space.shared_used_reg),
+    .release_pending      (u_queue.u_space.release_valid_reg),
+    .release_pending_cells(u_queue.u_space.release_cells_reg),
+    .reserve_avail        (u_queue.u_space.reserve_avail),
+    .shared_free          (u_queue.u_space.shared_free_clip),
     .evt_discard          (evt_discard),
-    .discard_pending      (discard_pending_reg)
+    .discard_pending      (u_queue.discard_pending_reg)
 );
 
 // fetched frame records and the flush
@@ -327,7 +327,7 @@ module alk_obuf_flush_chk #(
 
 endmodule
 
-bind alk_obuf alk_obuf_flush_chk #(
+bind alk_obuf_queue alk_obuf_flush_chk #(
     .RECORD_W(RECORD_W)
 ) u_flush_chk (
     .clk             (clk),

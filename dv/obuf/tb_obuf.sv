@@ -999,8 +999,8 @@ module tb_obuf #(
     if (dut.free_count_reg != model_free)
       fail($sformatf("%0d cells free after the reset, model %0d", dut.free_count_reg, model_free));
     for (int c = 0; c < NCL; c++) begin
-      held = dut.u_space.guar_used_reg[c] + dut.u_space.shared_class_reg[c];
-      space = dut.u_space.avail_now[c] + dut.u_space.shared_free_clip;
+      held = dut.u_queue.u_space.guar_used_reg[c] + dut.u_queue.u_space.shared_class_reg[c];
+      space = dut.u_queue.u_space.avail_now[c] + dut.u_queue.u_space.shared_free_clip;
       model_space = class_space(res_lo, c);
       if (held != res_lo[c])
         fail($sformatf("class %0d holds %0d cells after the reset, model %0d", c, held, res_lo[c]));
