@@ -408,7 +408,7 @@ port p. Schedule times are 64-bit counts of nanoseconds since the PTP epoch, spl
      - [0] ``PENDING`` (RO), some schedule is pending. [1] ``REFUSED`` (RO), the last commit was refused,
        until the next accepted commit. [2] ``CHANGE_ERROR`` (W1C), the flag of ``IRQ_STATUS.CHANGE_ERROR``.
        [3] ``LEAD`` (RO), the last accepted commit is in its lead. It is set in the cycle after the write
-       takes effect and clears in the cycle after the first one whose schedule time is at or past
+       takes effect and clears two cycles after the first one whose schedule time is at or past
        ``COMMIT_TIME``. A step request is refused while it is set.
    * - 0x050C
      - ``COMMIT_TIME_LO``

@@ -105,7 +105,9 @@ build.
 The remaining static misses of the 16-port build lie in the register write decode of the management
 interface, in the core reset input to the receive and transmit channels, in the class space counters of
 the output buffer and in the time loop. By the layout estimate only paths of the time unit miss, in the
-16-port build from the phase offset of port 0's loop to the error stage of the other ports' loops.
+16-port build from the phase offset of port 0's loop to the error stage of the other ports' loops, because
+synthesis had merged the loops' equal copies of the offset. The copies are now held in each loop's own
+mark cycles and cannot be merged. The 16-port build has not been run again since.
 
 Units alone
 -----------
@@ -124,7 +126,9 @@ are named there as well. The policer's run before already kept its octet budgets
 does not synthesize.
 
 The runs before took the RTL before the changes below, and the runs after took the RTL of this revision,
-with those paths pipelined or restructured. All ran with four threads on a shared machine. Slacks are the
+with those paths pipelined or restructured. All ran with four threads on a shared machine, except the
+runs after of the time unit and the register block, which ran with two. The time unit's worst MAC clock
+path at this revision is in the replica of one port, which varies by about 170 ps from run to run. Slacks are the
 worst static slack of the netlist, in ps, with the number of failing endpoints.
 
 .. list-table::
@@ -145,19 +149,19 @@ worst static slack of the netlist, in ps, with the number of failing endpoints.
      - none
      - missed by 4 ps, in the list timer
    * - ``alk_csr``
-     - 136,819, 30,330, 35,499
+     - 139,576, 31,153, 50,804
      - -589 (412)
-     - +58 (0)
+     - -73 (321), all in the write merge into the configuration registers
      - above +5,900
      - above +5,900
-     - met, 2 ps to spare
+     - met, 37 ps to spare
    * - ``alk_time``
-     - 445,546, 123,872, 66,392
+     - 449,554, 125,019, 66,972
      - -348 (89)
-     - +60 (0)
+     - +74 (0)
      - -330 (61)
-     - +236 (0)
-     - met, 58 ps to spare
+     - +65 (0)
+     - met, 76 ps to spare
    * - ``alk_sched``, list timer changed
      - 93,426, 12,701, 21,292
      - -265 (30)
@@ -211,7 +215,8 @@ slacks of later runs differ from the first.
      - met
    * - ``alk_time`` loop phase offset to every port's error stage
      - one offset register, merged across the 16 loops, and a three-term add after its long wires
-     - a kept copy of the offset terms in every loop, added in stage 2
+     - copies of the increments and the offset in every loop, added in stage 2 and held in the loop's own
+       mark cycles, so that no two loops' copies can be merged
      - -296 by the estimate, second run
      - met
    * - ``alk_time`` increment to the master ns
@@ -361,6 +366,13 @@ met later without a change once the clock was no longer relaxed: the fraction ca
 (-125) and the write address of the register block to its configuration registers (-22). The latter missed
 by 43 ps in one intermediate run of the register block, whose estimate meets by 2 ps, so its static slack
 moves by some tens of ps with any change of the netlist.
+
+The register block's mirror RAMs for the stream and meter counters add 54 register files of 128x64 (116
+in all) and about 15,300 um2. With that area the write path from the write address through the merge of
+the register image into the configuration registers misses by 73 ps in static timing, at 321 endpoints,
+where the same run without the mirrors gave +58 ps. The path's wide nets are left unbuffered in static
+timing, and the layout estimate, which buffers them, meets the clock with 37 ps to spare, against 2 ps
+without the mirrors.
 
 The list timer paths were then restructured as listed above, and the scheduler meets the core clock with
 65 ps of static slack. Transmission selection meets both clocks. Its MAC clock runs the launcher's

@@ -166,9 +166,9 @@ in the next, and ``sch_commit_valid`` is a one-cycle pulse in the cycle after th
 A pulse of ``evt_change_error[s]`` from any engine sets the change error flag.
 
 A commit is also refused while ``step_pending`` is high and in the cycle of ``step_req``. An accepted commit
-sets ``COMMIT_STATUS.LEAD`` and keeps the low word of ``sched_now`` from the cycle of the write. The bit
-clears in the cycle after the first one in which ``sched_now`` less that word, a 32-bit difference, reaches
-the commit lead. A time set that moves the low word back makes the difference wrap, so it ends the lead as
+sets ``COMMIT_STATUS.LEAD`` and keeps the low word of ``sched_now`` from the cycle of the write. The low
+word is registered before the compare, so the bit clears two cycles after the first one in which
+``sched_now`` less the kept word, a 32-bit difference, reaches the commit lead. A time set that moves the low word back makes the difference wrap, so it ends the lead as
 well. While the bit is set a step request is refused, as below. Without the two refusals the engines could
 need the calculator for a commit and for a step in turn within one lead, which the lead does not cover
 for the calculator's worst queue.

@@ -27,7 +27,9 @@ module alk_csr_chk (
     input logic        sch_commit_valid,
     input logic [17:0] sch_commit_mask,
     input logic [17:0] sch_pending,
-    input logic        step_req
+    input logic        step_req,
+    input logic        step_pending,
+    input logic        commit_lead
 );
 
   logic read_open;
@@ -150,6 +152,20 @@ module alk_csr_chk (
   assert property (@(posedge clk_core) disable iff (rst_core) step_req |=> !step_req)
   else $error("step_req longer than one cycle");
 
+  // a step and a commit never meet in each other's lead
+  a_no_step_in_commit_lead :
+  assert property (@(posedge clk_core) disable iff (rst_core) step_req |-> !$past(commit_lead))
+  else $error("step request sent during a commit's lead");
+
+  a_no_commit_while_stepping :
+  assert property (@(posedge clk_core) disable iff (rst_core)
+      sch_commit_valid |-> !$past(step_pending, 2) && !$past(step_req, 2))
+  else $error("commit accepted while a step was pending");
+
+  a_commit_opens_lead :
+  assert property (@(posedge clk_core) disable iff (rst_core) sch_commit_valid |-> commit_lead)
+  else $error("commit sent without its lead");
+
 endmodule
 
 // counter walk: a register read costs the walk one cycle, at most once in four
@@ -240,7 +256,9 @@ bind alk_csr alk_csr_chk u_alk_csr_chk (
     .sch_commit_valid(sch_commit_valid),
     .sch_commit_mask(18'(sch_commit_mask)),
     .sch_pending(18'(sch_pending)),
-    .step_req(step_req)
+    .step_req(step_req),
+    .step_pending(step_pending),
+    .commit_lead(u_sched.commit_lead_reg)
 );
 
 bind alk_csr_cnt_walk alk_csr_cnt_walk_chk #(

@@ -1111,9 +1111,9 @@
   endtask
 
   // the lead bit a read of COMMIT_STATUS must show: the read samples in the cycle after its
-  // handshake, and the bit clears in the cycle after the schedule time reaches the commit time
+  // handshake, and the bit clears two cycles after the schedule time reaches the commit time
   function automatic bit lead_expected();
-    return commit_pulses != 0 && sched_hist[ar_cycle] < last_commit_time;
+    return commit_pulses != 0 && sched_hist[ar_cycle - 1] < last_commit_time;
   endfunction
 
   task automatic wait_commit_lead();

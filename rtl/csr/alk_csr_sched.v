@@ -77,6 +77,7 @@ module alk_csr_sched #(
   reg     [       31:0] commit_hi_reg;
   reg                   commit_lead_reg;
   reg     [       31:0] commit_start_reg;
+  reg     [       31:0] sched_low_reg;
   wire    [       31:0] commit_elapsed;
   wire                  step_write;
   wire                  commit_take;
@@ -216,7 +217,7 @@ module alk_csr_sched #(
   assign step_write = wr_en && (wr_addr == `ALK_CSR_STEP_CTRL) && wr_set[0];
   assign commit_take = commit_write && (commit_mask_reg != {S{1'b0}});
   assign commit_refuse = any_pending || step_pending || step_req;
-  assign commit_elapsed = sched_now[31:0] - commit_start_reg;
+  assign commit_elapsed = sched_low_reg - commit_start_reg;
   assign any_pending = (|sch_pending) || (|inflight_reg);
   assign mask_word = ({{(32 - N) {1'b0}}, commit_mask_reg[S-1:2]} << `ALK_CSR_COMMIT_GCL_LSB) |
       {30'd0, commit_mask_reg[1:0]};
@@ -290,7 +291,12 @@ module alk_csr_sched #(
   end
 
   // commit lead, until the schedule time has moved on by the lead; a time set that moves it back
-  // wraps the elapsed time and ends the lead as well
+  // wraps the elapsed time and ends the lead as well. The schedule time is registered first, because
+  // it comes from the time unit late in the cycle.
+  always @(posedge clk) begin
+    sched_low_reg <= sched_now[31:0];
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       commit_lead_reg  <= 1'b0;
