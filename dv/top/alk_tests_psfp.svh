@@ -1260,10 +1260,13 @@ class alk_psfp_tests;
     if (status[2]) fail("COMMIT_STATUS.CHANGE_ERROR still set after IRQ_STATUS.CHANGE_ERROR was cleared");
     env.axil.write_ok(ALK_REG_IRQ_STATUS, 32'h10);
 
-    // step applied, and a step refused while one is pending
+    // step applied, and a step refused while one is pending; a step is refused in a commit's lead
     begin
       bit [31:0] low;
       bit [31:0] high;
+      bit lead_done;
+      env.axil.poll(ALK_REG_COMMIT_STATUS, 32'h8, 32'h0, 20000, lead_done);
+      if (!lead_done) fail("COMMIT_STATUS.LEAD still set long after the commit");
       env.axil.write_ok(ALK_REG_STEP_OFFSET_LO, 1000);
       env.axil.write_ok(ALK_REG_STEP_OFFSET_HI, 0);
       env.axil.write_ok(ALK_REG_STEP_CTRL, 1);
