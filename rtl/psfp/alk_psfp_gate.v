@@ -647,10 +647,12 @@ module alk_psfp_gate (
       .rdata(oper_rdata)
   );
 
+  // the pool registers its requests, so its data arrive two cycles after them
   alk_ram_sp #(
-      .DEPTH (`ALK_SG_POOL),
-      .WIDTH (ENTRY_W),
-      .ADDR_W(PW)
+      .DEPTH    (`ALK_SG_POOL),
+      .WIDTH    (ENTRY_W),
+      .ADDR_W   (PW),
+      .INPUT_REG(1)
   ) u_pool (
       .clk  (clk),
       .en   (pool_en),

@@ -113,6 +113,7 @@ module alk_psfp_gate_step (
   reg b_last_reg;
   reg armed_reg;
   reg pool_wait_reg;
+  reg pool_data_reg;
 
   wire take_hand = hand_valid_reg && (b_state_reg == B_IDLE);
 
@@ -306,9 +307,11 @@ module alk_psfp_gate_step (
       b_state_reg   <= B_IDLE;
       armed_reg     <= 1'b0;
       pool_wait_reg <= 1'b0;
+      pool_data_reg <= 1'b0;
       cmp_ready_reg <= 1'b0;
     end else begin
       pool_wait_reg <= pool_grant;
+      pool_data_reg <= pool_wait_reg;
       case (b_state_reg)
         B_IDLE: begin
           if (take_hand) begin
@@ -344,7 +347,7 @@ module alk_psfp_gate_step (
           b_state_reg   <= B_POOL;
         end
         B_POOL: begin
-          if (pool_wait_reg) begin
+          if (pool_data_reg) begin
             b_state_reg <= B_OFFSET;
           end
         end
@@ -426,7 +429,7 @@ module alk_psfp_gate_step (
     end
 
     // the entry in force, its end and the cycle end
-    if (b_state_reg == B_POOL && pool_wait_reg) begin
+    if (b_state_reg == B_POOL && pool_data_reg) begin
       entry_reg    <= {pool_octet_max, pool_state};
       interval_reg <= pool_interval;
       index_reg    <= k_reg + 1'b1;
@@ -463,7 +466,7 @@ module alk_psfp_gate_step (
   assign oper_want = (a_state_reg == A_OPER) && !oper_wait_reg;
   assign oper_gate = a_gate_reg;
   assign adm_want = (a_state_reg == A_ADM) && !adm_wait_reg;
-  assign pool_want = (b_state_reg == B_POOL) && !pool_wait_reg;
+  assign pool_want = (b_state_reg == B_POOL) && !pool_wait_reg && !pool_data_reg;
   assign pool_addr = b_start_reg + k_reg[PW-1:0];
   assign sum_read = ((b_state_reg == B_BASE) && sum_clean) || ((b_state_reg == B_PROBE) && cand_ok);
   assign sum_addr = (b_state_reg == B_BASE) ? b_start_reg : probe_addr;

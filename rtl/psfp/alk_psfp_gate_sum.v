@@ -34,6 +34,8 @@ module alk_psfp_gate_sum (
   reg [PW-1:0] valid_reg;
   reg [PW-1:0] read_pos_reg;
   reg read_more_reg;
+  reg asked_reg;
+  reg [PW-1:0] asked_pos_reg;
   reg data_reg;
   reg add_reg;
   reg [PW-1:0] write_pos_reg;
@@ -51,6 +53,7 @@ module alk_psfp_gate_sum (
       state_reg     <= S_CLEAN;
       valid_reg     <= LAST;
       read_more_reg <= 1'b0;
+      asked_reg     <= 1'b0;
       data_reg      <= 1'b0;
       add_reg       <= 1'b0;
     end else if (pool_written) begin
@@ -58,10 +61,12 @@ module alk_psfp_gate_sum (
       valid_reg     <= restart_pos;
       read_pos_reg  <= restart_pos;
       read_more_reg <= 1'b0;
+      asked_reg     <= 1'b0;
       data_reg      <= 1'b0;
       add_reg       <= 1'b0;
     end else begin
-      data_reg <= pool_grant;
+      asked_reg <= pool_grant;
+      data_reg <= asked_reg;
       add_reg  <= data_reg;
       case (state_reg)
         S_LOAD: begin
@@ -89,7 +94,7 @@ module alk_psfp_gate_sum (
     end
   end
 
-  // pool entry i arrives a cycle after its read; its sum is written in the cycle after that
+  // pool entry i arrives two cycles after its read; its sum is written in the cycle after that
   always @(posedge clk) begin
     if (state_reg == S_LOAD_DATA) begin
       sum_lo_reg <= ram_rdata[31:0];
@@ -104,7 +109,10 @@ module alk_psfp_gate_sum (
       carry_reg  <= 1'b0;
     end
     if (pool_grant) begin
-      write_pos_reg <= read_pos_reg + 1'b1;
+      asked_pos_reg <= read_pos_reg;
+    end
+    if (asked_reg) begin
+      write_pos_reg <= asked_pos_reg + 1'b1;
     end
   end
 

@@ -45,6 +45,7 @@ module alk_psfp_gate_tbl (
   localparam [2:0] T_WAIT = 3'd1;
   localparam [2:0] T_DATA = 3'd2;
   localparam [2:0] T_ANSWER = 3'd3;
+  localparam [2:0] T_POOL = 3'd4;
 
   reg [2:0] state_reg;
   reg [`ALK_TBL_ID_W-1:0] table_reg;
@@ -89,8 +90,11 @@ module alk_psfp_gate_tbl (
         end
         T_WAIT: begin
           if (grant) begin
-            state_reg <= write ? T_ANSWER : T_DATA;
+            state_reg <= write ? T_ANSWER : (for_pool ? T_POOL : T_DATA);
           end
+        end
+        T_POOL: begin
+          state_reg <= T_DATA;
         end
         T_DATA: begin
           state_reg <= T_ANSWER;

@@ -292,8 +292,7 @@ module alk_psfp_gate_walk (
     ce2_carry3_reg <= ce2_reg[32];
   end
 
-  // stage 4, pool entry; event time plus interval, low half; restart rule
-  wire [31:0] interval4 = pool_rdata[36:5];
+  // stage 4, the pool request in its input register; restart rule
   wire [2:0] h_chg_ce4 = half_cmp(end_ce4_reg, chg4_reg);
 
   reg [WALK_W-1:0] w5_reg;
@@ -302,8 +301,6 @@ module alk_psfp_gate_walk (
   reg [63:0] chg5_reg;
   reg [2:0] kind5_reg;
   reg [63:0] time5_reg;
-  reg [ENTRY_W-1:0] entry5_reg;
-  reg [32:0] next_lo5_reg;
   reg [63:0] end_c5_reg;
   reg [2:0] h_chg_ce5_reg;
   reg end_after_ct5_reg;
@@ -322,125 +319,128 @@ module alk_psfp_gate_walk (
     chg5_reg          <= chg4_reg;
     kind5_reg         <= kind4_reg;
     time5_reg         <= time4_reg;
-    entry5_reg        <= pool_rdata;
-    next_lo5_reg      <= {1'b0, time4_reg[31:0]} + {1'b0, interval4};
     end_c5_reg        <= end_c4_reg;
     h_chg_ce5_reg     <= h_chg_ce4;
     end_after_ct5_reg <= end_after_ct4_reg;
     chg_cycle_lo5_reg <= {1'b0, chg4_reg[31:0]} + {1'b0, a0_4_reg[`ALK_SGP_CYCLE]};
   end
 
-  // stage 5, high halves; new walk word and slot
-  wire [63:0] next5 = {time5_reg[63:32] + {31'd0, next_lo5_reg[32]}, next_lo5_reg[31:0]};
-  wire [63:0] chg_cycle5 = {
-    chg5_reg[63:32] + {31'd0, chg_cycle_lo5_reg[32]}, chg_cycle_lo5_reg[31:0]
+  // stage 5, pool entry; event time plus interval, low half
+  wire [31:0] interval5 = pool_rdata[36:5];
+
+  reg [WALK_W-1:0] w6_reg;
+  reg [127:0] a0_6_reg;
+  reg [CTRL_W-1:0] a1_6_reg;
+  reg [63:0] chg6_reg;
+  reg [2:0] kind6_reg;
+  reg [63:0] time6_reg;
+  reg [ENTRY_W-1:0] entry6_reg;
+  reg [32:0] next_lo6_reg;
+  reg [63:0] end_c6_reg;
+  reg [2:0] h_chg_ce6_reg;
+  reg end_after_ct6_reg;
+  reg [32:0] chg_cycle_lo6_reg;
+  reg pend6_reg;
+  reg new6_reg;
+  reg [STEP_W-1:0] st6_reg;
+
+  always @(posedge clk) begin
+    st6_reg           <= st5_reg;
+    pend6_reg         <= pend5_reg;
+    new6_reg          <= new5_reg;
+    w6_reg            <= w5_reg;
+    a0_6_reg          <= a0_5_reg;
+    a1_6_reg          <= a1_5_reg;
+    chg6_reg          <= chg5_reg;
+    kind6_reg         <= kind5_reg;
+    time6_reg         <= time5_reg;
+    entry6_reg        <= pool_rdata;
+    next_lo6_reg      <= {1'b0, time5_reg[31:0]} + {1'b0, interval5};
+    end_c6_reg        <= end_c5_reg;
+    h_chg_ce6_reg     <= h_chg_ce5_reg;
+    end_after_ct6_reg <= end_after_ct5_reg;
+    chg_cycle_lo6_reg <= chg_cycle_lo5_reg;
+  end
+
+  // stage 6, high halves; new walk word and slot
+  wire [63:0] next6 = {time6_reg[63:32] + {31'd0, next_lo6_reg[32]}, next_lo6_reg[31:0]};
+  wire [63:0] chg_cycle6 = {
+    chg6_reg[63:32] + {31'd0, chg_cycle_lo6_reg[32]}, chg_cycle_lo6_reg[31:0]
   };
-  wire truncate5 = pend5_reg && end_after_ct5_reg && !less(h_chg_ce5_reg);
-  wire adm_enable5 = a1_5_reg[`ALK_SGP_ENABLE];
-  wire [4:0] adm_idle5 = {
-    a1_5_reg[`ALK_SGP_INIT_IPV_EN], a1_5_reg[`ALK_SGP_INIT_IPV], !a1_5_reg[`ALK_SGP_INIT_OPEN]
+  wire truncate6 = pend6_reg && end_after_ct6_reg && !less(h_chg_ce6_reg);
+  wire adm_enable6 = a1_6_reg[`ALK_SGP_ENABLE];
+  wire [4:0] adm_idle6 = {
+    a1_6_reg[`ALK_SGP_INIT_IPV_EN], a1_6_reg[`ALK_SGP_INIT_IPV], !a1_6_reg[`ALK_SGP_INIT_OPEN]
   };
-  wire unused_stage5 = &{1'b0, a1_5_reg[31:30], a1_5_reg[11], entry5_reg[36:5], st5_reg[STEP_W-1]};
-  reg [WALK_W-1:0] walk_next5;
-  reg emit5;
-  reg [SN_W-1:0] state5;
-  reg switch5;
+  wire unused_stage6 = &{1'b0, a1_6_reg[31:30], a1_6_reg[11], entry6_reg[36:5], st6_reg[STEP_W-1]};
+  reg [WALK_W-1:0] walk_next6;
+  reg emit6;
+  reg [SN_W-1:0] state6;
+  reg switch6;
 
   always @(*) begin
-    walk_next5 = w5_reg;
-    emit5      = 1'b0;
-    switch5    = 1'b0;
-    state5     = {entry5_reg[68:37], entry5_reg[4:0]};
-    case (kind5_reg)
+    walk_next6 = w6_reg;
+    emit6      = 1'b0;
+    switch6    = 1'b0;
+    state6     = {entry6_reg[68:37], entry6_reg[4:0]};
+    case (kind6_reg)
       EV_INIT: begin
-        emit5 = 1'b1;
-        walk_next5[K_SEEN] = 1'b1;
-        walk_next5[K_IDLE+:5] = adm_idle5;
-        state5 = idle_state(adm_idle5);
+        emit6 = 1'b1;
+        walk_next6[K_SEEN] = 1'b1;
+        walk_next6[K_IDLE+:5] = adm_idle6;
+        state6 = idle_state(adm_idle6);
       end
       EV_SEEN: begin
-        walk_next5[K_SEEN] = 1'b1;
+        walk_next6[K_SEEN] = 1'b1;
       end
       EV_STEP: begin
-        emit5                  = 1'b1;
-        walk_next5[K_IDX+:LW]  = st5_reg[STEP_W-2-:LW];
-        walk_next5[K_NEXT+:64] = st5_reg[37+64+:64];
-        walk_next5[K_END+:64]  = st5_reg[37+:64];
-        state5                 = st5_reg[36:0];
+        emit6                  = 1'b1;
+        walk_next6[K_IDX+:LW]  = st6_reg[STEP_W-2-:LW];
+        walk_next6[K_NEXT+:64] = st6_reg[37+64+:64];
+        walk_next6[K_END+:64]  = st6_reg[37+:64];
+        state6                 = st6_reg[36:0];
       end
       EV_STEP_IDLE: begin
-        emit5  = 1'b1;
-        state5 = idle_state(w5_reg[K_IDLE+:5]);
+        emit6  = 1'b1;
+        state6 = idle_state(w6_reg[K_IDLE+:5]);
       end
       EV_LIST: begin
-        emit5                  = 1'b1;
-        walk_next5[K_IDX+:LW]  = w5_reg[K_IDX+:LW] + 1'b1;
-        walk_next5[K_NEXT+:64] = next5;
+        emit6                  = 1'b1;
+        walk_next6[K_IDX+:LW]  = w6_reg[K_IDX+:LW] + 1'b1;
+        walk_next6[K_NEXT+:64] = next6;
       end
       EV_RESTART: begin
-        emit5                  = 1'b1;
-        walk_next5[K_IDX+:LW]  = {{(LW - 1) {1'b0}}, 1'b1};
-        walk_next5[K_NEXT+:64] = next5;
-        walk_next5[K_END+:64]  = truncate5 ? chg5_reg : end_c5_reg;
+        emit6                  = 1'b1;
+        walk_next6[K_IDX+:LW]  = {{(LW - 1) {1'b0}}, 1'b1};
+        walk_next6[K_NEXT+:64] = next6;
+        walk_next6[K_END+:64]  = truncate6 ? chg6_reg : end_c6_reg;
       end
       EV_SWITCH: begin
-        emit5                   = 1'b1;
-        switch5                 = 1'b1;
-        walk_next5[K_SEEN]      = 1'b0;
-        walk_next5[K_RUN]       = adm_enable5;
-        walk_next5[K_IDX+:LW]   = {{(LW - 1) {1'b0}}, 1'b1};
-        walk_next5[K_NEXT+:64]  = next5;
-        walk_next5[K_END+:64]   = chg_cycle5;
-        walk_next5[K_CYCLE+:32] = a0_5_reg[`ALK_SGP_CYCLE];
-        walk_next5[K_EXT+:32]   = a0_5_reg[`ALK_SGP_EXT];
-        walk_next5[K_START+:PW] = a1_5_reg[`ALK_SGP_START];
-        walk_next5[K_LEN+:LW]   = a1_5_reg[`ALK_SGP_LEN];
-        if (!adm_enable5) begin
-          walk_next5[K_IDLE+:5] = adm_idle5;
-          state5 = idle_state(adm_idle5);
+        emit6                   = 1'b1;
+        switch6                 = 1'b1;
+        walk_next6[K_SEEN]      = 1'b0;
+        walk_next6[K_RUN]       = adm_enable6;
+        walk_next6[K_IDX+:LW]   = {{(LW - 1) {1'b0}}, 1'b1};
+        walk_next6[K_NEXT+:64]  = next6;
+        walk_next6[K_END+:64]   = chg_cycle6;
+        walk_next6[K_CYCLE+:32] = a0_6_reg[`ALK_SGP_CYCLE];
+        walk_next6[K_EXT+:32]   = a0_6_reg[`ALK_SGP_EXT];
+        walk_next6[K_START+:PW] = a1_6_reg[`ALK_SGP_START];
+        walk_next6[K_LEN+:LW]   = a1_6_reg[`ALK_SGP_LEN];
+        if (!adm_enable6) begin
+          walk_next6[K_IDLE+:5] = adm_idle6;
+          state6 = idle_state(adm_idle6);
         end
       end
       default: begin
       end
     endcase
-    if (emit5) begin
-      walk_next5[K_SEQ+:QW] = w5_reg[K_SEQ+:QW] + 1'b1;
+    if (emit6) begin
+      walk_next6[K_SEQ+:QW] = w6_reg[K_SEQ+:QW] + 1'b1;
     end
   end
 
-  // stages 6 and 7, header slot write and walk write back in an odd cycle
-  reg [WALK_W-1:0] w6_reg;
-  reg emit6_reg;
-  reg switch6_reg;
-  reg stepped6_reg;
-  reg run6_reg;
-  reg [63:0] time6_reg;
-  reg [SN_W-1:0] state6_reg;
-  reg [EW-1:0] epoch6_reg;
-  reg [OPER_W-1:0] oper6_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      emit6_reg    <= 1'b0;
-      switch6_reg  <= 1'b0;
-      stepped6_reg <= 1'b0;
-    end else begin
-      emit6_reg    <= v_valid_reg[4] && emit5;
-      switch6_reg  <= v_valid_reg[4] && switch5;
-      stepped6_reg <= v_valid_reg[4] && ((kind5_reg == EV_STEP) || (kind5_reg == EV_STEP_IDLE));
-    end
-  end
-
-  // events of the stepped walk are in the epoch that the step starts
-  always @(posedge clk) begin
-    w6_reg     <= walk_next5;
-    run6_reg   <= walk_next5[K_RUN];
-    time6_reg  <= time5_reg;
-    state6_reg <= state5;
-    epoch6_reg <= new5_reg ? step_epoch : sched_epoch;
-    oper6_reg  <= {chg5_reg, a1_5_reg[`ALK_SGP_LEN], a1_5_reg[`ALK_SGP_START], a0_5_reg};
-  end
-
+  // stage 7, header slot write and walk write back in an odd cycle
   reg [WALK_W-1:0] w7_reg;
   reg emit7_reg;
   reg switch7_reg;
@@ -457,19 +457,20 @@ module alk_psfp_gate_walk (
       switch7_reg  <= 1'b0;
       stepped7_reg <= 1'b0;
     end else begin
-      emit7_reg    <= emit6_reg;
-      switch7_reg  <= switch6_reg;
-      stepped7_reg <= stepped6_reg;
+      emit7_reg    <= v_valid_reg[5] && emit6;
+      switch7_reg  <= v_valid_reg[5] && switch6;
+      stepped7_reg <= v_valid_reg[5] && ((kind6_reg == EV_STEP) || (kind6_reg == EV_STEP_IDLE));
     end
   end
 
+  // events of the stepped walk are in the epoch that the step starts
   always @(posedge clk) begin
-    w7_reg     <= w6_reg;
-    run7_reg   <= run6_reg;
+    w7_reg     <= walk_next6;
+    run7_reg   <= walk_next6[K_RUN];
     time7_reg  <= time6_reg;
-    state7_reg <= state6_reg;
-    epoch7_reg <= epoch6_reg;
-    oper7_reg  <= oper6_reg;
+    state7_reg <= state6;
+    epoch7_reg <= new6_reg ? step_epoch : sched_epoch;
+    oper7_reg  <= {chg6_reg, a1_6_reg[`ALK_SGP_LEN], a1_6_reg[`ALK_SGP_START], a0_6_reg};
   end
 
   assign walk_write  = v_valid_reg[6];
