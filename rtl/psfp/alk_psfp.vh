@@ -100,19 +100,19 @@
 `define ALK_PSQ_STATE       (`ALK_PSQ_METER + `ALK_MTR_W)
 `define ALK_PSQ_W           (`ALK_PSQ_STATE + `ALK_SGS_W)
 
-// walk word of a gate: position of its list and the state it holds while idle
+// walk word of a gate: position of its list, cycle plus extension and the state it holds while idle
 `define ALK_SGW_RUN         0
 `define ALK_SGW_SEEN        1
 `define ALK_SGW_IDX         2
 `define ALK_SGW_NEXT        14
 `define ALK_SGW_END         78
 `define ALK_SGW_CYCLE       142
-`define ALK_SGW_EXT         174
-`define ALK_SGW_START       206
-`define ALK_SGW_LEN         217
-`define ALK_SGW_SEQ         229
-`define ALK_SGW_IDLE        237
-`define ALK_SGW_W           242
+`define ALK_SGW_CE          174
+`define ALK_SGW_START       207
+`define ALK_SGW_LEN         218
+`define ALK_SGW_SEQ         230
+`define ALK_SGW_IDLE        238
+`define ALK_SGW_W           243
 
 // operational word: base, cycle, extension, start, length, change time
 `define ALK_SGO_START       128

@@ -122,18 +122,28 @@ module alk_psfp_gate (
   reg [32:0] horizon_lo_reg;
   reg [31:0] horizon_hi_reg;
   reg [63:0] horizon_reg;
-  reg [32:0] horizon_new_lo_reg;
-  reg [31:0] horizon_new_hi_reg;
+  reg [16:0] horizon_new_part_reg[0:3];
+  reg [16:0] horizon_new_carry_reg[1:3];
   reg [63:0] horizon_new_reg;
   reg [32:0] addend_lo_reg;
   reg [31:0] offset_hi_reg;
   reg [63:0] now_reg;
   reg        applied_reg;
   reg        applied_late_reg;
+  integer    q;
 
   // The time is taken through a register before its adds, so both horizons run a cycle later,
   // and the flag of the applied step is delayed alike. The stepped sum is formed beside the
-  // plain one and the flag picks one of them, to keep its fan-out out of the adders.
+  // plain one, in 16-bit parts with and without a carry in, and the flag picks one of them, to
+  // keep its fan-out out of the adders.
+  wire [3:1] horizon_new_carry;
+
+  assign horizon_new_carry[1] = horizon_new_part_reg[0][16];
+  assign horizon_new_carry[2] = horizon_new_carry[1] ? horizon_new_carry_reg[1][16] :
+      horizon_new_part_reg[1][16];
+  assign horizon_new_carry[3] = horizon_new_carry[2] ? horizon_new_carry_reg[2][16] :
+      horizon_new_part_reg[2][16];
+
   always @(posedge clk) begin
     now_reg <= sched_now;
     addend_lo_reg <= {1'b0, step_offset[31:0]} + {1'b0, LOOKAHEAD[31:0]};
@@ -142,15 +152,22 @@ module alk_psfp_gate (
     horizon_lo_reg <= {1'b0, now_reg[31:0]} + {1'b0, LOOKAHEAD[31:0]};
     horizon_hi_reg <= now_reg[63:32];
     horizon_reg <= {horizon_hi_reg + {31'd0, horizon_lo_reg[32]}, horizon_lo_reg[31:0]};
-    horizon_new_lo_reg <= {1'b0, now_reg[31:0]} + {1'b0, new_addend_reg[31:0]};
-    horizon_new_hi_reg <= now_reg[63:32] + new_addend_reg[63:32];
+    for (q = 0; q < 4; q = q + 1) begin
+      horizon_new_part_reg[q] <= {1'b0, now_reg[q*16+:16]} + {1'b0, new_addend_reg[q*16+:16]};
+    end
+    for (q = 1; q < 4; q = q + 1) begin
+      horizon_new_carry_reg[q] <= {1'b0, now_reg[q*16+:16]} + {1'b0, new_addend_reg[q*16+:16]} + 17'd1;
+    end
     applied_reg <= step_applied_reg;
     applied_late_reg <= applied_reg;
     if (applied_late_reg) begin
       horizon_new_reg <= {horizon_hi_reg + {31'd0, horizon_lo_reg[32]}, horizon_lo_reg[31:0]};
     end else begin
       horizon_new_reg <= {
-        horizon_new_hi_reg + {31'd0, horizon_new_lo_reg[32]}, horizon_new_lo_reg[31:0]
+        horizon_new_carry[3] ? horizon_new_carry_reg[3][15:0] : horizon_new_part_reg[3][15:0],
+        horizon_new_carry[2] ? horizon_new_carry_reg[2][15:0] : horizon_new_part_reg[2][15:0],
+        horizon_new_carry[1] ? horizon_new_carry_reg[1][15:0] : horizon_new_part_reg[1][15:0],
+        horizon_new_part_reg[0][15:0]
       };
     end
   end

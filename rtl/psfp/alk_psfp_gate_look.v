@@ -30,42 +30,69 @@ module alk_psfp_gate_look (
   wire    [SW-1:0] write_head = head_reg[write_gate] + 1'b1;
   integer          g;
 
+  // Writes are registered before the slot RAMs and the heads alike, with an address copy per slot
+  // RAM, to keep the sweep select out of the RAM address nets. A lookup sees the new head and the
+  // new slot from the same cycle on.
+  reg              write_valid_reg;
+  reg     [GW-1:0] write_gate_reg;
+  reg     [SW-1:0] write_head_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      write_valid_reg <= 1'b0;
+    end else begin
+      write_valid_reg <= write_valid && !sweep_active;
+    end
+  end
+
+  always @(posedge clk) begin
+    write_gate_reg <= write_gate;
+    write_head_reg <= write_head;
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       for (g = 0; g < GN; g = g + 1) begin
         head_reg[g] <= {SW{1'b0}};
       end
-    end else if (!sweep_active && write_valid) begin
-      head_reg[write_gate] <= write_head;
+    end else if (write_valid_reg) begin
+      head_reg[write_gate_reg] <= write_head_reg;
     end
   end
 
   // slots, one RAM each; the sweep opens every gate in every slot
-  wire    [SLOT_W-1:0] slot_rdata [0:SN-1];
-  reg     [    SN-1:0] slot_wen;
-  reg     [    GW-1:0] slot_waddr;
-  reg     [SLOT_W-1:0] slot_wdata;
-  integer              s;
+  wire [SLOT_W-1:0] slot_rdata[0:SN-1];
+  reg  [    SN-1:0] slot_wen_reg;
+  reg  [SLOT_W-1:0] slot_wdata_reg;
+  integer           s;
 
-  always @(*) begin
-    slot_waddr = write_gate;
-    slot_wdata = write_slot;
-    slot_wen   = {SN{1'b0}};
-    if (sweep_active) begin
-      slot_waddr                   = sweep_index;
-      slot_wdata                   = {SLOT_W{1'b0}};
-      slot_wdata[64+`ALK_SGS_OPEN] = 1'b1;
-      slot_wen                     = {SN{1'b1}};
-    end else if (write_valid) begin
+  always @(posedge clk) begin
+    if (rst) begin
+      slot_wen_reg <= {SN{1'b0}};
+    end else begin
       for (s = 0; s < SN; s = s + 1) begin
-        slot_wen[s] = (write_head == s[SW-1:0]);
+        slot_wen_reg[s] <= sweep_active || (write_valid && (write_head == s[SW-1:0]));
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    slot_wdata_reg <= write_slot;
+    if (sweep_active) begin
+      slot_wdata_reg                   <= {SLOT_W{1'b0}};
+      slot_wdata_reg[64+`ALK_SGS_OPEN] <= 1'b1;
     end
   end
 
   genvar r;
   generate
     for (r = 0; r < SN; r = r + 1) begin : g_slot
+      (* keep *) reg [GW-1:0] waddr_copy_reg;
+
+      always @(posedge clk) begin
+        waddr_copy_reg <= sweep_active ? sweep_index : write_gate;
+      end
+
       alk_ram_1r1w #(
           .DEPTH (GN),
           .WIDTH (SLOT_W),
@@ -75,9 +102,9 @@ module alk_psfp_gate_look (
           .ren  (look_valid),
           .raddr(look_gate),
           .rdata(slot_rdata[r]),
-          .wen  (slot_wen[r]),
-          .waddr(slot_waddr),
-          .wdata(slot_wdata)
+          .wen  (slot_wen_reg[r]),
+          .waddr(waddr_copy_reg),
+          .wdata(slot_wdata_reg)
       );
     end
   endgenerate

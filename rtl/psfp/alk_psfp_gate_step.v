@@ -108,6 +108,8 @@ module alk_psfp_gate_step (
   localparam [3:0] B_NEXT_LO = 4'd9;
   localparam [3:0] B_NEXT_HI = 4'd10;
   localparam [3:0] B_SAVE = 4'd11;
+  localparam [3:0] B_BASE_WAIT = 4'd12;
+  localparam [3:0] B_PROBE_WAIT = 4'd13;
 
   reg [3:0] b_state_reg;
   reg b_last_reg;
@@ -258,6 +260,7 @@ module alk_psfp_gate_step (
   reg [PW-1:0] b_start_reg;
   reg [LW-1:0] b_len_reg;
   reg [31:0] b_offset_reg;
+  reg [16:0] offset_low_reg;
   reg [UW-1:0] b_base_reg;
   reg [32:0] limit_lo_reg;
   reg [UH-1:0] limit_hi_reg;
@@ -272,6 +275,7 @@ module alk_psfp_gate_step (
   reg [31:0] interval_reg;
   reg [32:0] offset_next_reg;
   reg [32:0] next_lo_reg;
+  reg [16:0] end_part_reg[0:2];
   reg [32:0] end_lo_reg;
   reg [63:0] next_reg;
   reg [63:0] end_reg;
@@ -320,8 +324,11 @@ module alk_psfp_gate_step (
         end
         B_BASE: begin
           if (sum_clean) begin
-            b_state_reg <= B_BASE_DATA;
+            b_state_reg <= B_BASE_WAIT;
           end
+        end
+        B_BASE_WAIT: begin
+          b_state_reg <= B_BASE_DATA;
         end
         B_BASE_DATA: begin
           b_state_reg <= B_LIMIT;
@@ -333,10 +340,13 @@ module alk_psfp_gate_step (
         B_PROBE: begin
           cmp_ready_reg <= 1'b0;
           if (cand_ok) begin
-            b_state_reg <= B_COMPARE;
+            b_state_reg <= B_PROBE_WAIT;
           end else if (bit_reg == {BW{1'b0}}) begin
             b_state_reg <= B_FOUND;
           end
+        end
+        B_PROBE_WAIT: begin
+          b_state_reg <= B_COMPARE;
         end
         B_COMPARE: begin
           cmp_ready_reg <= 1'b1;
@@ -386,7 +396,16 @@ module alk_psfp_gate_step (
       b_cycle_reg   <= hand_cycle_reg;
       b_start_reg   <= hand_start_reg;
       b_len_reg     <= hand_len_reg;
-      b_offset_reg  <= target_reg[31:0] - hand_cstart_reg[31:0];
+    end
+
+    // offset of the instant into its cycle, in halves over the two cycles before the base arrives
+    if (b_state_reg == B_BASE) begin
+      offset_low_reg <= {1'b0, target_reg[15:0]} - {1'b0, b_cstart_reg[15:0]};
+    end
+    if (b_state_reg == B_BASE_WAIT) begin
+      b_offset_reg <= {
+        target_reg[31:16] - b_cstart_reg[31:16] - {15'd0, offset_low_reg[16]}, offset_low_reg[15:0]
+      };
     end
 
     // sum at the list start and the limit of the search, in halves
@@ -403,7 +422,7 @@ module alk_psfp_gate_step (
       bit_reg      <= TOP_BIT;
     end
 
-    // one probe every two cycles, the comparison in halves
+    // one probe every three cycles, the comparison in halves
     if (b_state_reg == B_PROBE) begin
       k_reg     <= k_now;
       k_sum_reg <= k_sum_now;
@@ -435,11 +454,14 @@ module alk_psfp_gate_step (
       index_reg    <= k_reg + 1'b1;
     end
     if (b_state_reg == B_OFFSET) begin
+      end_part_reg[0] <= {1'b0, b_cstart_reg[15:0]} + {1'b0, b_cycle_reg[15:0]};
+      end_part_reg[1] <= {1'b0, b_cstart_reg[31:16]} + {1'b0, b_cycle_reg[31:16]};
+      end_part_reg[2] <= {1'b0, b_cstart_reg[31:16]} + {1'b0, b_cycle_reg[31:16]} + 17'd1;
       offset_next_reg <= {1'b0, k_sum_reg[31:0] - b_base_reg[31:0]} + {1'b0, interval_reg};
     end
     if (b_state_reg == B_NEXT_LO) begin
       next_lo_reg <= {1'b0, b_cstart_reg[31:0]} + {1'b0, offset_next_reg[31:0]};
-      end_lo_reg  <= {1'b0, b_cstart_reg[31:0]} + {1'b0, b_cycle_reg};
+      end_lo_reg  <= {end_part_reg[0][16] ? end_part_reg[2] : end_part_reg[1], end_part_reg[0][15:0]};
     end
     if (b_state_reg == B_NEXT_HI) begin
       next_reg <= {

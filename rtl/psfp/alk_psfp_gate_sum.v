@@ -25,12 +25,13 @@ module alk_psfp_gate_sum (
 
   // sum[i] holds the intervals of pool entries 0 to i-1. A pool write at j leaves sum[0..j]
   // intact, so the walk that repairs the sums restarts from j or from where it stood, if lower.
-  localparam [1:0] S_CLEAN = 2'd0;
-  localparam [1:0] S_LOAD = 2'd1;
-  localparam [1:0] S_LOAD_DATA = 2'd2;
-  localparam [1:0] S_RUN = 2'd3;
+  localparam [2:0] S_CLEAN = 3'd0;
+  localparam [2:0] S_LOAD = 3'd1;
+  localparam [2:0] S_LOAD_WAIT = 3'd2;
+  localparam [2:0] S_LOAD_DATA = 3'd3;
+  localparam [2:0] S_RUN = 3'd4;
 
-  reg [1:0] state_reg;
+  reg [2:0] state_reg;
   reg [PW-1:0] valid_reg;
   reg [PW-1:0] read_pos_reg;
   reg read_more_reg;
@@ -70,6 +71,9 @@ module alk_psfp_gate_sum (
       add_reg  <= data_reg;
       case (state_reg)
         S_LOAD: begin
+          state_reg <= S_LOAD_WAIT;
+        end
+        S_LOAD_WAIT: begin
           state_reg <= S_LOAD_DATA;
         end
         S_LOAD_DATA: begin
@@ -126,10 +130,13 @@ module alk_psfp_gate_sum (
       write_sum ? write_pos_reg : read_addr;
   wire [UW-1:0] ram_wdata = sweep_active ? sweep_sum : {write_hi, sum_lo_reg};
 
+  // registered inputs keep the search's address choice and the sweep select apart from the
+  // address nets of the macros
   alk_ram_sp #(
-      .DEPTH (`ALK_SG_POOL),
-      .WIDTH (UW),
-      .ADDR_W(PW)
+      .DEPTH    (`ALK_SG_POOL),
+      .WIDTH    (UW),
+      .ADDR_W   (PW),
+      .INPUT_REG(1)
   ) u_sum (
       .clk  (clk),
       .en   (ram_en),

@@ -55,7 +55,9 @@ module alk_psfp_gate_walk (
   localparam K_NEXT = `ALK_SGW_NEXT;
   localparam K_END = `ALK_SGW_END;
   localparam K_CYCLE = `ALK_SGW_CYCLE;
-  localparam K_EXT = `ALK_SGW_EXT;
+  localparam K_CE = `ALK_SGW_CE;
+  localparam ADM_CYCLE = 64;
+  localparam ADM_EXT = 96;
   localparam K_START = `ALK_SGW_START;
   localparam K_LEN = `ALK_SGW_LEN;
   localparam K_SEQ = `ALK_SGW_SEQ;
@@ -125,7 +127,6 @@ module alk_psfp_gate_walk (
   reg [2:0] h_hor_chg_reg;
   reg [2:0] h_hor_ct_reg;
   reg [2:0] h_end_ct_reg;
-  reg [32:0] ce2_reg;
   reg [STEP_W-1:0] st2_reg;
   reg switched2_reg;
   reg [2:0] h_hor_at_reg;
@@ -156,7 +157,6 @@ module alk_psfp_gate_walk (
     h_hor_chg_reg  <= half_cmp(hor1, chg1);
     h_hor_ct_reg   <= half_cmp(hor1, commit_time);
     h_end_ct_reg   <= half_cmp(w1_end, commit_time);
-    ce2_reg        <= {1'b0, w1[K_CYCLE+:32]} + {1'b0, w1[K_EXT+:32]};
   end
 
   // stage 2, choice of the next event
@@ -219,8 +219,11 @@ module alk_psfp_gate_walk (
   reg [2:0] kind3_reg;
   reg [63:0] time3_reg;
   reg [PW-1:0] pool_addr3_reg;
-  reg [32:0] end_ce_lo3_reg;
-  reg [32:0] end_c_lo3_reg;
+  reg [16:0] end_c_part3_reg[0:2];
+  reg [16:0] end_ce_part3_reg[0:2];
+  reg [16:0] adm_ce_part3_reg[0:2];
+  reg ce_top3_reg;
+  reg [31:0] end_hi_inc3_reg[1:2];
   reg end_after_ct3_reg;
   reg pend3_reg;
   reg new3_reg;
@@ -236,8 +239,19 @@ module alk_psfp_gate_walk (
     chg3_reg          <= chg2_reg;
     kind3_reg         <= due2 ? kind2 : EV_NONE;
     end_after_ct3_reg <= !less(h_end_ct_reg);
-    end_ce_lo3_reg    <= {1'b0, w2_reg[K_END+:32]} + {1'b0, ce2_reg[31:0]};
-    end_c_lo3_reg     <= {1'b0, w2_reg[K_END+:32]} + {1'b0, w2_reg[K_CYCLE+:32]};
+    end_c_part3_reg[0] <= {1'b0, w2_reg[K_END+:16]} + {1'b0, w2_reg[K_CYCLE+:16]};
+    end_c_part3_reg[1] <= {1'b0, w2_reg[K_END+16+:16]} + {1'b0, w2_reg[K_CYCLE+16+:16]};
+    end_c_part3_reg[2] <= {1'b0, w2_reg[K_END+16+:16]} + {1'b0, w2_reg[K_CYCLE+16+:16]} + 17'd1;
+    end_ce_part3_reg[0] <= {1'b0, w2_reg[K_END+:16]} + {1'b0, w2_reg[K_CE+:16]};
+    end_ce_part3_reg[1] <= {1'b0, w2_reg[K_END+16+:16]} + {1'b0, w2_reg[K_CE+16+:16]};
+    end_ce_part3_reg[2] <= {1'b0, w2_reg[K_END+16+:16]} + {1'b0, w2_reg[K_CE+16+:16]} + 17'd1;
+    ce_top3_reg <= w2_reg[K_CE+32];
+    end_hi_inc3_reg[1] <= w2_reg[K_END+32+:32] + 32'd1;
+    end_hi_inc3_reg[2] <= w2_reg[K_END+32+:32] + 32'd2;
+    adm_ce_part3_reg[0] <= {1'b0, a0_2_reg[ADM_CYCLE+:16]} + {1'b0, a0_2_reg[ADM_EXT+:16]};
+    adm_ce_part3_reg[1] <= {1'b0, a0_2_reg[ADM_CYCLE+16+:16]} + {1'b0, a0_2_reg[ADM_EXT+16+:16]};
+    adm_ce_part3_reg[2] <= {1'b0, a0_2_reg[ADM_CYCLE+16+:16]} + {1'b0, a0_2_reg[ADM_EXT+16+:16]} +
+        17'd1;
     case (kind2)
       EV_INIT:               time3_reg <= commit_time;
       EV_STEP, EV_STEP_IDLE: time3_reg <= step_target;
@@ -255,8 +269,7 @@ module alk_psfp_gate_walk (
   assign pool_read = v_valid_reg[2];
   assign pool_addr = pool_addr3_reg;
 
-  // stage 3, pool read in an odd cycle; cycle end candidates, high halves
-  reg ce2_carry3_reg;
+  // stage 3, pool read in an odd cycle; cycle end candidates joined
   reg [WALK_W-1:0] w4_reg;
   reg [127:0] a0_4_reg;
   reg [CTRL_W-1:0] a1_4_reg;
@@ -265,6 +278,22 @@ module alk_psfp_gate_walk (
   reg [63:0] time4_reg;
   reg [63:0] end_ce4_reg;
   reg [63:0] end_c4_reg;
+  reg [32:0] adm_ce4_reg;
+
+  // cycle end candidates from their 16-bit parts, the upper half chosen by the carries
+  wire [16:0] end_c_middle3 = end_c_part3_reg[0][16] ? end_c_part3_reg[2] : end_c_part3_reg[1];
+  wire [31:0] end_c_hi3 = end_c_middle3[16] ? end_hi_inc3_reg[1] : w3_reg[K_END+32+:32];
+  wire [16:0] end_ce_middle3 = end_ce_part3_reg[0][16] ? end_ce_part3_reg[2] : end_ce_part3_reg[1];
+  reg [31:0] end_ce_hi3;
+  wire [16:0] adm_ce_middle3 = adm_ce_part3_reg[0][16] ? adm_ce_part3_reg[2] : adm_ce_part3_reg[1];
+
+  always @(*) begin
+    case ({end_ce_middle3[16], ce_top3_reg})
+      2'b00:   end_ce_hi3 = w3_reg[K_END+32+:32];
+      2'b11:   end_ce_hi3 = end_hi_inc3_reg[2];
+      default: end_ce_hi3 = end_hi_inc3_reg[1];
+    endcase
+  end
   reg end_after_ct4_reg;
   reg pend4_reg;
   reg new4_reg;
@@ -281,16 +310,11 @@ module alk_psfp_gate_walk (
     kind4_reg <= kind3_reg;
     time4_reg <= time3_reg;
     end_after_ct4_reg <= end_after_ct3_reg;
-    end_ce4_reg <= {
-      w3_reg[K_END+32+:32] + {31'd0, ce2_carry3_reg} + {31'd0, end_ce_lo3_reg[32]},
-      end_ce_lo3_reg[31:0]
-    };
-    end_c4_reg <= {w3_reg[K_END+32+:32] + {31'd0, end_c_lo3_reg[32]}, end_c_lo3_reg[31:0]};
+    end_ce4_reg <= {end_ce_hi3, end_ce_middle3[15:0], end_ce_part3_reg[0][15:0]};
+    end_c4_reg <= {end_c_hi3, end_c_middle3[15:0], end_c_part3_reg[0][15:0]};
+    adm_ce4_reg <= {adm_ce_middle3, adm_ce_part3_reg[0][15:0]};
   end
 
-  always @(posedge clk) begin
-    ce2_carry3_reg <= ce2_reg[32];
-  end
 
   // stage 4, the pool request in its input register; restart rule
   wire [2:0] h_chg_ce4 = half_cmp(end_ce4_reg, chg4_reg);
@@ -304,7 +328,9 @@ module alk_psfp_gate_walk (
   reg [63:0] end_c5_reg;
   reg [2:0] h_chg_ce5_reg;
   reg end_after_ct5_reg;
-  reg [32:0] chg_cycle_lo5_reg;
+  reg [16:0] chg_cycle_part5_reg[0:2];
+  reg [31:0] chg_hi_inc5_reg;
+  reg [32:0] adm_ce5_reg;
   reg pend5_reg;
   reg new5_reg;
   reg [STEP_W-1:0] st5_reg;
@@ -322,10 +348,17 @@ module alk_psfp_gate_walk (
     end_c5_reg        <= end_c4_reg;
     h_chg_ce5_reg     <= h_chg_ce4;
     end_after_ct5_reg <= end_after_ct4_reg;
-    chg_cycle_lo5_reg <= {1'b0, chg4_reg[31:0]} + {1'b0, a0_4_reg[`ALK_SGP_CYCLE]};
+    chg_cycle_part5_reg[0] <= {1'b0, chg4_reg[15:0]} + {1'b0, a0_4_reg[ADM_CYCLE+:16]};
+    chg_cycle_part5_reg[1] <= {1'b0, chg4_reg[31:16]} + {1'b0, a0_4_reg[ADM_CYCLE+16+:16]};
+    chg_cycle_part5_reg[2] <= {1'b0, chg4_reg[31:16]} + {1'b0, a0_4_reg[ADM_CYCLE+16+:16]} + 17'd1;
+    chg_hi_inc5_reg <= chg4_reg[63:32] + 32'd1;
+    adm_ce5_reg       <= adm_ce4_reg;
   end
 
-  // stage 5, pool entry; event time plus interval, low half
+  // stage 5, pool entry; event time plus interval, low half; change plus cycle joined
+  wire [16:0] chg_cycle_middle5 = chg_cycle_part5_reg[0][16] ? chg_cycle_part5_reg[2] :
+      chg_cycle_part5_reg[1];
+  wire [31:0] chg_cycle_hi5 = chg_cycle_middle5[16] ? chg_hi_inc5_reg : chg5_reg[63:32];
   wire [31:0] interval5 = pool_rdata[36:5];
 
   reg [WALK_W-1:0] w6_reg;
@@ -339,7 +372,8 @@ module alk_psfp_gate_walk (
   reg [63:0] end_c6_reg;
   reg [2:0] h_chg_ce6_reg;
   reg end_after_ct6_reg;
-  reg [32:0] chg_cycle_lo6_reg;
+  reg [63:0] chg_cycle6_reg;
+  reg [32:0] adm_ce6_reg;
   reg pend6_reg;
   reg new6_reg;
   reg [STEP_W-1:0] st6_reg;
@@ -359,14 +393,12 @@ module alk_psfp_gate_walk (
     end_c6_reg        <= end_c5_reg;
     h_chg_ce6_reg     <= h_chg_ce5_reg;
     end_after_ct6_reg <= end_after_ct5_reg;
-    chg_cycle_lo6_reg <= chg_cycle_lo5_reg;
+    chg_cycle6_reg <= {chg_cycle_hi5, chg_cycle_middle5[15:0], chg_cycle_part5_reg[0][15:0]};
+    adm_ce6_reg       <= adm_ce5_reg;
   end
 
   // stage 6, high halves; new walk word and slot
   wire [63:0] next6 = {time6_reg[63:32] + {31'd0, next_lo6_reg[32]}, next_lo6_reg[31:0]};
-  wire [63:0] chg_cycle6 = {
-    chg6_reg[63:32] + {31'd0, chg_cycle_lo6_reg[32]}, chg_cycle_lo6_reg[31:0]
-  };
   wire truncate6 = pend6_reg && end_after_ct6_reg && !less(h_chg_ce6_reg);
   wire adm_enable6 = a1_6_reg[`ALK_SGP_ENABLE];
   wire [4:0] adm_idle6 = {
@@ -422,9 +454,9 @@ module alk_psfp_gate_walk (
         walk_next6[K_RUN]       = adm_enable6;
         walk_next6[K_IDX+:LW]   = {{(LW - 1) {1'b0}}, 1'b1};
         walk_next6[K_NEXT+:64]  = next6;
-        walk_next6[K_END+:64]   = chg_cycle6;
+        walk_next6[K_END+:64]   = chg_cycle6_reg;
         walk_next6[K_CYCLE+:32] = a0_6_reg[`ALK_SGP_CYCLE];
-        walk_next6[K_EXT+:32]   = a0_6_reg[`ALK_SGP_EXT];
+        walk_next6[K_CE+:33]    = adm_ce6_reg;
         walk_next6[K_START+:PW] = a1_6_reg[`ALK_SGP_START];
         walk_next6[K_LEN+:LW]   = a1_6_reg[`ALK_SGP_LEN];
         if (!adm_enable6) begin

@@ -50,29 +50,40 @@ module alk_psfp_meter (
   // The value to subtract is formed a cycle ahead, and the difference of the two registers is
   // added to the new time, so only a 16-bit add follows the input. The carry out of the low
   // half is that add's own, corrected where the time and the low half lie on different sides
-  // of the value subtracted, which a compare beside the add tells.
+  // of the value subtracted, which a compare beside the add tells. The inputs are taken through
+  // registers first, so the meter time runs a cycle behind sched_now.
+  reg  [15:0] now_in_reg;
+  reg         apply_in_reg;
+  reg  [15:0] offset_in_reg;
   reg  [31:0] mtime_lo_reg;
   reg  [31:0] mtime_hi_reg;
   reg  [31:0] mtime_hi_next_reg;
   reg  [15:0] sched_sub_reg;
   wire [15:0] mtime_gap = mtime_lo_reg[15:0] - sched_sub_reg;
-  wire [16:0] mtime_lo_sum = {1'b0, sched_now_lo} + {1'b0, mtime_gap};
+  wire [16:0] mtime_lo_sum = {1'b0, now_in_reg} + {1'b0, mtime_gap};
   wire [15:0] mtime_lo_new = mtime_lo_sum[15:0];
-  wire        now_below = sched_now_lo < sched_sub_reg;
+  wire        now_below = now_in_reg < sched_sub_reg;
   wire        lo_below = mtime_lo_reg[15:0] < sched_sub_reg;
   wire        mtime_carry = (now_below == lo_below) ? mtime_lo_sum[16] : now_below;
   wire [15:0] mtime_upper = mtime_lo_reg[31:16];
   wire        mtime_wrap = mtime_carry && (mtime_upper == 16'hffff);
 
   always @(posedge clk) begin
+    now_in_reg    <= sched_now_lo;
+    offset_in_reg <= step_offset_lo;
+  end
+
+  always @(posedge clk) begin
     if (rst) begin
+      apply_in_reg      <= 1'b0;
       mtime_lo_reg      <= 32'd0;
       mtime_hi_reg      <= 32'd0;
       mtime_hi_next_reg <= 32'd1;
       sched_sub_reg     <= sched_now_lo;
     end else begin
+      apply_in_reg  <= step_apply;
       mtime_lo_reg  <= {mtime_carry ? mtime_upper + 16'd1 : mtime_upper, mtime_lo_new};
-      sched_sub_reg <= sched_now_lo + (step_apply ? step_offset_lo : 16'd0);
+      sched_sub_reg <= now_in_reg + (apply_in_reg ? offset_in_reg : 16'd0);
       if (mtime_wrap) begin
         mtime_hi_reg      <= mtime_hi_next_reg;
         mtime_hi_next_reg <= mtime_hi_next_reg + 1'b1;
@@ -198,12 +209,12 @@ module alk_psfp_meter (
   end
 
   // stage 1, ram data and time difference, low half
-  reg [63:0] s1_now_reg;
+  // The meter time runs a cycle late, so its value in stage 1 is that of the read cycle.
+  wire [63:0] s1_now = mtime;
   reg [LW-1:0] s1_len_reg;
   reg s1_dei_reg;
 
   always @(posedge clk) begin
-    s1_now_reg <= mtime;
     s1_len_reg <= frame_len;
     s1_dei_reg <= frame_dei;
   end
@@ -213,9 +224,9 @@ module alk_psfp_meter (
 
   // The RAM data arrive late in the cycle, so the difference is taken in 16-bit halves and the
   // upper half is formed for both borrows of the lower one.
-  wire [16:0] s1_diff_low = {1'b0, s1_now_reg[15:0]} - {1'b0, s1_last_lo[15:0]};
-  wire [16:0] s1_diff_high = {1'b0, s1_now_reg[31:16]} - {1'b0, s1_last_lo[31:16]};
-  wire [16:0] s1_diff_high_borrow = {1'b0, s1_now_reg[31:16]} - {1'b0, s1_last_lo[31:16]} - 17'd1;
+  wire [16:0] s1_diff_low = {1'b0, s1_now[15:0]} - {1'b0, s1_last_lo[15:0]};
+  wire [16:0] s1_diff_high = {1'b0, s1_now[31:16]} - {1'b0, s1_last_lo[31:16]};
+  wire [16:0] s1_diff_high_borrow = {1'b0, s1_now[31:16]} - {1'b0, s1_last_lo[31:16]} - 17'd1;
   wire [32:0] s1_diff_lo = {
     s1_diff_low[16] ? s1_diff_high_borrow : s1_diff_high, s1_diff_low[15:0]
   };
@@ -231,12 +242,12 @@ module alk_psfp_meter (
 
   always @(posedge clk) begin
     s2_word_reg    <= ram_rdata;
-    s2_now_reg     <= s1_now_reg;
+    s2_now_reg     <= s1_now;
     s2_len_reg     <= s1_len_reg;
     s2_dei_reg     <= s1_dei_reg;
     s2_borrow_reg  <= s1_diff_lo[32];
-    s2_hi_same_reg <= s1_now_reg[63:32] == s1_last_hi;
-    s2_hi_next_reg <= s1_now_reg[63:32] == s1_last_hi_next;
+    s2_hi_same_reg <= s1_now[63:32] == s1_last_hi;
+    s2_hi_next_reg <= s1_now[63:32] == s1_last_hi_next;
   end
 
   // stage 2, elapsed time clamped to 32 bits, and the first parts of the products
@@ -369,7 +380,16 @@ module alk_psfp_meter (
     s6_eearn_reg <= (s5_esum[32:16] != 17'd0) ? 32'hffff_ffff : {s5_esum[15:0], s5_emid_reg[15:0]};
   end
 
-  // stage 6, buckets plus tokens earned
+  // stage 6, buckets plus tokens earned, the upper halves formed for both carries
+  wire [16:0] s6_cfull_low = {1'b0, s6_word_reg[W_C+:16]} + {1'b0, s6_cearn_reg[15:0]};
+  wire [16:0] s6_cfull_high = {1'b0, s6_word_reg[W_C+16+:16]} + {1'b0, s6_cearn_reg[31:16]};
+  wire [16:0] s6_cfull_high_carry = {1'b0, s6_word_reg[W_C+16+:16]} + {1'b0, s6_cearn_reg[31:16]} + 17'd1;
+  wire s6_cfull_carry = s6_cfull_low[16];
+  wire [16:0] s6_efull_low = {1'b0, s6_word_reg[W_E+:16]} + {1'b0, s6_eearn_reg[15:0]};
+  wire [16:0] s6_efull_high = {1'b0, s6_word_reg[W_E+16+:16]} + {1'b0, s6_eearn_reg[31:16]};
+  wire [16:0] s6_efull_high_carry = {1'b0, s6_word_reg[W_E+16+:16]} + {1'b0, s6_eearn_reg[31:16]} + 17'd1;
+  wire s6_efull_carry = s6_efull_low[16];
+
   reg [WORD_W-1:0] s7_word_reg;
   reg [63:0] s7_now_reg;
   reg [LW-1:0] s7_len_reg;
@@ -382,8 +402,8 @@ module alk_psfp_meter (
     s7_now_reg   <= s6_now_reg;
     s7_len_reg   <= s6_len_reg;
     s7_dei_reg   <= s6_dei_reg;
-    s7_cfull_reg <= {1'b0, s6_word_reg[W_C+:32]} + {1'b0, s6_cearn_reg};
-    s7_efull_reg <= {1'b0, s6_word_reg[W_E+:32]} + {1'b0, s6_eearn_reg};
+    s7_cfull_reg <= {s6_cfull_carry ? s6_cfull_high_carry : s6_cfull_high, s6_cfull_low[15:0]};
+    s7_efull_reg <= {s6_efull_carry ? s6_efull_high_carry : s6_efull_high, s6_efull_low[15:0]};
   end
 
   // stage 7, committed bucket capped, overflow for coupling
@@ -409,7 +429,12 @@ module alk_psfp_meter (
     s8_couple_reg <= (s7_over && s7_word_reg[`ALK_MTE_CF]) ? s7_overflow : 33'd0;
   end
 
-  // stage 8, excess bucket with the coupled overflow
+  // stage 8, excess bucket with the coupled overflow, the upper part formed for both carries
+  wire [16:0] s8_elow = {1'b0, s8_efull_reg[15:0]} + {1'b0, s8_couple_reg[15:0]};
+  wire [17:0] s8_ehigh = {1'b0, s8_efull_reg[32:16]} + {1'b0, s8_couple_reg[32:16]};
+  wire [17:0] s8_ehigh_carry = {1'b0, s8_efull_reg[32:16]} + {1'b0, s8_couple_reg[32:16]} + 18'd1;
+  wire s8_carry = s8_elow[16];
+
   reg [WORD_W-1:0] s9_word_reg;
   reg [63:0] s9_now_reg;
   reg [LW-1:0] s9_len_reg;
@@ -423,7 +448,7 @@ module alk_psfp_meter (
     s9_len_reg   <= s8_len_reg;
     s9_dei_reg   <= s8_dei_reg;
     s9_c_reg     <= s8_c_reg;
-    s9_efull_reg <= {1'b0, s8_efull_reg} + {1'b0, s8_couple_reg};
+    s9_efull_reg <= {s8_carry ? s8_ehigh_carry : s8_ehigh, s8_elow[15:0]};
   end
 
   // stage 9, excess bucket capped
