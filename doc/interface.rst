@@ -177,7 +177,16 @@ schedules with different base times and cycle times change at the boundaries the
        transmission selection registers.
    * - Stream gates
      - A frame gets the state of its stream gate in force at its receive time stamp, in the time epoch of that
-       stamp.
+       stamp. Across a time step every gate follows its schedule in the stepped time: a frame stamped after
+       the step gets the state that the gate's commits give at the schedule time of its stamp, counted from
+       their own base, change and current times. In particular, a change whose change time lies after the
+       step's instant (``step_at``, old time) and at or before its landing (``step_at`` plus the offset) is
+       made at the step, and from the landing the new list runs at the entry and cycle in force there. A
+       change still pending after the step is made at its change time in the new time, and until the
+       commit's CurrentTime a gate without a running list shows the state it held before that commit, also
+       when a backward step lands before a CurrentTime that the old time had already reached. The one
+       exception is a change made before a backward step: it is kept, as in the windows, and a landing
+       before its change time gives the gate's new initial state up to the change time.
 
 A time step (``STEP_CTRL``) takes effect at the master time at the write plus 32,768 ns, in the master, every
 replica and every schedule at once, and starts a new time epoch. Windows and gate events after the step fall

@@ -381,14 +381,30 @@ count equals the event's own, so an interval 256 events later always starts with
 Time steps
 ----------
 
-When ``step_pending`` rises, a sequencer derives for every gate where its list stands at the step's
-instant in the new time (``step_at + step_offset``). For each running gate it reads the operational
-word, asks the calculator for the cycle in progress at that instant with the gate's last change time as
-base, and hands the answer to a search. The search finds the entry in force with a binary search over
-the interval sums of the pool and reads that entry, which gives the state in force, the next event and
-the cycle end. A gate whose change time lies after the instant keeps its initial state until the change
-time, where its list starts. A gate without a running list keeps the state it holds. The results wait in
-a separate RAM.
+When ``step_pending`` rises, a sequencer derives for every gate where its schedule stands at the landing,
+the step's instant in the new time (``L = step_at + step_offset``). A commit taken while a step is pending
+has its CurrentTime moved by ``step_offset``, like every schedule, so its change and current times are
+already in the new time. The sequencer follows the commit sequencer and never works on a gate that the
+commit sequencer has not yet reached. For each gate it picks the list that is in force at ``L``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gate
+     - List at the landing
+   * - Pending, with change time ``C`` at or before ``step_at`` or at or before ``L``
+     - The admin list, with ``C`` as its first cycle start. A disabled admin list gives the admin initial
+       state.
+   * - Running otherwise
+     - The operational list, with its last change time as its first cycle start
+   * - Neither
+     - No list
+
+For a list it asks the calculator for the cycle in progress at ``L`` and hands the answer to a search.
+The search finds the entry in force with a binary search over the interval sums of the pool and reads
+that entry, which gives the state in force, the next event and the cycle end. A list whose first cycle
+start lies after ``L`` holds the gate's admin initial state until that time, where the list starts. The
+results wait in a separate RAM.
 
 The interval sums hold, for every pool index ``i``, the sum of the intervals of entries 0 to ``i - 1``
 (44 bits). The entry in force at offset ``o`` into a cycle of a list starting at ``START`` is the last
@@ -401,20 +417,25 @@ The calculator is asked once per running gate, and the search of one gate runs w
 answers the next. The sequencer needs the calculator's latency plus about 10 cycles per running gate,
 and at most about 35 cycles per gate for the search.
 
-Every gate then takes its stepped walk at one visit and writes the state in force at the new instant as
-an event at that time, in the new epoch. While the step is announced the old walk writes only the events
-before ``step_at``. A gate takes the stepped walk at the first visit whose horizon reaches ``step_at``
-after the old walk has written every event before it, about 4 us before the step in both directions. From
-then until ``step_apply`` the gate's horizon is taken in the new time, and its events carry the new
-epoch, so frames stamped before the step still find the old events and frames stamped after it find the
-new ones, also in the first microsecond after the step. A gate that has not taken its stepped walk when
-the step applies takes it at its next visit. A bound assertion checks that every gate has taken it when
-an announced step applies.
+Every gate then takes its stepped walk at one visit and writes the state in force at ``L`` as an event at
+that time, in the new epoch. A gate whose result came from its admin list and that is still pending is
+switched at that visit, as at a change time, so a change that the step jumps over starts its list at the
+entry in force at ``L``. A pending gate without a list shows the admin initial state when the commit's
+CurrentTime is at or before ``L``, and otherwise the state it held before that commit, whose initial state
+event is then written again at CurrentTime in the new time. A gate neither pending nor running keeps the
+state it holds. While the step is announced the old walk writes
+only the events before ``step_at``, and none of a commit taken during the announcement. A gate takes the
+stepped walk at the first visit whose horizon reaches ``step_at`` after the old walk has written every
+event before it, about 4 us before the step in both directions. From then until ``step_apply`` the gate's
+horizon is taken in the new time, and its events carry the new epoch, so frames stamped before the step
+still find the old events and frames stamped after it find the new ones, also in the first microsecond
+after the step. A gate that has not taken its stepped walk when the step applies takes it at its next
+visit. A bound assertion checks that every gate has taken it when an announced step applies.
 
-A step dropped before it applies (a time set) leaves the stepped walks in the new time, and the windows
-around a time set are not guaranteed. A pending change whose change time lies between ``step_at`` and
-the new instant is not moved into the new time before the step, so the gate starts its new list late,
-one event per visit. Software avoids steps across a pending change.
+The rule that results is the one of the interface specification (Schedules). A change made before a
+backward step is kept, and a landing before its change time gives the gate's admin initial state until the
+change time, as the windows give an idle cycle. A step dropped before it applies (a time set) leaves the
+stepped walks in the new time, and the windows around a time set are not guaranteed.
 
 Meters
 ======
