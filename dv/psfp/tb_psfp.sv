@@ -313,6 +313,8 @@ module tb_psfp;
     commit_time <= current;
     @(posedge clk);
     commit_valid <= 1'b0;
+    // a commit taken while a step is pending has its CurrentTime moved by the step
+    if (step_pending && current >= step_at) current += step_offset;
     for (int g = 0; g < `ALK_SG_GATES; g++) begin
       gate_commit_t c;
       if (!dirty_m[g]) continue;
@@ -898,6 +900,7 @@ module tb_psfp;
     end
   endtask
 
+  longint long_offsets_before[] = '{900, 600, 300, 100, 20, 1};
   longint long_steps[] = '{64'sd3_300_123, -64'sd2_100_321, -64'sd1_230, 64'sd4_567};
 
   // The step is seen by the unit as a jump of sched_now with step_apply one cycle before it.
@@ -1004,6 +1007,112 @@ module tb_psfp;
     step_around_event(64'sd7_777, 0);
   endtask
 
+  // frames on stream s stamped at t plus each offset, in the epoch of the time they are added in
+  function automatic void frames_after(int p, int s, u64 t);
+    longint offsets[] = '{0, 1, 50, 300, 700, 950};
+    foreach (offsets[i]) add_frame((p + i) % N, s, t + offsets[i], 64, 3'(i), 0, 100 + 100 * i);
+  endfunction
+
+  // A forward step jumps over a pending change. From the landing on, the new list runs at the
+  // entry in force there, counted from the change time, and not from its first entry.
+  task automatic test_step_change();
+    u64 ct, change, land, x;
+    gate_param_t p;
+    pool_write(600, entry(1, 3000, 1, 3'd1));
+    pool_write(601, entry(0, 2000));
+    pool_write(610, entry(0, 2000));
+    pool_write(611, entry(1, 2000, 1, 3'd3));
+    pool_write(612, entry(0, 2000));
+    pool_write(613, entry(1, 2000, 1, 3'd5));
+    stream_add(92, 1, 62, 0, 0);
+    stream_add(93, 1, 63, 0, 0);
+    param_write(62, param(sched_now - 700, 5000, 0, 600, 2));
+    param_write(63, param(sched_now - 700, 5000, 0, 600, 2));
+    commit_gates(ct);
+    wait_until(commits_m[62][0].change + 1000);
+
+    // gate 62 changes about 7 us after the step's instant and the step lands 43 us after the
+    // change, five cycles into the new list; gate 63 changes 4.7 us after gate 62
+    p = param(sched_now + 40_000, 8000, 0, 610, 4);
+    param_write(62, p);
+    p.base = sched_now + 40_000 + 4_700;
+    param_write(63, p);
+    commit_gates(ct);
+    change = commits_m[62][1].change;
+    if (change < sched_now + `ALK_STEP_LEAD_NS + 1000) fail("test set-up: change not after the step");
+    foreach (long_offsets_before[i])
+    add_frame(i % N, 92, sched_now + `ALK_STEP_LEAD_NS - long_offsets_before[i], 64, 3'(i), 0,
+              100 + 100 * i);
+    step_timed(64'(change - (sched_now + `ALK_STEP_LEAD_NS) + 43_000));
+    land = sched_now;
+    stamp_shift = step_total;
+    if (land <= commits_m[63][1].change || land < change + 42_000)
+      fail("test set-up: the step does not jump over the changes");
+    frames_after(0, 92, land);
+    frames_after(6, 93, land);
+    x = change;
+    while (x < land) x += 2000;
+    for (int k = 0; k < 6; k++) begin
+      frames_around(k, 92, x + k * 2000);
+      frames_around(k + 8, 93, commits_m[63][1].change + ((land - commits_m[63][1].change) / 2000 + 1 + k) * 2000);
+    end
+    drain();
+  endtask
+
+  // A backward step lands inside the lead of a commit whose initial state the gate already
+  // showed in the old time. Until the commit's CurrentTime comes again the gate shows its
+  // state from before the commit. A second commit, taken while a step back is pending, has
+  // its CurrentTime moved by the step.
+  task automatic test_step_init();
+    u64 ct, land;
+    gate_param_t p;
+    pool_write(620, entry(1, 2000, 1, 3'd4));
+    pool_write(621, entry(0, 3000));
+    stream_add(94, 1, 64, 0, 0);
+    stream_add(95, 1, 65, 0, 0);
+
+    // gate 64 is enabled with a closed initial state and a change well after the step
+    p = param(sched_now + 60_000, 5000, 0, 620, 2);
+    p.init_open = 0;
+    p.init_ipv_en = 1;
+    p.init_ipv = 3'd6;
+    param_write(64, p);
+    commit_gates(ct);
+    wait_until(ct - `ALK_STEP_LEAD_NS + 6000);
+    foreach (long_offsets_before[i])
+    add_frame(i % N, 94, ct + 1000 + long_offsets_before[i], 64, 3'(i), 0, 100 + 100 * i);
+    step_timed(-64'sd12_000);
+    land = sched_now;
+    stamp_shift = step_total;
+    if (!(land < ct && land + 6000 > ct)) fail("test set-up: the step does not land in the lead");
+    frames_after(0, 94, land);
+    frames_around(6, 94, ct);
+    frames_around(7, 94, ct + 2000);
+    frames_around(8, 94, commits_m[64][0].change);
+    frames_around(9, 94, commits_m[64][0].change + 2000);
+    drain();
+
+    // gate 65 is committed while a step of -9 us is pending
+    wait_until(commits_m[64][0].change + 3000);
+    p = param(sched_now + 50_000, 5000, 0, 620, 2);
+    p.init_open = 0;
+    param_write(65, p);
+    fork
+      step_timed(-64'sd9_000);
+      begin
+        repeat (200) @(posedge clk);
+        commit_gates(ct);
+      end
+    join
+    land = sched_now;
+    stamp_shift = step_total;
+    if (ct != commits_m[65][0].current) fail("test set-up: commit model");
+    frames_after(0, 95, land);
+    frames_around(6, 95, ct);
+    frames_around(7, 95, commits_m[65][0].change);
+    drain();
+  endtask
+
   // Every gate runs a list of up to 2,048 entries of one shared pool, and steps land deep
   // inside them while the calculator answers as late as it may.
   task automatic test_step_long();
@@ -1095,6 +1204,8 @@ module tb_psfp;
       "line_rate": test_line_rate();
       "step": test_step();
       "step_long": test_step_long();
+      "step_change": test_step_change();
+      "step_init": test_step_init();
       "budget_wrap": test_budget_wrap();
       default: fail({"unknown test ", test_name});
     endcase

@@ -60,3 +60,15 @@ psfp_budget_wrap_FILES := $(PSFP_TB_FILES)
 psfp_budget_wrap_TOP   := tb_psfp
 psfp_budget_wrap_SEED  := 40
 psfp_budget_wrap_ARGS  := +test=budget_wrap
+
+TESTS += psfp_step_change
+psfp_step_change_FILES := $(PSFP_TB_FILES)
+psfp_step_change_TOP   := tb_psfp
+psfp_step_change_SEED  := 41
+psfp_step_change_ARGS  := +test=step_change
+
+TESTS += psfp_step_init
+psfp_step_init_FILES := $(PSFP_TB_FILES)
+psfp_step_init_TOP   := tb_psfp
+psfp_step_init_SEED  := 42
+psfp_step_init_ARGS  := +test=step_init

@@ -12,7 +12,7 @@
 `define ALK_SG_SLOT_W       3
 `define ALK_SG_SEQ_W        8
 `define ALK_SG_LOOKAHEAD_NS 4096
-`define ALK_SG_STEP_W       178
+`define ALK_SG_STEP_W       179
 `define ALK_SG_SUM_W        44
 `define ALK_MTR_METERS      256
 `define ALK_MTR_W           8

@@ -192,6 +192,7 @@ module alk_psfp_gate (
   reg [GN-1:0] octets_flag_reg;
   wire commit_busy;
   wire [63:0] commit_current;
+  wire commit_moved;
   wire engine_pool_read;
   wire [PW-1:0] engine_pool_addr;
   wire walk_write;
@@ -214,6 +215,7 @@ module alk_psfp_gate (
       .horizon     (horizon_reg),
       .horizon_new (horizon_new_reg),
       .commit_time (commit_current),
+      .commit_moved(commit_moved),
       .step_pending(step_pending),
       .step_at     (step_at),
       .step_target (step_target),
@@ -308,6 +310,9 @@ module alk_psfp_gate (
       .phase       (phase_reg),
       .commit_valid(commit_valid),
       .commit_time (commit_time),
+      .step_pending(step_pending),
+      .step_at     (step_at),
+      .step_offset (step_offset),
       .pending     (sch_pending),
       .dirty       (dirty_reg),
       .adm0_rdata  (adm0_rdata),
@@ -326,6 +331,7 @@ module alk_psfp_gate (
       .gate        (commit_gate),
       .change_time (commit_change),
       .current_time(commit_current),
+      .moved       (commit_moved),
       .change_error(evt_change_error)
   );
 
@@ -412,6 +418,9 @@ module alk_psfp_gate (
       .step_offset   (step_offset),
       .finish        (step_finish_reg),
       .run           (run_reg),
+      .pend          (pend_reg),
+      .commit_busy   (commit_busy),
+      .commit_gate   (commit_gate),
       .armed         (step_armed),
       .target        (step_target),
       .calc_want     (step_calc_want),
@@ -431,6 +440,11 @@ module alk_psfp_gate (
       .adm_want      (step_adm_want),
       .adm_grant     (step_adm_grant),
       .adm_init      (adm1_rdata[`ALK_SGP_INIT_IPV_EN:`ALK_SGP_INIT_OPEN]),
+      .adm_cycle     (adm0_rdata[`ALK_SGP_CYCLE]),
+      .adm_start     (adm1_rdata[`ALK_SGP_START]),
+      .adm_len       (adm1_rdata[`ALK_SGP_LEN]),
+      .adm_enable    (adm1_rdata[`ALK_SGP_ENABLE]),
+      .adm_change    (chg_rdata),
       .pool_want     (step_pool_want),
       .pool_grant    (step_pool_grant),
       .pool_addr     (step_pool_addr),
@@ -546,7 +560,7 @@ module alk_psfp_gate (
     adm0_we = sweep_active || (tbl_adm_grant && tbl_write && !tbl_word1);
     adm1_we = sweep_active || (tbl_adm_grant && tbl_write && tbl_word1);
     adm_addr = visit_gate_reg;
-    chg_en = sweep_active || visit || commit_chg_write || (tbl_adm_grant && !tbl_write);
+    chg_en = sweep_active || visit || commit_chg_write || step_adm_grant || (tbl_adm_grant && !tbl_write);
     chg_we = sweep_active || commit_chg_write;
     chg_addr = visit_gate_reg;
     walk_en = sweep_active || visit || walk_write;
@@ -571,6 +585,7 @@ module alk_psfp_gate (
       end
       if (step_adm_grant) begin
         adm_addr = step_oper_gate;
+        chg_addr = step_oper_gate;
       end
       if (tbl_adm_grant) begin
         adm_addr = tbl_gate;

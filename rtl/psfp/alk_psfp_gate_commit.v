@@ -7,6 +7,9 @@ module alk_psfp_gate_commit (
     input  wire                       phase,
     input  wire                       commit_valid,
     input  wire [               63:0] commit_time,
+    input  wire                       step_pending,
+    input  wire [               63:0] step_at,
+    input  wire [               63:0] step_offset,
     input  wire                       pending,
     input  wire [  `ALK_SG_GATES-1:0] dirty,
     input  wire [              127:0] adm0_rdata,
@@ -25,6 +28,7 @@ module alk_psfp_gate_commit (
     output wire [ `ALK_SG_GATE_W-1:0] gate,
     output wire [               63:0] change_time,
     output wire [               63:0] current_time,
+    output wire                       moved,
     output wire                       change_error
 );
 
@@ -43,11 +47,22 @@ module alk_psfp_gate_commit (
   localparam [3:0] C_WRITE = 4'd7;
   localparam [3:0] C_NEXT = 4'd8;
   localparam [3:0] C_START = 4'd9;
+  localparam [3:0] C_MOVE = 4'd10;
+  localparam [3:0] C_MOVED = 4'd11;
 
   reg [3:0] state_reg;
   reg [GN-1:0] commit_set_reg;
   reg [GW-1:0] gate_reg;
   reg [63:0] commit_time_reg;
+  reg step_seen_reg;
+  reg [63:0] step_at_reg;
+  reg [63:0] step_offset_reg;
+  reg [2:0] time_at_reg;
+  reg [16:0] moved_part_reg[0:3];
+  reg [16:0] moved_carry_reg[1:3];
+  reg moved_reg;
+  wire [3:1] moved_carry;
+  integer q;
   reg [63:0] base_reg;
   reg [31:0] cycle_reg;
   reg [63:0] start_reg;
@@ -75,8 +90,14 @@ module alk_psfp_gate_commit (
           if (take) begin
             commit_set_reg <= dirty;
             gate_reg       <= {GW{1'b0}};
-            state_reg      <= C_SCAN;
+            state_reg      <= C_MOVE;
           end
+        end
+        C_MOVE: begin
+          state_reg <= C_MOVED;
+        end
+        C_MOVED: begin
+          state_reg <= C_SCAN;
         end
         C_SCAN: begin
           state_reg <= commit_set_reg[gate_reg] ? C_ADM : C_NEXT;
@@ -125,11 +146,56 @@ module alk_psfp_gate_commit (
     end
   end
 
+  // A commit taken while a step is pending has its CurrentTime moved by the step when that time
+  // is at or after the step's instant. The sum is formed in 16-bit parts with and without a
+  // carry in, and joined a cycle later.
+  `include "alk_psfp_cmp.vh"
+
+  assign moved_carry[1] = moved_part_reg[0][16];
+  assign moved_carry[2] = moved_carry[1] ? moved_carry_reg[1][16] : moved_part_reg[1][16];
+  assign moved_carry[3] = moved_carry[2] ? moved_carry_reg[2][16] : moved_part_reg[2][16];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      moved_reg <= 1'b0;
+    end else if (state_reg == C_MOVED) begin
+      moved_reg <= step_seen_reg && !less(time_at_reg);
+    end else if (!step_pending) begin
+      moved_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      step_seen_reg   <= step_pending;
+      step_at_reg     <= step_at;
+      step_offset_reg <= step_offset;
+    end
+    if (state_reg == C_MOVE) begin
+      time_at_reg <= half_cmp(commit_time_reg, step_at_reg);
+      for (q = 0; q < 4; q = q + 1) begin
+        moved_part_reg[q] <= {1'b0, commit_time_reg[q*16+:16]} + {1'b0, step_offset_reg[q*16+:16]};
+      end
+      for (q = 1; q < 4; q = q + 1) begin
+        moved_carry_reg[q] <= {1'b0, commit_time_reg[q*16+:16]} + {1'b0, step_offset_reg[q*16+:16]} +
+            17'd1;
+      end
+    end
+  end
+
   // change time: base in the future, the start of the cycle in progress if it is now, else the next
   // The answer of the calculator is registered before it is compared and added.
   always @(posedge clk) begin
     if (take) begin
       commit_time_reg <= commit_time;
+    end
+    if (state_reg == C_MOVED && step_seen_reg && !less(time_at_reg)) begin
+      commit_time_reg <= {
+        moved_carry[3] ? moved_carry_reg[3][15:0] : moved_part_reg[3][15:0],
+        moved_carry[2] ? moved_carry_reg[2][15:0] : moved_part_reg[2][15:0],
+        moved_carry[1] ? moved_carry_reg[1][15:0] : moved_part_reg[1][15:0],
+        moved_part_reg[0][15:0]
+      };
     end
     if (state_reg == C_ADM_DATA) begin
       base_reg   <= adm0_rdata[`ALK_SGP_BASE];
@@ -166,6 +232,7 @@ module alk_psfp_gate_commit (
   assign gate         = gate_reg;
   assign change_time  = change_reg;
   assign current_time = commit_time_reg;
+  assign moved        = moved_reg;
   assign change_error = error_reg;
 
 endmodule

@@ -9,6 +9,9 @@ module alk_psfp_gate_step (
     input  wire [              63:0] step_offset,
     input  wire                      finish,
     input  wire [ `ALK_SG_GATES-1:0] run,
+    input  wire [ `ALK_SG_GATES-1:0] pend,
+    input  wire                      commit_busy,
+    input  wire [`ALK_SG_GATE_W-1:0] commit_gate,
     output wire                      armed,
     output wire [              63:0] target,
     output wire                      calc_want,
@@ -28,6 +31,11 @@ module alk_psfp_gate_step (
     output wire                      adm_want,
     input  wire                      adm_grant,
     input  wire [               4:0] adm_init,
+    input  wire [              31:0] adm_cycle,
+    input  wire [`ALK_SG_POOL_W-1:0] adm_start,
+    input  wire [ `ALK_SG_LEN_W-1:0] adm_len,
+    input  wire                      adm_enable,
+    input  wire [              63:0] adm_change,
     output wire                      pool_want,
     input  wire                      pool_grant,
     output wire [`ALK_SG_POOL_W-1:0] pool_addr,
@@ -52,6 +60,8 @@ module alk_psfp_gate_step (
   localparam BW = 4;
   localparam [BW-1:0] TOP_BIT = LW - 2;
 
+  `include "alk_psfp_cmp.vh"
+
   // fetch side: operational word, initial state and cycle start of every running gate
   localparam [3:0] A_IDLE = 4'd0;
   localparam [3:0] A_TARGET = 4'd1;
@@ -62,6 +72,8 @@ module alk_psfp_gate_step (
   localparam [3:0] A_RESP = 4'd6;
   localparam [3:0] A_HAND = 4'd7;
   localparam [3:0] A_DONE = 4'd8;
+  localparam [3:0] A_PICK = 4'd9;
+  localparam [3:0] A_DECIDE = 4'd10;
 
   reg [3:0] a_state_reg;
   reg [GW-1:0] a_gate_reg;
@@ -80,6 +92,16 @@ module alk_psfp_gate_step (
   reg [LW-1:0] a_len_reg;
   reg [4:0] a_init_reg;
   reg a_running_reg;
+  reg a_pend_reg;
+  reg a_admin_reg;
+  reg [63:0] a_change_reg;
+  reg [31:0] a_adm_cycle_reg;
+  reg [PW-1:0] a_adm_start_reg;
+  reg [LW-1:0] a_adm_len_reg;
+  reg a_adm_enable_reg;
+  reg [2:0] a_at_change_reg;
+  reg [2:0] a_target_change_reg;
+  wire a_use_admin = !less(a_at_change_reg) || !less(a_target_change_reg);
   reg a_future_reg;
   reg [63:0] a_cstart_reg;
 
@@ -88,6 +110,7 @@ module alk_psfp_gate_step (
   reg hand_last_reg;
   reg [GW-1:0] hand_gate_reg;
   reg hand_running_reg;
+  reg hand_admin_reg;
   reg hand_future_reg;
   reg [63:0] hand_cstart_reg;
   reg [31:0] hand_cycle_reg;
@@ -139,16 +162,32 @@ module alk_psfp_gate_step (
           a_state_reg <= A_SCAN;
         end
         A_SCAN: begin
-          a_state_reg <= run[a_gate_reg] ? A_OPER : A_HAND;
+          if (!commit_busy || (commit_gate > a_gate_reg)) begin
+            if (pend[a_gate_reg]) begin
+              a_state_reg <= A_ADM;
+            end else begin
+              a_state_reg <= run[a_gate_reg] ? A_OPER : A_HAND;
+            end
+          end
         end
         A_OPER: begin
           if (oper_wait_reg) begin
-            a_state_reg <= A_ADM;
+            a_state_reg <= a_pend_reg ? A_REQ : A_ADM;
           end
         end
         A_ADM: begin
           if (adm_wait_reg) begin
-            a_state_reg <= A_REQ;
+            a_state_reg <= a_pend_reg ? A_PICK : A_REQ;
+          end
+        end
+        A_PICK: begin
+          a_state_reg <= A_DECIDE;
+        end
+        A_DECIDE: begin
+          if (a_use_admin) begin
+            a_state_reg <= a_adm_enable_reg ? A_REQ : A_HAND;
+          end else begin
+            a_state_reg <= a_running_reg ? A_OPER : A_HAND;
           end
         end
         A_REQ: begin
@@ -209,6 +248,8 @@ module alk_psfp_gate_step (
     a_last_reg <= a_gate_reg == {GW{1'b1}};
     if (a_state_reg == A_SCAN) begin
       a_running_reg <= run[a_gate_reg];
+      a_pend_reg    <= pend[a_gate_reg];
+      a_admin_reg   <= 1'b0;
       a_future_reg  <= 1'b0;
     end
     if (a_state_reg == A_OPER && oper_wait_reg) begin
@@ -218,7 +259,27 @@ module alk_psfp_gate_step (
       a_len_reg   <= oper_len;
     end
     if (a_state_reg == A_ADM && adm_wait_reg) begin
-      a_init_reg <= adm_init;
+      a_init_reg       <= adm_init;
+      a_change_reg     <= adm_change;
+      a_adm_cycle_reg  <= adm_cycle;
+      a_adm_start_reg  <= adm_start;
+      a_adm_len_reg    <= adm_len;
+      a_adm_enable_reg <= adm_enable;
+    end
+
+    // a pending change at or before the instant is made before the step, and one at or before
+    // the landing at the step, so the admin list is the one in force at the landing
+    if (a_state_reg == A_PICK) begin
+      a_at_change_reg     <= half_cmp(step_at_in_reg, a_change_reg);
+      a_target_change_reg <= half_cmp(target_reg, a_change_reg);
+    end
+    if (a_state_reg == A_DECIDE && a_use_admin) begin
+      a_admin_reg   <= 1'b1;
+      a_running_reg <= a_adm_enable_reg;
+      a_base_reg    <= a_change_reg;
+      a_cycle_reg   <= a_adm_cycle_reg;
+      a_start_reg   <= a_adm_start_reg;
+      a_len_reg     <= a_adm_len_reg;
     end
     if (a_state_reg == A_RESP && calc_resp) begin
       a_cstart_reg <= calc_start;
@@ -241,6 +302,7 @@ module alk_psfp_gate_step (
       hand_last_reg    <= a_last_reg;
       hand_gate_reg    <= a_gate_reg;
       hand_running_reg <= a_running_reg;
+      hand_admin_reg   <= a_admin_reg;
       hand_future_reg  <= a_future_reg;
       hand_cstart_reg  <= a_cstart_reg;
       hand_cycle_reg   <= a_cycle_reg;
@@ -255,6 +317,7 @@ module alk_psfp_gate_step (
   // k finds it in at most 11 reads of the sums.
   reg [GW-1:0] b_gate_reg;
   reg b_running_reg;
+  reg b_admin_reg;
   reg [63:0] b_cstart_reg;
   reg [31:0] b_cycle_reg;
   reg [PW-1:0] b_start_reg;
@@ -392,6 +455,7 @@ module alk_psfp_gate_step (
       b_last_reg    <= hand_last_reg;
       b_gate_reg    <= hand_gate_reg;
       b_running_reg <= hand_running_reg;
+      b_admin_reg   <= hand_admin_reg;
       b_cstart_reg  <= hand_cstart_reg;
       b_cycle_reg   <= hand_cycle_reg;
       b_start_reg   <= hand_start_reg;
@@ -494,6 +558,6 @@ module alk_psfp_gate_step (
   assign sum_addr = (b_state_reg == B_BASE) ? b_start_reg : probe_addr;
   assign save_want = b_state_reg == B_SAVE;
   assign save_gate = b_gate_reg;
-  assign save_data = {b_running_reg, index_reg, next_reg, end_reg, entry_reg};
+  assign save_data = {b_admin_reg, b_running_reg, index_reg, next_reg, end_reg, entry_reg};
 
 endmodule

@@ -11,6 +11,7 @@ module alk_psfp_gate_walk (
     input  wire [               63:0] horizon,
     input  wire [               63:0] horizon_new,
     input  wire [               63:0] commit_time,
+    input  wire                       commit_moved,
     input  wire                       step_pending,
     input  wire [               63:0] step_at,
     input  wire [               63:0] step_target,
@@ -48,6 +49,11 @@ module alk_psfp_gate_walk (
   localparam OPER_W = `ALK_SGO_W;
   localparam STEP_W = `ALK_SG_STEP_W;
   localparam SN_W = `ALK_SGS_W - QW;
+
+  // stepped result: entry state, cycle end, next event, index, list and admin flags
+  localparam ST_IDX = 165;
+  localparam ST_RUN = 177;
+  localparam ST_ADMIN = 178;
 
   localparam K_RUN = `ALK_SGW_RUN;
   localparam K_SEEN = `ALK_SGW_SEEN;
@@ -134,6 +140,7 @@ module alk_psfp_gate_walk (
   reg [2:0] h_end_at_reg;
   reg [2:0] h_chg_at_reg;
   reg [2:0] h_ct_at_reg;
+  reg [2:0] h_target_ct_reg;
 
   always @(posedge clk) begin
     st2_reg        <= step_rdata;
@@ -143,6 +150,7 @@ module alk_psfp_gate_walk (
     h_end_at_reg   <= half_cmp(w1_end, step_at);
     h_chg_at_reg   <= half_cmp(chg1, step_at);
     h_ct_at_reg    <= half_cmp(commit_time, step_at);
+    h_target_ct_reg <= half_cmp(step_target, commit_time);
     w2_reg         <= w1;
     a0_2_reg       <= adm0_rdata;
     a1_2_reg       <= adm1_rdata;
@@ -198,16 +206,25 @@ module alk_psfp_gate_walk (
   // While a step is announced, the old walk writes only the events before its instant. A gate
   // takes the stepped walk once these are written and its horizon reaches the instant, and at
   // once after the step if it has not by then.
+  // The times of a commit taken during the announcement are already in the new time, so only
+  // the stepped walk writes its events.
   wire old_walk2 = step_pending && !switched2_reg;
+  wire pend_kind2 = (walk_kind2 == EV_INIT) || (walk_kind2 == EV_SEEN) || (walk_kind2 == EV_SWITCH);
+  wire before2 = walk_before2 && !(commit_moved && pend_kind2);
   wire step_due2 = step_armed && !switched2_reg && (step_applied || (!less(
       h_hor_at_reg
-  ) && !(walk_due2 && walk_before2)));
+  ) && !(walk_due2 && before2)));
+
+  // a stepped result from the admin list switches a gate still pending; a pending gate without
+  // a list shows the admin initial state once the landing reaches the commit's CurrentTime
+  wire step_switch2 = st2_reg[ST_ADMIN] && pend2_reg;
+  wire step_init2 = pend2_reg && !less(h_target_ct_reg);
 
   always @(*) begin
     kind2 = walk_kind2;
-    due2  = walk_due2 && !(old_walk2 && !walk_before2);
+    due2  = walk_due2 && !(old_walk2 && !before2);
     if (step_due2) begin
-      kind2 = st2_reg[STEP_W-1] ? EV_STEP : EV_STEP_IDLE;
+      kind2 = st2_reg[ST_RUN] ? EV_STEP : EV_STEP_IDLE;
       due2  = 1'b1;
     end
   end
@@ -227,12 +244,16 @@ module alk_psfp_gate_walk (
   reg end_after_ct3_reg;
   reg pend3_reg;
   reg new3_reg;
+  reg step_switch3_reg;
+  reg step_init3_reg;
   reg [STEP_W-1:0] st3_reg;
 
   always @(posedge clk) begin
     st3_reg           <= st2_reg;
     pend3_reg         <= pend2_reg;
     new3_reg          <= switched2_reg || step_due2;
+    step_switch3_reg  <= step_switch2;
+    step_init3_reg    <= step_init2;
     w3_reg            <= w2_reg;
     a0_3_reg          <= a0_2_reg;
     a1_3_reg          <= a1_2_reg;
@@ -297,12 +318,16 @@ module alk_psfp_gate_walk (
   reg end_after_ct4_reg;
   reg pend4_reg;
   reg new4_reg;
+  reg step_switch4_reg;
+  reg step_init4_reg;
   reg [STEP_W-1:0] st4_reg;
 
   always @(posedge clk) begin
     st4_reg <= st3_reg;
     pend4_reg <= pend3_reg;
     new4_reg <= new3_reg;
+    step_switch4_reg <= step_switch3_reg;
+    step_init4_reg <= step_init3_reg;
     w4_reg <= w3_reg;
     a0_4_reg <= a0_3_reg;
     a1_4_reg <= a1_3_reg;
@@ -333,12 +358,16 @@ module alk_psfp_gate_walk (
   reg [32:0] adm_ce5_reg;
   reg pend5_reg;
   reg new5_reg;
+  reg step_switch5_reg;
+  reg step_init5_reg;
   reg [STEP_W-1:0] st5_reg;
 
   always @(posedge clk) begin
     st5_reg           <= st4_reg;
     pend5_reg         <= pend4_reg;
     new5_reg          <= new4_reg;
+    step_switch5_reg  <= step_switch4_reg;
+    step_init5_reg    <= step_init4_reg;
     w5_reg            <= w4_reg;
     a0_5_reg          <= a0_4_reg;
     a1_5_reg          <= a1_4_reg;
@@ -376,12 +405,16 @@ module alk_psfp_gate_walk (
   reg [32:0] adm_ce6_reg;
   reg pend6_reg;
   reg new6_reg;
+  reg step_switch6_reg;
+  reg step_init6_reg;
   reg [STEP_W-1:0] st6_reg;
 
   always @(posedge clk) begin
     st6_reg           <= st5_reg;
     pend6_reg         <= pend5_reg;
     new6_reg          <= new5_reg;
+    step_switch6_reg  <= step_switch5_reg;
+    step_init6_reg    <= step_init5_reg;
     w6_reg            <= w5_reg;
     a0_6_reg          <= a0_5_reg;
     a1_6_reg          <= a1_5_reg;
@@ -404,7 +437,7 @@ module alk_psfp_gate_walk (
   wire [4:0] adm_idle6 = {
     a1_6_reg[`ALK_SGP_INIT_IPV_EN], a1_6_reg[`ALK_SGP_INIT_IPV], !a1_6_reg[`ALK_SGP_INIT_OPEN]
   };
-  wire unused_stage6 = &{1'b0, a1_6_reg[31:30], a1_6_reg[11], entry6_reg[36:5], st6_reg[STEP_W-1]};
+  wire unused_stage6 = &{1'b0, a1_6_reg[31:30], a1_6_reg[11], entry6_reg[36:5], st6_reg[ST_ADMIN:ST_RUN]};
   reg [WALK_W-1:0] walk_next6;
   reg emit6;
   reg [SN_W-1:0] state6;
@@ -419,7 +452,6 @@ module alk_psfp_gate_walk (
       EV_INIT: begin
         emit6 = 1'b1;
         walk_next6[K_SEEN] = 1'b1;
-        walk_next6[K_IDLE+:5] = adm_idle6;
         state6 = idle_state(adm_idle6);
       end
       EV_SEEN: begin
@@ -427,7 +459,7 @@ module alk_psfp_gate_walk (
       end
       EV_STEP: begin
         emit6                  = 1'b1;
-        walk_next6[K_IDX+:LW]  = st6_reg[STEP_W-2-:LW];
+        walk_next6[K_IDX+:LW]  = st6_reg[ST_IDX+:LW];
         walk_next6[K_NEXT+:64] = st6_reg[37+64+:64];
         walk_next6[K_END+:64]  = st6_reg[37+:64];
         state6                 = st6_reg[36:0];
@@ -435,6 +467,12 @@ module alk_psfp_gate_walk (
       EV_STEP_IDLE: begin
         emit6  = 1'b1;
         state6 = idle_state(w6_reg[K_IDLE+:5]);
+        if (pend6_reg && !step_switch6_reg) begin
+          walk_next6[K_SEEN] = step_init6_reg;
+          if (step_init6_reg) begin
+            state6 = idle_state(adm_idle6);
+          end
+        end
       end
       EV_LIST: begin
         emit6                  = 1'b1;
@@ -467,6 +505,19 @@ module alk_psfp_gate_walk (
       default: begin
       end
     endcase
+    if (step_switch6_reg && ((kind6_reg == EV_STEP) || (kind6_reg == EV_STEP_IDLE))) begin
+      switch6                 = 1'b1;
+      walk_next6[K_SEEN]      = 1'b0;
+      walk_next6[K_RUN]       = adm_enable6;
+      walk_next6[K_CYCLE+:32] = a0_6_reg[`ALK_SGP_CYCLE];
+      walk_next6[K_CE+:33]    = adm_ce6_reg;
+      walk_next6[K_START+:PW] = a1_6_reg[`ALK_SGP_START];
+      walk_next6[K_LEN+:LW]   = a1_6_reg[`ALK_SGP_LEN];
+      if (!adm_enable6) begin
+        walk_next6[K_IDLE+:5] = adm_idle6;
+        state6 = idle_state(adm_idle6);
+      end
+    end
     if (emit6) begin
       walk_next6[K_SEQ+:QW] = w6_reg[K_SEQ+:QW] + 1'b1;
     end
