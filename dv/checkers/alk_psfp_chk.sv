@@ -179,7 +179,7 @@ bind alk_psfp_head alk_psfp_head_chk u_head_chk (
     .tbl_filter_en(tbl_filter_en)
 );
 
-bind alk_psfp_tail alk_psfp_tail_chk #(
+bind alk_psfp_join alk_psfp_tail_chk #(
     .NUM_PORTS(NUM_PORTS)
 ) u_tail_chk (
     .clk(clk),

@@ -150,6 +150,11 @@ module alk_psfp #(
   wire                         tbl_blocked_we;
   wire                         tbl_blocked_wvalue;
   wire                         meter_grant_ok;
+  wire                         meter_grant_ok_next;
+  wire                         decide_valid;
+  wire [      `ALK_PORT_W-1:0] decide_port;
+  wire [      `ALK_TAIL_W-1:0] decide_tail;
+  wire [       `ALK_PSQ_W-1:0] decide_queue;
   wire [  `ALK_MTR_METERS-1:0] meter_busy;
   wire [   `ALK_MTR_DEPTH-1:0] meter_stage_metered;
   wire [`ALK_MTR_DEPTH*MW-1:0] meter_stage_meters;
@@ -172,9 +177,9 @@ module alk_psfp #(
   wire [               GW-1:0] gate_event_gate;
   wire [    `ALK_SG_SEQ_W-1:0] gate_event_seq;
 
-  alk_psfp_tail #(
+  alk_psfp_join #(
       .NUM_PORTS(NUM_PORTS)
-  ) u_tail (
+  ) u_join (
       .clk                (clk),
       .rst                (rst),
       .s_queue_valid      (queue_valid),
@@ -182,6 +187,26 @@ module alk_psfp #(
       .s_tail_valid       (s_tail_valid),
       .s_tail_ready       (s_tail_ready),
       .s_tail_data        (s_tail_data),
+      .meter_grant_ok     (meter_grant_ok),
+      .meter_grant_ok_next(meter_grant_ok_next),
+      .meter_busy         (meter_busy),
+      .meter_stage_metered(meter_stage_metered),
+      .meter_stage_meters (meter_stage_meters),
+      .decide_valid       (decide_valid),
+      .decide_port        (decide_port),
+      .decide_tail        (decide_tail),
+      .decide_queue       (decide_queue)
+  );
+
+  alk_psfp_tail #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_tail (
+      .clk                (clk),
+      .rst                (rst),
+      .decide_valid       (decide_valid),
+      .decide_port        (decide_port),
+      .decide_tail        (decide_tail),
+      .decide_queue       (decide_queue),
       .cfg_pcp_map        (cfg_pcp_map),
       .m_verdict_valid    (m_verdict_valid),
       .m_verdict_data     (m_verdict_data),
@@ -195,10 +220,6 @@ module alk_psfp #(
       .blocked_value      (tbl_blocked_value),
       .blocked_we         (tbl_blocked_we),
       .blocked_wvalue     (tbl_blocked_wvalue),
-      .meter_grant_ok     (meter_grant_ok),
-      .meter_busy         (meter_busy),
-      .meter_stage_metered(meter_stage_metered),
-      .meter_stage_meters (meter_stage_meters),
       .meter_frame_valid  (meter_frame_valid),
       .meter_frame_metered(meter_frame_metered),
       .meter_frame_meter  (meter_frame_meter),
@@ -234,6 +255,7 @@ module alk_psfp #(
       .step_apply       (step_apply),
       .step_offset_lo   (step_offset[15:0]),
       .grant_ok         (meter_grant_ok),
+      .grant_ok_next    (meter_grant_ok_next),
       .busy             (meter_busy),
       .stage_metered    (meter_stage_metered),
       .stage_meters     (meter_stage_meters),

@@ -10,6 +10,7 @@ module alk_psfp_meter (
     input  wire                                 step_apply,
     input  wire [                         15:0] step_offset_lo,
     output wire                                 grant_ok,
+    output wire                                 grant_ok_next,
     output wire [          `ALK_MTR_METERS-1:0] busy,
     output wire [           `ALK_MTR_DEPTH-1:0] stage_metered,
     output wire [`ALK_MTR_DEPTH*`ALK_MTR_W-1:0] stage_meters,
@@ -131,6 +132,11 @@ module alk_psfp_meter (
 
   // the table holds off metered frames for one grant so that it finds a free even cycle
   assign grant_ok = phase_reg && !sweep_active && (tbl_state_reg != T_WAIT);
+
+  // the same for the next cycle, for requests formed a cycle ahead
+  wire tbl_wait_next = ((tbl_state_reg == T_WAIT) && !tbl_go) ||
+      ((tbl_state_reg == T_IDLE) && tbl_cmd_valid && for_meter && tbl_accept);
+  assign grant_ok_next = !phase_reg && !sweep_active && !tbl_wait_next;
 
   // ram
   wire [WORD_W-1:0] ram_rdata;

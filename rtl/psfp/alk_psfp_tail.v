@@ -6,11 +6,10 @@ module alk_psfp_tail #(
 ) (
     input  wire                                               clk,
     input  wire                                               rst,
-    input  wire [                              NUM_PORTS-1:0] s_queue_valid,
-    input  wire [                             `ALK_PSQ_W-1:0] s_queue_data,
-    input  wire [                              NUM_PORTS-1:0] s_tail_valid,
-    output wire [                              NUM_PORTS-1:0] s_tail_ready,
-    input  wire [                  NUM_PORTS*`ALK_TAIL_W-1:0] s_tail_data,
+    input  wire                                               decide_valid,
+    input  wire [                            `ALK_PORT_W-1:0] decide_port,
+    input  wire [                            `ALK_TAIL_W-1:0] decide_tail,
+    input  wire [                             `ALK_PSQ_W-1:0] decide_queue,
     input  wire [NUM_PORTS*`ALK_NUM_CLASSES*`ALK_CLASS_W-1:0] cfg_pcp_map,
     output wire [                              NUM_PORTS-1:0] m_verdict_valid,
     output wire [                   NUM_PORTS*`ALK_VER_W-1:0] m_verdict_data,
@@ -24,10 +23,6 @@ module alk_psfp_tail #(
     output wire                                               blocked_value,
     input  wire                                               blocked_we,
     input  wire                                               blocked_wvalue,
-    input  wire                                               meter_grant_ok,
-    input  wire [                        `ALK_MTR_METERS-1:0] meter_busy,
-    input  wire [                         `ALK_MTR_DEPTH-1:0] meter_stage_metered,
-    input  wire [              `ALK_MTR_DEPTH*`ALK_MTR_W-1:0] meter_stage_meters,
     output wire                                               meter_frame_valid,
     output wire                                               meter_frame_metered,
     output wire [                             `ALK_MTR_W-1:0] meter_frame_meter,
@@ -60,137 +55,26 @@ module alk_psfp_tail #(
   localparam MW = `ALK_MTR_W;
   localparam SGS_W = `ALK_SGS_W;
   localparam QW = `ALK_SG_SEQ_W;
-  localparam QUEUE_W = `ALK_PSQ_W;
-  localparam QUEUE_ADDR_W = 3;
 
-  // per-port queues
-  wire [                 N-1:0] queue_wr_ready;
-  wire [                 N-1:0] queue_rd_valid;
-  wire [                 N-1:0] queue_rd_ready;
-  wire [         N*QUEUE_W-1:0] queue_rd_data;
-  wire [N*(QUEUE_ADDR_W+1)-1:0] queue_count;
+  // stage 0, the joined frame: blocking and SDU checks
+  integer i;
 
-  genvar p;
-  generate
-    for (p = 0; p < N; p = p + 1) begin : g_queue
-      alk_fifo #(
-          .WIDTH (QUEUE_W),
-          .ADDR_W(QUEUE_ADDR_W)
-      ) u_queue (
-          .clk     (clk),
-          .rst     (rst),
-          .wr_valid(s_queue_valid[p]),
-          .wr_ready(queue_wr_ready[p]),
-          .wr_data (s_queue_data),
-          .rd_valid(queue_rd_valid[p]),
-          .rd_ready(queue_rd_ready[p]),
-          .rd_data (queue_rd_data[p*QUEUE_W+:QUEUE_W]),
-          .count   (queue_count[p*(QUEUE_ADDR_W+1)+:QUEUE_ADDR_W+1])
-      );
-    end
-  endgenerate
-
-  // queue status and the busy meters are watched by the bound checker only
-  wire                      unused_queue = &{1'b0, queue_wr_ready, queue_count, meter_busy};
-
-  // join of tail and header result, round robin over ready ports
-  // A metered frame joins only in a cycle the meter RAM can read it in and never while an
-  // earlier frame of its meter is still being updated.
-  wire    [          N-1:0] join_req;
-  wire    [          N-1:0] join_grant;
-  wire    [         PW-1:0] join_idx;
-  wire    [          N-1:0] join_metered;
-  wire    [          N-1:0] join_meter_free;
-  wire                      join_grant_any;
-  reg     [`ALK_TAIL_W-1:0] join_tail;
-  reg     [    QUEUE_W-1:0] join_queue;
-  integer                   i;
-
-  // A meter is busy exactly while it is in the meter pipeline, so the head frame's meter is
-  // compared with the pipeline's twelve rather than looked up among all 256.
-  generate
-    for (p = 0; p < N; p = p + 1) begin : g_join
-      wire    [MW-1:0] head_meter = queue_rd_data[p*QUEUE_W+`ALK_PSQ_METER+:MW];
-      reg              head_busy;
-      integer          st;
-
-      always @(*) begin
-        head_busy = 1'b0;
-        for (st = 0; st < `ALK_MTR_DEPTH; st = st + 1) begin
-          head_busy = head_busy || (meter_stage_metered[st] && (meter_stage_meters[st*MW+:MW] == head_meter));
-        end
-      end
-
-      assign join_metered[p] = queue_rd_data[p*QUEUE_W+`ALK_PSQ_METER_EN];
-      assign join_meter_free[p] = meter_grant_ok && !head_busy;
-    end
-  endgenerate
-
-  assign join_req = s_tail_valid & queue_rd_valid & (~join_metered | join_meter_free);
-
-  alk_rr_arb #(
-      .N    (N),
-      .IDX_W(PW)
-  ) u_join_arb (
-      .clk      (clk),
-      .rst      (rst),
-      .req      (join_req),
-      .advance  (join_grant_any),
-      .grant    (join_grant),
-      .grant_idx(join_idx),
-      .grant_any(join_grant_any)
-  );
-
-  assign s_tail_ready   = join_grant;
-  assign queue_rd_ready = join_grant;
-
-  always @(*) begin
-    join_tail  = {`ALK_TAIL_W{1'b0}};
-    join_queue = {QUEUE_W{1'b0}};
-    for (i = 0; i < N; i = i + 1) begin
-      join_tail = join_tail | (s_tail_data[i*`ALK_TAIL_W+:`ALK_TAIL_W] & {`ALK_TAIL_W{join_grant[i]}});
-      join_queue = join_queue | (queue_rd_data[i*QUEUE_W+:QUEUE_W] & {QUEUE_W{join_grant[i]}});
-    end
-  end
-
-  // tail stage 0, receive, lookup, blocking and SDU checks
-  reg                   decide_valid_reg;
-  reg [         PW-1:0] decide_port_reg;
-  reg [`ALK_TAIL_W-1:0] decide_tail_reg;
-  reg [    QUEUE_W-1:0] decide_queue_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      decide_valid_reg <= 1'b0;
-    end else begin
-      decide_valid_reg <= join_grant_any;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (join_grant_any) begin
-      decide_port_reg  <= join_idx;
-      decide_tail_reg  <= join_tail;
-      decide_queue_reg <= join_queue;
-    end
-  end
-
-  wire [LW-1:0] decide_len = decide_tail_reg[`ALK_TAIL_LEN];
-  wire decide_err = decide_tail_reg[`ALK_TAIL_ERR];
-  wire decide_runt = decide_tail_reg[`ALK_TAIL_RUNT];
-  wire decide_long = decide_tail_reg[`ALK_TAIL_LONG];
-  wire decide_apply = decide_queue_reg[`ALK_PSQ_APPLY];
-  wire [HANDLE_W-1:0] decide_handle = decide_queue_reg[`ALK_PSQ_HANDLE+:HANDLE_W];
-  wire [LW-1:0] decide_sdu = decide_queue_reg[`ALK_PSQ_SDU+:LW];
-  wire [SGS_W-1:0] decide_state = decide_queue_reg[`ALK_PSQ_STATE+:SGS_W];
-  wire decide_ipv = decide_queue_reg[`ALK_PSQ_GATE_EN] && decide_state[`ALK_SGS_IPV_EN];
-  wire [2:0] decide_pcp = decide_ipv ? decide_state[`ALK_SGS_IPV] : decide_queue_reg[`ALK_PSQ_PCP+:3];
+  wire [LW-1:0] decide_len = decide_tail[`ALK_TAIL_LEN];
+  wire decide_err = decide_tail[`ALK_TAIL_ERR];
+  wire decide_runt = decide_tail[`ALK_TAIL_RUNT];
+  wire decide_long = decide_tail[`ALK_TAIL_LONG];
+  wire decide_apply = decide_queue[`ALK_PSQ_APPLY];
+  wire [HANDLE_W-1:0] decide_handle = decide_queue[`ALK_PSQ_HANDLE+:HANDLE_W];
+  wire [LW-1:0] decide_sdu = decide_queue[`ALK_PSQ_SDU+:LW];
+  wire [SGS_W-1:0] decide_state = decide_queue[`ALK_PSQ_STATE+:SGS_W];
+  wire decide_ipv = decide_queue[`ALK_PSQ_GATE_EN] && decide_state[`ALK_SGS_IPV_EN];
+  wire [2:0] decide_pcp = decide_ipv ? decide_state[`ALK_SGS_IPV] : decide_queue[`ALK_PSQ_PCP+:3];
   reg [FILTERS-1:0] blocked_reg;
   wire decide_blocked = decide_apply && blocked_reg[decide_handle];
   wire decide_sdu_over = decide_apply && (decide_sdu != {LW{1'b0}}) && (decide_len > decide_sdu);
   wire decide_rx_bad = decide_err || decide_runt || decide_long;
   reg [RW-1:0] decide_reason;
-  wire decide_set_block = decide_valid_reg && decide_sdu_over && decide_queue_reg[`ALK_PSQ_BLOCK_EN] &&
+  wire decide_set_block = decide_valid && decide_sdu_over && decide_queue[`ALK_PSQ_BLOCK_EN] &&
       !decide_rx_bad;
   reg [CW-1:0] decide_class;
 
@@ -200,7 +84,7 @@ module alk_psfp_tail #(
   always @(*) begin
     decide_map = {(`ALK_NUM_CLASSES * CW) {1'b0}};
     for (i = 0; i < N; i = i + 1) begin
-      if (decide_port_reg == i[PW-1:0]) begin
+      if (decide_port == i[PW-1:0]) begin
         decide_map = cfg_pcp_map[i*`ALK_NUM_CLASSES*CW+:`ALK_NUM_CLASSES*CW];
       end
     end
@@ -214,8 +98,8 @@ module alk_psfp_tail #(
       decide_reason = `ALK_DROP_RUNT;
     end else if (decide_long) begin
       decide_reason = `ALK_DROP_TOO_LONG;
-    end else if (decide_queue_reg[`ALK_PSQ_DROP]) begin
-      decide_reason = decide_queue_reg[`ALK_PSQ_REASON+:RW];
+    end else if (decide_queue[`ALK_PSQ_DROP]) begin
+      decide_reason = decide_queue[`ALK_PSQ_REASON+:RW];
     end else if (decide_blocked) begin
       decide_reason = `ALK_DROP_BLOCKED;
     end else if (decide_sdu_over) begin
@@ -256,11 +140,11 @@ module alk_psfp_tail #(
   assign psfp_evt_blocked    = evt_blocked_reg;
 
   // the meter reads its RAM with the frame of stage 0
-  assign meter_frame_valid   = decide_valid_reg;
-  assign meter_frame_metered = decide_queue_reg[`ALK_PSQ_METER_EN];
-  assign meter_frame_meter   = decide_queue_reg[`ALK_PSQ_METER+:MW];
+  assign meter_frame_valid   = decide_valid;
+  assign meter_frame_metered = decide_queue[`ALK_PSQ_METER_EN];
+  assign meter_frame_meter   = decide_queue[`ALK_PSQ_METER+:MW];
   assign meter_frame_len     = decide_len;
-  assign meter_frame_dei     = decide_queue_reg[`ALK_PSQ_DEI];
+  assign meter_frame_dei     = decide_queue[`ALK_PSQ_DEI];
 
   // fields carried from stage 0 to the gate stage
   localparam F_PORT = 0;
@@ -288,23 +172,23 @@ module alk_psfp_tail #(
 
   always @(*) begin
     decide_fields                     = {F_W{1'b0}};
-    decide_fields[F_PORT+:PW]         = decide_port_reg;
+    decide_fields[F_PORT+:PW]         = decide_port;
     decide_fields[F_REASON+:RW]       = decide_reason;
-    decide_fields[F_MASK+:16]         = decide_queue_reg[`ALK_PSQ_MASK+:16];
+    decide_fields[F_MASK+:16]         = decide_queue[`ALK_PSQ_MASK+:16];
     decide_fields[F_CLASS+:CW]        = decide_class;
-    decide_fields[F_DEI]              = decide_queue_reg[`ALK_PSQ_DEI];
-    decide_fields[F_PTP]              = decide_tail_reg[`ALK_TAIL_PTP];
+    decide_fields[F_DEI]              = decide_queue[`ALK_PSQ_DEI];
+    decide_fields[F_PTP]              = decide_tail[`ALK_TAIL_PTP];
     decide_fields[F_LEN+:LW]          = decide_len;
-    decide_fields[F_LEARN]            = decide_queue_reg[`ALK_PSQ_LEARN];
-    decide_fields[F_SA+:48]           = decide_queue_reg[`ALK_PSQ_SA+:48];
-    decide_fields[F_VID+:12]          = decide_queue_reg[`ALK_PSQ_VID+:12];
+    decide_fields[F_LEARN]            = decide_queue[`ALK_PSQ_LEARN];
+    decide_fields[F_SA+:48]           = decide_queue[`ALK_PSQ_SA+:48];
+    decide_fields[F_VID+:12]          = decide_queue[`ALK_PSQ_VID+:12];
     decide_fields[F_APPLY]            = decide_apply;
     decide_fields[F_HANDLE+:HANDLE_W] = decide_handle;
     decide_fields[F_SDU_PASS]         = !decide_sdu_over;
-    decide_fields[F_GATE_EN]          = decide_queue_reg[`ALK_PSQ_GATE_EN];
-    decide_fields[F_GATE+:GW]         = decide_queue_reg[`ALK_PSQ_GATE+:GW];
-    decide_fields[F_METER_EN]         = decide_queue_reg[`ALK_PSQ_METER_EN];
-    decide_fields[F_METER+:MW]        = decide_queue_reg[`ALK_PSQ_METER+:MW];
+    decide_fields[F_GATE_EN]          = decide_queue[`ALK_PSQ_GATE_EN];
+    decide_fields[F_GATE+:GW]         = decide_queue[`ALK_PSQ_GATE+:GW];
+    decide_fields[F_METER_EN]         = decide_queue[`ALK_PSQ_METER_EN];
+    decide_fields[F_METER+:MW]        = decide_queue[`ALK_PSQ_METER+:MW];
     decide_fields[F_STATE+:SGS_W]     = decide_state;
   end
 
@@ -316,7 +200,7 @@ module alk_psfp_tail #(
     if (rst) begin
       tail_valid_reg <= {GATE_STAGE{1'b0}};
     end else begin
-      tail_valid_reg <= {tail_valid_reg[GATE_STAGE-1:1], decide_valid_reg};
+      tail_valid_reg <= {tail_valid_reg[GATE_STAGE-1:1], decide_valid};
     end
   end
 
@@ -327,7 +211,7 @@ module alk_psfp_tail #(
     end
   end
 
-  wire unused_tail = &{1'b0, decide_tail_reg[`ALK_TAIL_MSGTYPE], decide_tail_reg[`ALK_TAIL_SEQID]};
+  wire unused_tail = &{1'b0, decide_tail[`ALK_TAIL_MSGTYPE], decide_tail[`ALK_TAIL_SEQID]};
 
   // interval octet budget per gate: sequence of the interval and octets left
   // Both are written from the register of stage 11, the sequence into flops and the octets left
