@@ -1031,13 +1031,15 @@ module tb_psfp;
     commit_gates(ct);
     wait_until(commits_m[62][0].change + 1000);
 
-    // gate 62 changes about 7 us after the step's instant and the step lands 43 us after the
-    // change, five cycles into the new list; gate 63 changes 4.7 us after gate 62
-    p = param(sched_now + 40_000, 8000, 0, 610, 4);
+    // The step is requested once the commit's lead has passed, as the register block requires.
+    // Gate 62 changes about 7 us after the step's instant and the step lands 43 us after the
+    // change, five cycles into the new list; gate 63 changes 4.7 us after gate 62.
+    p = param(sched_now + 73_000, 8000, 0, 610, 4);
     param_write(62, p);
-    p.base = sched_now + 40_000 + 4_700;
+    p.base = sched_now + 73_000 + 4_700;
     param_write(63, p);
     commit_gates(ct);
+    wait_until(ct + 200);
     change = commits_m[62][1].change;
     if (change < sched_now + `ALK_STEP_LEAD_NS + 1000) fail("test set-up: change not after the step");
     foreach (long_offsets_before[i])
@@ -1059,10 +1061,11 @@ module tb_psfp;
     drain();
   endtask
 
-  // A backward step lands inside the lead of a commit whose initial state the gate already
-  // showed in the old time. Until the commit's CurrentTime comes again the gate shows its
-  // state from before the commit. A second commit, taken while a step back is pending, has
-  // its CurrentTime moved by the step.
+  // A backward step, requested after a commit's lead, lands inside that lead, and the gate
+  // already showed the commit's initial state in the old time. Until the commit's CurrentTime
+  // comes again the gate shows its state from before the commit. A second commit, taken while
+  // a step back is pending, has its CurrentTime moved by the step; the register block refuses
+  // such a commit, the unit does not.
   task automatic test_step_init();
     u64 ct, land;
     gate_param_t p;
@@ -1072,19 +1075,19 @@ module tb_psfp;
     stream_add(95, 1, 65, 0, 0);
 
     // gate 64 is enabled with a closed initial state and a change well after the step
-    p = param(sched_now + 60_000, 5000, 0, 620, 2);
+    p = param(sched_now + 90_000, 5000, 0, 620, 2);
     p.init_open = 0;
     p.init_ipv_en = 1;
     p.init_ipv = 3'd6;
     param_write(64, p);
     commit_gates(ct);
-    wait_until(ct - `ALK_STEP_LEAD_NS + 6000);
+    wait_until(ct + 500);
     foreach (long_offsets_before[i])
-    add_frame(i % N, 94, ct + 1000 + long_offsets_before[i], 64, 3'(i), 0, 100 + 100 * i);
-    step_timed(-64'sd12_000);
+    add_frame(i % N, 94, ct + 1500 + long_offsets_before[i], 64, 3'(i), 0, 100 + 100 * i);
+    step_timed(-64'(sched_now + `ALK_STEP_LEAD_NS - ct + 6000));
     land = sched_now;
     stamp_shift = step_total;
-    if (!(land < ct && land + 6000 > ct)) fail("test set-up: the step does not land in the lead");
+    if (!(land < ct && land + 6100 > ct)) fail("test set-up: the step does not land in the lead");
     frames_after(0, 94, land);
     frames_around(6, 94, ct);
     frames_around(7, 94, ct + 2000);
