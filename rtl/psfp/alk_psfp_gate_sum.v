@@ -25,15 +25,18 @@ module alk_psfp_gate_sum (
 
   // sum[i] holds the intervals of pool entries 0 to i-1. A pool write at j leaves sum[0..j]
   // intact, so the walk that repairs the sums restarts from j or from where it stood, if lower.
-  localparam [1:0] S_CLEAN = 2'd0;
-  localparam [1:0] S_LOAD = 2'd1;
-  localparam [1:0] S_LOAD_DATA = 2'd2;
-  localparam [1:0] S_RUN = 2'd3;
+  localparam [2:0] S_CLEAN = 3'd0;
+  localparam [2:0] S_LOAD = 3'd1;
+  localparam [2:0] S_LOAD_WAIT = 3'd2;
+  localparam [2:0] S_LOAD_DATA = 3'd3;
+  localparam [2:0] S_RUN = 3'd4;
 
-  reg [1:0] state_reg;
+  reg [2:0] state_reg;
   reg [PW-1:0] valid_reg;
   reg [PW-1:0] read_pos_reg;
   reg read_more_reg;
+  reg asked_reg;
+  reg [PW-1:0] asked_pos_reg;
   reg data_reg;
   reg add_reg;
   reg [PW-1:0] write_pos_reg;
@@ -51,6 +54,7 @@ module alk_psfp_gate_sum (
       state_reg     <= S_CLEAN;
       valid_reg     <= LAST;
       read_more_reg <= 1'b0;
+      asked_reg     <= 1'b0;
       data_reg      <= 1'b0;
       add_reg       <= 1'b0;
     end else if (pool_written) begin
@@ -58,13 +62,18 @@ module alk_psfp_gate_sum (
       valid_reg     <= restart_pos;
       read_pos_reg  <= restart_pos;
       read_more_reg <= 1'b0;
+      asked_reg     <= 1'b0;
       data_reg      <= 1'b0;
       add_reg       <= 1'b0;
     end else begin
-      data_reg <= pool_grant;
+      asked_reg <= pool_grant;
+      data_reg <= asked_reg;
       add_reg  <= data_reg;
       case (state_reg)
         S_LOAD: begin
+          state_reg <= S_LOAD_WAIT;
+        end
+        S_LOAD_WAIT: begin
           state_reg <= S_LOAD_DATA;
         end
         S_LOAD_DATA: begin
@@ -89,7 +98,7 @@ module alk_psfp_gate_sum (
     end
   end
 
-  // pool entry i arrives a cycle after its read; its sum is written in the cycle after that
+  // pool entry i arrives two cycles after its read; its sum is written in the cycle after that
   always @(posedge clk) begin
     if (state_reg == S_LOAD_DATA) begin
       sum_lo_reg <= ram_rdata[31:0];
@@ -104,7 +113,10 @@ module alk_psfp_gate_sum (
       carry_reg  <= 1'b0;
     end
     if (pool_grant) begin
-      write_pos_reg <= read_pos_reg + 1'b1;
+      asked_pos_reg <= read_pos_reg;
+    end
+    if (asked_reg) begin
+      write_pos_reg <= asked_pos_reg + 1'b1;
     end
   end
 
@@ -118,10 +130,13 @@ module alk_psfp_gate_sum (
       write_sum ? write_pos_reg : read_addr;
   wire [UW-1:0] ram_wdata = sweep_active ? sweep_sum : {write_hi, sum_lo_reg};
 
+  // registered inputs keep the search's address choice and the sweep select apart from the
+  // address nets of the macros
   alk_ram_sp #(
-      .DEPTH (`ALK_SG_POOL),
-      .WIDTH (UW),
-      .ADDR_W(PW)
+      .DEPTH    (`ALK_SG_POOL),
+      .WIDTH    (UW),
+      .ADDR_W   (PW),
+      .INPUT_REG(1)
   ) u_sum (
       .clk  (clk),
       .en   (ram_en),
