@@ -1,14 +1,32 @@
 #!/usr/bin/env python3
-"""Run the simulation tests listed in a manifest, in parallel, and report each one."""
+"""Run the simulation tests listed in a manifest and report each one.
+
+Tests of the event simulator that share a file list, top and start state are compiled once and run as the
+rows of one poppy batch. Tests of a Verilator build run the executable that dv/top/verilator_build.sh made
+for that build. Every group and run takes cores from one budget of --jobs.
+"""
 
 import argparse
 import os
+import re
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
 
 PASS_MARK = "TEST PASSED"
+FIELDS = 8
+VERILATOR_BUILDS = {"vlt4": 4, "vlt16": 16}
+
+
+class Test:
+    def __init__(self, fields):
+        (self.name, self.files, self.top, self.seed, self.args, self.random_init, own_timeout,
+         self.build) = fields
+        self.timeout = int(own_timeout) if own_timeout else None
+        self.code = None
+        self.elapsed = 0.0
+        self.log = None
 
 
 def load_known(path):
@@ -24,37 +42,257 @@ def load_known(path):
     return known
 
 
-def sim_command(files, top, seed, args, random_init):
-    cmd = ["poppy", "sim", "-f", files, "--top", top, "--seed", seed] + args.split()
+def load_manifest(path):
+    tests = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.rstrip("\n")
+            if not line.strip():
+                continue
+            fields = [field.strip() for field in line.split("|")]
+            if (len(fields) != FIELDS or not all(fields[:4]) or not (fields[6] == "" or fields[6].isdigit())
+                    or not (fields[7] == "" or fields[7] in VERILATOR_BUILDS)):
+                raise ValueError("unparsed line: %r" % line)
+            test = Test(fields)
+            if test.build and test.random_init:
+                raise ValueError("%s: a random start state is not available in build %s" % (test.name, test.build))
+            tests.append(test)
+    return tests
+
+
+def start_state_options(seed, random_init):
     # random two-state start of the named design modules
     modules = random_init.split()
-    if modules:
-        cmd += ["--two-state=random:" + seed]
-        for module in modules:
-            cmd += ["--two-state-module", module]
-    return cmd
+    if not modules:
+        return []
+    options = ["--two-state=random:" + seed]
+    for module in modules:
+        options += ["--two-state-module", module]
+    return options
 
 
-def run_one(test, out_dir, timeout):
-    name, files, top, seed, args, random_init, own_timeout = test
-    if own_timeout:
-        timeout = int(own_timeout)
-    log_path = os.path.join(out_dir, name + ".log")
-    cmd = sim_command(files, top, seed, args, random_init)
-    start = time.time()
-    try:
-        with open(log_path, "w") as log:
-            log.write(" ".join(cmd) + "\n")
-            log.flush()
-            result = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
-        code = result.returncode
-    except subprocess.TimeoutExpired:
-        code = "timeout"
-    elapsed = time.time() - start
-    with open(log_path, errors="replace") as log:
-        text = log.read()
-    passed = code == 0 and PASS_MARK in text
-    return name, passed, code, elapsed, log_path
+def sim_command(files, top, seed, args, random_init):
+    cmd = ["poppy", "sim", "-f", files, "--top", top, "--seed", seed] + args.split()
+    return cmd + start_state_options(seed, random_init)
+
+
+def source_size(files, seen=None):
+    """Bytes of source behind a file list, a rough measure of what one of its runs costs."""
+    seen = set() if seen is None else seen
+    if files in seen or not os.path.exists(files):
+        return 0
+    seen.add(files)
+    total = 0
+    with open(files) as handle:
+        words = handle.read().split()
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("-f", "-F") and index + 1 < len(words):
+            total += source_size(words[index + 1], seen)
+            index += 1
+        elif not word.startswith(("+", "-")) and os.path.isfile(word):
+            total += os.path.getsize(word)
+        index += 1
+    return total
+
+
+class Cores:
+    """A budget of cores shared by every running group."""
+
+    def __init__(self, total):
+        self.total = total
+        self.free = total
+        self.cond = threading.Condition()
+
+    def take(self, wanted):
+        with self.cond:
+            while self.free < 1:
+                self.cond.wait()
+            count = max(1, min(wanted, self.free))
+            self.free -= count
+            return count
+
+    def give(self, count):
+        with self.cond:
+            self.free += count
+            self.cond.notify_all()
+
+
+def write_log(test, command, parts):
+    with open(test.log, "w") as log:
+        log.write(command + "\n")
+        for title, text in parts:
+            if text:
+                log.write(text if text.endswith("\n") else text + "\n")
+
+
+def read(path):
+    if not os.path.exists(path):
+        return ""
+    with open(path, errors="replace") as handle:
+        return handle.read()
+
+
+class Batch:
+    """One compile of the event simulator and a row for each of its tests."""
+
+    def __init__(self, key, tests, out_dir, timeout, compile_timeout):
+        self.files, self.top, self.random_init, self.seed, self.timeout = key
+        self.tests = tests
+        self.dir = os.path.join(out_dir, "batch", "%s-%s" % (self.files.rsplit(".", 1)[0].replace("/", "_"), self.top))
+        if self.random_init:
+            self.dir += "-init%s" % self.seed
+        if self.timeout != timeout:
+            self.dir += "-t%d" % self.timeout
+        self.compile_timeout = compile_timeout
+        self.work = 0.0
+
+    def run(self, cores):
+        os.makedirs(os.path.dirname(self.dir), exist_ok=True)
+        subprocess.run(["rm", "-rf", self.dir])
+        lanes = self.dir + ".rows"
+        with open(lanes, "w") as handle:
+            for test in self.tests:
+                handle.write("%s --seed %s\n" % (test.args, test.seed))
+        cmd = (["poppy", "batch", "--plain", "-f", self.files, "--top", self.top]
+               + start_state_options(self.seed, self.random_init)
+               + ["--lanes", lanes, "--out", self.dir, "-j", str(cores), "--build-threads", str(cores),
+                  "--timeout", str(self.timeout), "--compile-timeout", str(self.compile_timeout)])
+        # a row's start is the moment its folder appears
+        started = {}
+        start = time.time()
+        with open(self.dir + ".log", "w") as log:
+            proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT)
+            limit = start + self.compile_timeout + self.timeout * (len(self.tests) // cores + 2)
+            while proc.poll() is None:
+                self.note_starts(started)
+                if time.time() > limit:
+                    proc.kill()
+                time.sleep(0.5)
+        self.note_starts(started)
+
+        records = {}
+        for line in read(os.path.join(self.dir, "records.txt")).splitlines():
+            index, _, record = line.partition(" ")
+            if index.isdigit():
+                records[int(index)] = record.strip()
+        compiled = set()
+        for line in read(os.path.join(self.dir, "run.txt")).splitlines():
+            match = re.match(r"compiled \d+ for (\d+)", line)
+            if match:
+                compiled.add(int(match.group(1)))
+        compile_failed = not compiled
+        for index, test in enumerate(self.tests):
+            row = os.path.join(self.dir, "rows", str(index))
+            stdout = read(os.path.join(row, "stdout"))
+            stderr = read(os.path.join(row, "stderr"))
+            record = records.get(index, "")
+            match = re.match(r"V EXIT status=(-?\d+)", record)
+            if compile_failed:
+                test.code = "compile"
+            elif match:
+                test.code = int(match.group(1))
+            elif "timeout" in record:
+                test.code = "timeout"
+                test.elapsed = self.timeout
+            else:
+                test.code = record or "no record"
+            ends = [os.path.getmtime(os.path.join(row, name)) for name in ("stdout", "stderr")
+                    if os.path.exists(os.path.join(row, name))]
+            if index in started and ends and test.code != "timeout":
+                test.elapsed = max(0.0, max(ends) - started[index])
+            command = " ".join(sim_command(test.files, test.top, test.seed, test.args, test.random_init))
+            parts = [("stdout", stdout), ("stderr", stderr)]
+            if compile_failed:
+                parts.append(("compile", read(self.dir + ".log")))
+            parts.append(("record", "row %d of %s: %s" % (index, self.dir, record or "no record")))
+            write_log(test, command, parts)
+
+    def note_starts(self, started):
+        rows = os.path.join(self.dir, "rows")
+        if os.path.isdir(rows):
+            now = time.time()
+            for name in os.listdir(rows):
+                if name.isdigit() and int(name) not in started:
+                    started[int(name)] = now
+
+
+class VerilatorBuild:
+    """One Verilator executable of the top-level testbench and the tests that run in it."""
+
+    def __init__(self, build, tests, out_dir, timeout, compile_timeout, script):
+        self.build = build
+        self.script = script
+        self.ports = VERILATOR_BUILDS[build]
+        self.tests = tests
+        self.root = os.path.dirname(os.path.normpath(out_dir)) or "."
+        self.dir = os.path.join(self.root, build)
+        self.coverage = os.path.join(self.root, "coverage")
+        self.timeout = timeout
+        self.compile_timeout = compile_timeout
+        self.built = None
+
+    def make(self):
+        os.makedirs(self.dir, exist_ok=True)
+        os.makedirs(self.coverage, exist_ok=True)
+        log_path = os.path.join(self.dir, "build.log")
+        cmd = ["bash", self.script, str(self.ports), self.dir]
+        try:
+            with open(log_path, "w") as log:
+                result = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT, timeout=self.compile_timeout)
+            self.built = result.returncode == 0 and os.access(os.path.join(self.dir, "tb_top"), os.X_OK)
+        except subprocess.TimeoutExpired:
+            self.built = False
+        self.build_log = log_path
+
+    def run_one(self, test):
+        cmd = ([os.path.join(self.dir, "tb_top")] + test.args.split()
+               + ["+verilator+seed+" + test.seed,
+                  "+verilator+coverage+file+" + os.path.join(self.coverage, test.name + ".dat")])
+        if not self.built:
+            test.code = "build"
+            write_log(test, " ".join(cmd), [("build", "build %s failed, see %s" % (self.build, self.build_log))])
+            return
+        start = time.time()
+        try:
+            with open(test.log, "w") as log:
+                log.write(" ".join(cmd) + "\n")
+                log.flush()
+                result = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT,
+                                        timeout=test.timeout or self.timeout)
+            test.code = result.returncode
+        except subprocess.TimeoutExpired:
+            test.code = "timeout"
+        test.elapsed = time.time() - start
+
+
+def report(test, known, counts):
+    text = read(test.log)
+    ok = test.code == 0 and re.search(r"^" + PASS_MARK + r"\s*$", text, re.M) is not None
+    if ok:
+        counts["passed"] += 1
+        note = " (listed as known failure, now passes)" if test.name in known else ""
+        print("PASS test/%s %.0fs%s" % (test.name, test.elapsed, note), flush=True)
+    elif test.name in known:
+        counts["known"] += 1
+        print("KNOWN test/%s exit=%s, listed: %s (%s)" % (test.name, test.code, known[test.name], test.log),
+              flush=True)
+    else:
+        counts["failed"] += 1
+        print("FAIL test/%s exit=%s %.0fs (%s)" % (test.name, test.code, test.elapsed, test.log), flush=True)
+
+
+def load_times(path):
+    times = {}
+    for line in read(path).splitlines():
+        words = line.split()
+        if len(words) == 2:
+            try:
+                times[words[0]] = float(words[1])
+            except ValueError:
+                pass
+    return times
 
 
 def main():
@@ -64,44 +302,128 @@ def main():
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--compile-timeout", type=int, default=3600)
     parser.add_argument("--only", default="")
+    parser.add_argument("--verilator-build", default="dv/top/verilator_build.sh")
     opts = parser.parse_args()
 
-    tests = []
-    with open(opts.manifest) as handle:
-        for line in handle:
-            line = line.rstrip("\n")
-            if not line.strip():
-                continue
-            fields = line.split("|")
-            if len(fields) != 7 or not all(fields[:4]) or not (fields[6].strip() == "" or fields[6].strip().isdigit()):
-                print("FAIL manifest: unparsed line: %r" % line)
-                sys.exit(1)
-            tests.append(tuple(field.strip() for field in fields))
+    try:
+        tests = load_manifest(opts.manifest)
+    except ValueError as error:
+        print("FAIL manifest: %s" % error)
+        sys.exit(1)
     if opts.only:
         wanted = set(opts.only.split(","))
-        tests = [test for test in tests if test[0] in wanted]
+        missing = wanted - set(test.name for test in tests)
+        if missing:
+            print("FAIL manifest: no test named %s" % ", ".join(sorted(missing)))
+            sys.exit(1)
+        tests = [test for test in tests if test.name in wanted]
     if not tests:
         print("FAIL manifest: no tests")
         sys.exit(1)
 
     os.makedirs(opts.out, exist_ok=True)
+    for test in tests:
+        test.log = os.path.join(opts.out, test.name + ".log")
     known = load_known(opts.known)
-    passed = failed = expected = 0
-    with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        for name, ok, code, elapsed, log_path in pool.map(lambda t: run_one(t, opts.out, opts.timeout), tests):
-            if ok:
-                passed += 1
-                note = " (listed as known failure, now passes)" if name in known else ""
-                print("PASS test/%s %.0fs%s" % (name, elapsed, note), flush=True)
-            elif name in known:
-                expected += 1
-                print("KNOWN test/%s exit=%s, listed: %s (%s)" % (name, code, known[name], log_path), flush=True)
-            else:
-                failed += 1
-                print("FAIL test/%s exit=%s %.0fs (%s)" % (name, code, elapsed, log_path), flush=True)
-    print("tests: %d passed, %d failed, %d known failures" % (passed, failed, expected))
-    sys.exit(1 if failed else 0)
+    times_path = os.path.join(opts.out, "times.txt")
+    times = load_times(times_path)
+
+    # groups: one compile each
+    batches = {}
+    builds = {}
+    for test in tests:
+        if test.build:
+            builds.setdefault(test.build, []).append(test)
+            continue
+        seed = test.seed if test.random_init else ""
+        key = (test.files, test.top, test.random_init, seed, test.timeout or opts.timeout)
+        batches.setdefault(key, []).append(test)
+    sizes = {}
+    groups = []
+    for key, members in batches.items():
+        batch = Batch(key, members, opts.out, opts.timeout, opts.compile_timeout)
+        if key[0] not in sizes:
+            sizes[key[0]] = max(1, source_size(key[0]))
+        # the last run's times where known, else the source size per row, longest first
+        cost = {test.name: times.get(test.name, sizes[key[0]] / 1.0e4) for test in members}
+        batch.tests.sort(key=lambda test: -cost[test.name])
+        batch.work = sum(cost.values())
+        groups.append(batch)
+    groups.sort(key=lambda batch: -batch.work)
+    verilator = [VerilatorBuild(name, members, opts.out, opts.timeout, opts.compile_timeout,
+                                opts.verilator_build)
+                 for name, members in sorted(builds.items())]
+
+    cores = Cores(max(1, opts.jobs))
+    lock = threading.Lock()
+    counts = {"passed": 0, "failed": 0, "known": 0}
+    remaining = {"work": sum(batch.work for batch in groups)}
+    threads = []
+
+    def finish(done):
+        with lock:
+            for test in done:
+                report(test, known, counts)
+
+    def run_batch(batch, count):
+        try:
+            batch.run(count)
+        finally:
+            cores.give(count)
+        finish(batch.tests)
+
+    def run_verilator(build):
+        count = cores.take(min(2, opts.jobs))
+        try:
+            build.make()
+        finally:
+            cores.give(count)
+        runners = []
+        for test in build.tests:
+            cores.take(1)
+
+            def one(test=test):
+                try:
+                    build.run_one(test)
+                finally:
+                    cores.give(1)
+                finish([test])
+
+            runner = threading.Thread(target=one)
+            runner.start()
+            runners.append(runner)
+        for runner in runners:
+            runner.join()
+
+    # Verilator builds go first because their compile is the longest single step
+    for build in verilator:
+        thread = threading.Thread(target=run_verilator, args=(build,))
+        thread.start()
+        threads.append(thread)
+        time.sleep(0.1)
+    for batch in groups:
+        with lock:
+            share = opts.jobs * batch.work / max(remaining["work"], 1e-9)
+            remaining["work"] -= batch.work
+        wanted = min(len(batch.tests), max(1, int(round(share))))
+        count = cores.take(wanted)
+        thread = threading.Thread(target=run_batch, args=(batch, count))
+        thread.start()
+        threads.append(thread)
+    for thread in threads:
+        thread.join()
+
+    all_times = dict(times)
+    for test in tests:
+        if test.elapsed:
+            all_times[test.name] = test.elapsed
+    with open(times_path, "w") as handle:
+        for name in sorted(all_times):
+            handle.write("%s %.1f\n" % (name, all_times[name]))
+    print("tests: %d passed, %d failed, %d known failures" % (counts["passed"], counts["failed"], counts["known"]))
+    sys.exit(1 if counts["failed"] else 0)
 
 
 if __name__ == "__main__":
