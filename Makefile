@@ -60,7 +60,7 @@ elab:
 manifest:
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/tests.txt
-	@$(foreach t,$(if $(LONG),$(TESTS_LONG),$(TESTS)),echo "$(t)|$($(t)_FILES)|$($(t)_TOP)|$($(t)_SEED)|$($(t)_ARGS)|$($(t)_RANDOM_INIT)|$($(t)_TIMEOUT)" >> $(BUILD)/tests.txt;)
+	@$(foreach t,$(if $(LONG),$(TESTS_LONG),$(TESTS)),echo "$(t)|$($(t)_FILES)|$($(t)_TOP)|$($(t)_SEED)|$($(t)_ARGS)|$($(t)_RANDOM_INIT)|$($(t)_TIMEOUT)|$($(t)_BUILD)" >> $(BUILD)/tests.txt;)
 	@touch $(BUILD)/tests.txt
 
 test: manifest
