@@ -8,12 +8,14 @@ line no longer holds the old text, is reported as such and is no kill. A wall-cl
 import argparse
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 
-from run_sim_tests import sim_command
+from run_sim_tests import sim_command, start_state_options
 
 COPY = ["rtl", "dv", "tools", "syn", "Makefile"]
 
@@ -31,7 +33,7 @@ def manifest_entry(tree, test):
 
 
 def run_mutant(row, root, work, timeout):
-    tree = os.path.join(work, row["id"])
+    tree = os.path.abspath(os.path.join(work, row["id"]))
     if os.path.exists(tree):
         shutil.rmtree(tree)
     os.makedirs(tree)
@@ -46,7 +48,7 @@ def run_mutant(row, root, work, timeout):
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row["id"], "line gone"
+        return row["id"], "line gone", 0.0
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
@@ -54,24 +56,44 @@ def run_mutant(row, root, work, timeout):
 
     entry = manifest_entry(tree, row["test"])
     if entry is None:
-        return row["id"], "no such test"
-    name, files, top, seed, args, random_init, _ = entry
-    log_path = os.path.join(tree, "mutant.log")
-    with open(log_path, "w") as log:
-        built = subprocess.run(["poppy", "sim", "--lint-only", "-f", files, "--top", top], cwd=tree, stdout=log, stderr=subprocess.STDOUT)
-    if built.returncode != 0:
-        return row["id"], "does not build"
-    cmd = sim_command(files, top, seed, args, random_init)
+        return row["id"], "no such test", 0.0
+    name, files, top, seed, args, random_init, _, build = entry
+    if build:
+        return row["id"], "test runs in build %s" % build, 0.0
+
+    # one compile and one run; a compile that fails is no kill
+    lanes = os.path.join(tree, "mutant.rows")
+    with open(lanes, "w") as handle:
+        handle.write("%s --seed %s\n" % (args, seed))
+    out = os.path.join(tree, "mutant")
+    cmd = (["poppy", "batch", "--plain", "-f", files, "--top", top] + start_state_options(seed, random_init)
+           + ["--lanes", lanes, "--out", out, "-j", "1", "--build-threads", "1", "--timeout", str(timeout)])
+    start = time.time()
     try:
-        with open(log_path, "a") as log:
-            result = subprocess.run(cmd, cwd=tree, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+        with open(os.path.join(tree, "mutant.log"), "w") as log:
+            log.write(" ".join(sim_command(files, top, seed, args, random_init)) + "\n")
+            log.flush()
+            subprocess.run(cmd, cwd=tree, stdout=log, stderr=subprocess.STDOUT, timeout=2 * timeout + 600)
     except subprocess.TimeoutExpired:
-        return row["id"], "time-out"
-    with open(log_path, errors="replace") as handle:
-        text = handle.read()
-    if result.returncode == 0 and "TEST PASSED" in text:
-        return row["id"], "survived"
-    return row["id"], "killed"
+        return row["id"], "time-out", time.time() - start
+    elapsed = time.time() - start
+    run = read(os.path.join(out, "run.txt"))
+    if not re.search(r"^compiled 0 for \d+$", run, re.M):
+        return row["id"], "does not build", elapsed
+    record = read(os.path.join(out, "records.txt"))
+    stdout = read(os.path.join(out, "rows", "0", "stdout"))
+    if "timeout" in record:
+        return row["id"], "time-out", elapsed
+    if re.search(r"^0 V EXIT status=0$", record, re.M) and re.search(r"^TEST PASSED\s*$", stdout, re.M):
+        return row["id"], "survived", elapsed
+    return row["id"], "killed", elapsed
+
+
+def read(path):
+    if not os.path.exists(path):
+        return ""
+    with open(path, errors="replace") as handle:
+        return handle.read()
 
 
 def main():
@@ -97,12 +119,12 @@ def main():
     os.makedirs(opts.work, exist_ok=True)
     failed = 0
     with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        for ident, outcome in pool.map(lambda r: run_mutant(r, root, opts.work, opts.timeout), rows):
+        for ident, outcome, elapsed in pool.map(lambda r: run_mutant(r, root, opts.work, opts.timeout), rows):
             if outcome == "killed":
-                print("PASS mutant/%s killed" % ident, flush=True)
+                print("PASS mutant/%s killed %.0fs" % (ident, elapsed), flush=True)
             else:
                 failed += 1
-                print("FAIL mutant/%s %s" % (ident, outcome), flush=True)
+                print("FAIL mutant/%s %s %.0fs" % (ident, outcome, elapsed), flush=True)
     sys.exit(1 if failed else 0)
 
 

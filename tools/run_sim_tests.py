@@ -17,6 +17,7 @@ import time
 PASS_MARK = "TEST PASSED"
 FIELDS = 8
 VERILATOR_BUILDS = {"vlt4": 4, "vlt16": 16}
+TICKS = os.sysconf("SC_CLK_TCK")
 
 
 class Test:
@@ -26,6 +27,7 @@ class Test:
         self.timeout = int(own_timeout) if own_timeout else None
         self.code = None
         self.elapsed = 0.0
+        self.cpu = None
         self.log = None
 
 
@@ -165,8 +167,10 @@ class Batch:
         with open(self.dir + ".log", "w") as log:
             proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT)
             limit = start + self.compile_timeout + self.timeout * (len(self.tests) // cores + 2)
+            cpu = {}
             while proc.poll() is None:
                 self.note_starts(started)
+                self.note_cpu(proc.pid, cpu)
                 if time.time() > limit:
                     proc.kill()
                 time.sleep(0.5)
@@ -200,6 +204,7 @@ class Batch:
                 test.code = record or "no record"
             ends = [os.path.getmtime(os.path.join(row, name)) for name in ("stdout", "stderr")
                     if os.path.exists(os.path.join(row, name))]
+            test.cpu = cpu.get(index)
             if index in started and ends and test.code != "timeout":
                 test.elapsed = max(0.0, max(ends) - started[index])
             command = " ".join(sim_command(test.files, test.top, test.seed, test.args, test.random_init))
@@ -208,6 +213,32 @@ class Batch:
                 parts.append(("compile", read(self.dir + ".log")))
             parts.append(("record", "row %d of %s: %s" % (index, self.dir, record or "no record")))
             write_log(test, command, parts)
+
+    def note_cpu(self, root, cpu):
+        """CPU seconds of each row so far, read from the processes whose output goes to the row's folder."""
+        parents = {}
+        for entry in os.listdir("/proc"):
+            if entry.isdigit():
+                try:
+                    with open("/proc/%s/stat" % entry) as handle:
+                        fields = handle.read().rsplit(")", 1)[1].split()
+                    parents[int(entry)] = (int(fields[1]), (int(fields[11]) + int(fields[12])) / TICKS)
+                except (OSError, IndexError, ValueError):
+                    pass
+        for pid, (parent, seconds) in parents.items():
+            ancestor = parent
+            while ancestor in parents and ancestor != root:
+                ancestor = parents[ancestor][0]
+            if ancestor != root:
+                continue
+            try:
+                target = os.readlink("/proc/%d/fd/1" % pid)
+            except OSError:
+                continue
+            match = re.search(r"/rows/(\d+)/stdout$", target)
+            if match:
+                index = int(match.group(1))
+                cpu[index] = max(cpu.get(index, 0.0), seconds)
 
     def note_starts(self, started):
         rows = os.path.join(self.dir, "rows")
@@ -267,13 +298,17 @@ class VerilatorBuild:
         test.elapsed = time.time() - start
 
 
+def cpu_note(test):
+    return " (cpu %.0fs)" % test.cpu if test.cpu is not None else ""
+
+
 def report(test, known, counts):
     text = read(test.log)
     ok = test.code == 0 and re.search(r"^" + PASS_MARK + r"\s*$", text, re.M) is not None
     if ok:
         counts["passed"] += 1
         note = " (listed as known failure, now passes)" if test.name in known else ""
-        print("PASS test/%s %.0fs%s" % (test.name, test.elapsed, note), flush=True)
+        print("PASS test/%s %.0fs%s%s" % (test.name, test.elapsed, cpu_note(test), note), flush=True)
     elif test.name in known:
         counts["known"] += 1
         print("KNOWN test/%s exit=%s, listed: %s (%s)" % (test.name, test.code, known[test.name], test.log),
