@@ -15,7 +15,7 @@ import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 
-from run_sim_tests import sim_command, start_state_options
+from run_sim_tests import Cores, sim_command, start_state_options
 
 COPY = ["rtl", "dv", "tools", "syn", "Makefile"]
 
@@ -117,14 +117,35 @@ def main():
         sys.exit(1)
 
     os.makedirs(opts.work, exist_ok=True)
+    times_path = os.path.join(opts.work, "times.txt")
+    times = {}
+    for line in read(times_path).splitlines():
+        words = line.split()
+        if len(words) == 2:
+            times[words[0]] = float(words[1])
+    # longest first by the last run, so that the slowest mutant does not start last
+    rows.sort(key=lambda row: -times.get(row["id"], 0.0))
+    cores = Cores(max(1, opts.jobs))
+
+    def one(row):
+        cores.take(1)
+        try:
+            return run_mutant(row, root, opts.work, opts.timeout)
+        finally:
+            cores.give(1)
+
     failed = 0
     with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        for ident, outcome, elapsed in pool.map(lambda r: run_mutant(r, root, opts.work, opts.timeout), rows):
+        for ident, outcome, elapsed in pool.map(one, rows):
+            times[ident] = elapsed
             if outcome == "killed":
                 print("PASS mutant/%s killed %.0fs" % (ident, elapsed), flush=True)
             else:
                 failed += 1
                 print("FAIL mutant/%s %s %.0fs" % (ident, outcome, elapsed), flush=True)
+    with open(times_path, "w") as handle:
+        for ident in sorted(times):
+            handle.write("%s %.1f\n" % (ident, times[ident]))
     sys.exit(1 if failed else 0)
 
 

@@ -9,6 +9,7 @@ for that build. Every group and run takes cores from one budget of --jobs.
 import argparse
 import os
 import re
+import select
 import subprocess
 import sys
 import threading
@@ -99,25 +100,82 @@ def source_size(files, seen=None):
     return total
 
 
+def jobserver():
+    """The read and write ends of make's job server, when a make with -j started this process."""
+    match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+    if not match:
+        return None
+    try:
+        return (os.open(match.group(1), os.O_RDONLY | os.O_NONBLOCK), os.open(match.group(1), os.O_WRONLY))
+    except OSError:
+        return None
+
+
 class Cores:
-    """A budget of cores shared by every running group."""
+    """A budget of cores shared by every running group.
 
-    def __init__(self, total):
-        self.total = total
-        self.free = total
+    Under make -j the budget is make's own: the process holds the one job make started it with and
+    takes a token from the job server for every further core, so that tests, mutants and proofs
+    started by one make share its cores. --jobs then only caps what this process takes.
+    """
+
+    def __init__(self, limit):
+        self.limit = limit
+        self.used = 0
         self.cond = threading.Condition()
+        self.server = jobserver()
+        self.own_free = True
+        self.tokens = []
 
-    def take(self, wanted):
+    def take(self, wanted, patience=0.0):
         with self.cond:
-            while self.free < 1:
+            while self.used >= self.limit:
                 self.cond.wait()
-            count = max(1, min(wanted, self.free))
-            self.free -= count
-            return count
+            room = max(1, min(wanted, self.limit - self.used))
+            self.used += room
+        got = self.acquire(room, patience)
+        with self.cond:
+            self.used -= room - got
+            self.cond.notify_all()
+        return got
+
+    def acquire(self, room, patience):
+        if self.server is None:
+            return room
+        deadline = time.time() + patience
+        got = 0
+        with self.cond:
+            if self.own_free:
+                self.own_free = False
+                got = 1
+        while got < room:
+            try:
+                token = os.read(self.server[0], 1)
+            except BlockingIOError:
+                token = b""
+            if token:
+                with self.cond:
+                    self.tokens.append(token)
+                got += 1
+            elif got > 0 and time.time() >= deadline:
+                break
+            else:
+                select.select([self.server[0]], [], [], 1.0)
+                with self.cond:
+                    if self.own_free:
+                        self.own_free = False
+                        got += 1
+        return got
 
     def give(self, count):
         with self.cond:
-            self.free += count
+            self.used -= count
+            if self.server is not None:
+                for _ in range(count):
+                    if self.tokens:
+                        os.write(self.server[1], self.tokens.pop())
+                    else:
+                        self.own_free = True
             self.cond.notify_all()
 
 
@@ -149,8 +207,10 @@ class Batch:
             self.dir += "-t%d" % self.timeout
         self.compile_timeout = compile_timeout
         self.work = 0.0
+        self.held = 1
 
-    def run(self, cores):
+    def run(self, budget):
+        cores = self.held
         os.makedirs(os.path.dirname(self.dir), exist_ok=True)
         subprocess.run(["rm", "-rf", self.dir])
         lanes = self.dir + ".rows"
@@ -170,7 +230,11 @@ class Batch:
             cpu = {}
             while proc.poll() is None:
                 self.note_starts(started)
-                self.note_cpu(proc.pid, cpu)
+                live = self.note_cpu(proc.pid, cpu)
+                # once every row has started, lanes that fell idle go back to the budget
+                if len(started) == len(self.tests) and self.held > max(1, len(live)):
+                    budget.give(self.held - max(1, len(live)))
+                    self.held = max(1, len(live))
                 if time.time() > limit:
                     proc.kill()
                 time.sleep(0.5)
@@ -216,6 +280,7 @@ class Batch:
 
     def note_cpu(self, root, cpu):
         """CPU seconds of each row so far, read from the processes whose output goes to the row's folder."""
+        live = set()
         parents = {}
         for entry in os.listdir("/proc"):
             if entry.isdigit():
@@ -239,6 +304,8 @@ class Batch:
             if match:
                 index = int(match.group(1))
                 cpu[index] = max(cpu.get(index, 0.0), seconds)
+                live.add(index)
+        return live
 
     def note_starts(self, started):
         rows = os.path.join(self.dir, "rows")
@@ -403,10 +470,11 @@ def main():
                 report(test, known, counts)
 
     def run_batch(batch, count):
+        batch.held = count
         try:
-            batch.run(count)
+            batch.run(cores)
         finally:
-            cores.give(count)
+            cores.give(batch.held)
         finish(batch.tests)
 
     def run_verilator(build):
@@ -443,7 +511,8 @@ def main():
             share = opts.jobs * batch.work / max(remaining["work"], 1e-9)
             remaining["work"] -= batch.work
         wanted = min(len(batch.tests), max(1, int(round(share))))
-        count = cores.take(wanted)
+        # the largest groups wait a little for their whole share, as they make the longest tail
+        count = cores.take(wanted, patience=30.0 if wanted > 1 else 0.0)
         thread = threading.Thread(target=run_batch, args=(batch, count))
         thread.start()
         threads.append(thread)
