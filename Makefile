@@ -30,7 +30,7 @@ define end_checks
 	@if [ -s $(BUILD)/checks/failed ]; then echo "failed: $$(cat $(BUILD)/checks/failed | tr '\n' ' ')"; rm -f $(BUILD)/checks/failed; exit 1; fi
 endef
 
-.PHONY: all lint test test-long elab ci clean manifest versions synth
+.PHONY: all lint test test-long test-simulator elab ci clean manifest versions synth
 
 all: lint test elab
 
@@ -66,16 +66,27 @@ manifest:
 test: manifest
 	@mkdir -p $(BUILD)/checks
 	@rm -f $(BUILD)/checks/failed
-	@$(SIM_RUNNER) $(BUILD)/tests.txt --out $(BUILD)/test $(if $(ONLY),--only $(ONLY)) || echo test/simulator >> $(BUILD)/checks/failed
-	$(if $(ONLY)$(LONG),,$(call run_check,test/verilator-top_unicast,bash dv/top/verilator_run.sh unicast 11))
+	@$(MAKE) --no-print-directory -k test-simulator $(if $(ONLY)$(LONG),,test/verilator-top_unicast)
 	$(end_checks)
+
+test-simulator:
+	@$(SIM_RUNNER) $(BUILD)/tests.txt --out $(BUILD)/test $(if $(ONLY),--only $(ONLY)) || echo test/simulator >> $(BUILD)/checks/failed
+
+test/verilator-top_unicast:
+	$(call run_check,$@,bash dv/top/verilator_run.sh unicast 11)
 
 # the acceptance runs that take over an hour each, kept out of make test
 test-long:
 	@$(MAKE) --no-print-directory test LONG=1
 
+CI_TARGETS := test formal mutants lint elab
+
 ci:
-	@bash dv/ci_checks.sh
+	@bash dv/ci_checks.sh $(CI_TARGETS)
+
+# one target of make ci, under the job budget of the make that runs them all
+ci-target/%:
+	@bash dv/ci_checks.sh --one $*
 
 versions:
 	@$(SIM_VERSION); $(SYNTH_VERSION); $(VERILATOR) --version; $(SLANG) --version

@@ -1,12 +1,46 @@
 #!/usr/bin/env bash
-# runs every CI target, keeps going past failures, and closes with the plain count
+# runs every CI target under one job budget, keeps going past failures, and closes with the plain count
 set -u
-mkdir -p build
+mkdir -p build/ci
+
+# one target, its output kept until it ends
+if [ "${1:-}" = --one ]; then
+  target=$2
+  # the tests take their cores first, because their largest group is the longest single job
+  [ "$target" = test ] || sleep 10
+  start=$(date +%s)
+  make --no-print-directory "$target" FORMAL_JOBS= > "build/ci/$target.log" 2>&1
+  status=$?
+  if [ "$status" -ne 0 ] && ! grep -qE '^FAIL ' "build/ci/$target.log"; then
+    echo "FAIL ci/$target (make exited with $status)" >> "build/ci/$target.log"
+  fi
+  echo $(($(date +%s) - start)) > "build/ci/$target.time"
+  echo "== make $target ($(cat "build/ci/$target.time") s)"
+  cat "build/ci/$target.log"
+  exit 0
+fi
+
+jobs=${CI_JOBS:-$(nproc)}
 log=build/ci.log
-: > "$log"
-for target in lint elab test mutants formal; do
-  echo "== make $target" | tee -a "$log"
-  make --no-print-directory "$target" 2>&1 | tee -a "$log"
+rm -f build/ci/*.log build/ci/*.time
+echo "cores: $jobs" | tee "$log"
+start=$(date +%s)
+make --no-print-directory -k -j"$jobs" --jobserver-style=fifo --output-sync=target \
+  $(for target in "$@"; do echo "ci-target/$target"; done) 2>&1 | tee -a "$log"
+total=$(($(date +%s) - start))
+
+{
+  echo "== times"
+  for target in "$@"; do
+    echo "$target $(cat "build/ci/$target.time" 2>/dev/null || echo '?') s"
+  done
+  echo "all $total s on $jobs cores"
+} | tee -a "$log"
+
+for target in "$@"; do
+  if [ ! -f "build/ci/$target.time" ]; then
+    echo "FAIL ci/$target (did not run)" | tee -a "$log"
+  fi
 done
 passed=$(grep -cE '^PASS ' "$log")
 failed=$(grep -cE '^FAIL ' "$log")

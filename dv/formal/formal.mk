@@ -14,36 +14,50 @@ tsel_gate_TASKS  := base model cover
 
 FORMAL_CHECKS := $(addprefix formal/,$(FORMAL_PROOFS))
 
+# every task of every proof is a job of its own, longest first where known
+FORMAL_JOBS ?= $(shell nproc)
+
 .PHONY: formal $(FORMAL_CHECKS)
 
 formal:
 	@mkdir -p $(FORMAL_DIR)
 	@rm -f $(FORMAL_DIR)/failed
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j2 $(FORMAL_CHECKS)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(if $(FORMAL_JOBS),-j$(FORMAL_JOBS)) $(FORMAL_CHECKS)
 	@if [ -s $(FORMAL_DIR)/failed ]; then \
 	  echo "failed: $$(tr '\n' ' ' < $(FORMAL_DIR)/failed)"; rm -f $(FORMAL_DIR)/failed; exit 1; \
 	fi
 
-# The tasks of a proof run side by side. A task named step is the induction half of a proof
-# whose base case is a separate bounded task, so it passes on a passing induction alone.
-$(FORMAL_CHECKS): formal/%:
+# A task's wall time goes to its .time file. The task always ends with success, so that the
+# proof's own rule reads every status and reports once.
+define formal_task
+.PHONY: formal-task/$(1)/$(2)
+formal-task/$(1)/$(2):
 	@mkdir -p $(FORMAL_DIR)
-	@for task in $($*_TASKS); do \
-	  rm -rf $(FORMAL_DIR)/$*_$$task; \
-	  $(SBY) -f -d $(FORMAL_DIR)/$*_$$task dv/formal/$*.sby $$task > $(FORMAL_DIR)/$*_$$task.log 2>&1 & \
-	done; wait
-	@reason=""; \
+	@rm -rf $(FORMAL_DIR)/$(1)_$(2) $(FORMAL_DIR)/$(1)_$(2).time
+	@start=$$$$(date +%s); \
+	$(SBY) -f -d $(FORMAL_DIR)/$(1)_$(2) dv/formal/$(1).sby $(2) > $(FORMAL_DIR)/$(1)_$(2).log 2>&1; \
+	echo $$$$(( $$$$(date +%s) - start )) > $(FORMAL_DIR)/$(1)_$(2).time
+
+formal/$(1): formal-task/$(1)/$(2)
+endef
+$(foreach proof,$(FORMAL_PROOFS),$(foreach task,$($(proof)_TASKS),$(eval $(call formal_task,$(proof),$(task)))))
+
+# A task named step is the induction half of a proof whose base case is a separate bounded
+# task, so it passes on a passing induction alone.
+$(FORMAL_CHECKS): formal/%:
+	@reason=""; times=""; \
 	for task in $($*_TASKS); do \
 	  log=$(FORMAL_DIR)/$*_$$task.log; \
 	  status=$$(cut -d' ' -f1 $(FORMAL_DIR)/$*_$$task/status 2>/dev/null); \
 	  if [ "$$task" = step ] && grep -q 'returned pass for induction' $$log; then status=PASS; fi; \
+	  times="$$times$${times:+, }$$task $$(cat $(FORMAL_DIR)/$*_$$task.time 2>/dev/null)s"; \
 	  if [ "$$status" != PASS ]; then \
 	    detail=$$(grep -m1 -o 'failed assertion [^ ]*\|unreached cover statements' $$log); \
 	    reason="$$reason$${reason:+, }$$task: $${status:-ERROR}$${detail:+ $$detail}"; \
 	  fi; \
 	done; \
 	if [ -z "$$reason" ]; then \
-	  echo "PASS formal/$*"; \
+	  echo "PASS formal/$* ($$times)"; \
 	else \
-	  echo "FAIL formal/$* ($$reason)"; echo formal/$* >> $(FORMAL_DIR)/failed; \
+	  echo "FAIL formal/$* ($$reason; $$times)"; echo formal/$* >> $(FORMAL_DIR)/failed; \
 	fi
