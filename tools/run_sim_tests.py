@@ -10,6 +10,7 @@ import argparse
 import os
 import re
 import select
+import signal
 import subprocess
 import sys
 import threading
@@ -194,6 +195,17 @@ def read(path):
         return handle.read()
 
 
+def run_group(cmd, log, timeout):
+    """Exit status of a command, or "timeout" after its whole process group was killed."""
+    proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+    try:
+        return proc.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.wait()
+        return "timeout"
+
+
 class Batch:
     """One compile of the event simulator and a row for each of its tests."""
 
@@ -225,7 +237,7 @@ class Batch:
         started = {}
         start = time.time()
         with open(self.dir + ".log", "w") as log:
-            proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT)
+            proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
             limit = start + self.compile_timeout + self.timeout * (len(self.tests) // cores + 2)
             cpu = {}
             while proc.poll() is None:
@@ -236,7 +248,7 @@ class Batch:
                     budget.give(self.held - max(1, len(live)))
                     self.held = max(1, len(live))
                 if time.time() > limit:
-                    proc.kill()
+                    os.killpg(proc.pid, signal.SIGKILL)
                 time.sleep(0.5)
         self.note_starts(started)
 
@@ -336,12 +348,9 @@ class VerilatorBuild:
         os.makedirs(self.coverage, exist_ok=True)
         log_path = os.path.join(self.dir, "build.log")
         cmd = ["bash", self.script, str(self.ports), self.dir]
-        try:
-            with open(log_path, "w") as log:
-                result = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT, timeout=self.compile_timeout)
-            self.built = result.returncode == 0 and os.access(os.path.join(self.dir, "tb_top"), os.X_OK)
-        except subprocess.TimeoutExpired:
-            self.built = False
+        with open(log_path, "w") as log:
+            code = run_group(cmd, log, self.compile_timeout)
+        self.built = code == 0 and os.access(os.path.join(self.dir, "tb_top"), os.X_OK)
         self.build_log = log_path
 
     def run_one(self, test):
@@ -353,15 +362,10 @@ class VerilatorBuild:
             write_log(test, " ".join(cmd), [("build", "build %s failed, see %s" % (self.build, self.build_log))])
             return
         start = time.time()
-        try:
-            with open(test.log, "w") as log:
-                log.write(" ".join(cmd) + "\n")
-                log.flush()
-                result = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT,
-                                        timeout=test.timeout or self.timeout)
-            test.code = result.returncode
-        except subprocess.TimeoutExpired:
-            test.code = "timeout"
+        with open(test.log, "w") as log:
+            log.write(" ".join(cmd) + "\n")
+            log.flush()
+            test.code = run_group(cmd, log, test.timeout or self.timeout)
         test.elapsed = time.time() - start
 
 
