@@ -7,6 +7,13 @@ top_unicast_TOP   := tb_top
 top_unicast_SEED  := 11
 top_unicast_ARGS  := +test=unicast
 
+TESTS += top_unicast_vlt
+top_unicast_vlt_FILES := $(TOP_TB_FILES)
+top_unicast_vlt_TOP   := tb_top
+top_unicast_vlt_SEED  := 11
+top_unicast_vlt_ARGS  := +test=unicast
+top_unicast_vlt_BUILD := vlt4
+
 TESTS += top_learning
 top_learning_FILES := $(TOP_TB_FILES)
 top_learning_TOP   := tb_top
@@ -127,24 +134,28 @@ top_unicast16_FILES := $(TOP_TB_FILES_16)
 top_unicast16_TOP   := tb_top
 top_unicast16_SEED  := 20
 top_unicast16_ARGS  := +test=unicast +frames=6
+top_unicast16_BUILD := vlt16
 
 TESTS += top_line_rate16
 top_line_rate16_FILES := $(TOP_TB_FILES_16)
 top_line_rate16_TOP   := tb_top
 top_line_rate16_SEED  := 31
 top_line_rate16_ARGS  := +test=line_rate +frames=160
+top_line_rate16_BUILD := vlt16
 
 TESTS += top_hotspot16
 top_hotspot16_FILES := $(TOP_TB_FILES_16)
 top_hotspot16_TOP   := tb_top
 top_hotspot16_SEED  := 34
 top_hotspot16_ARGS  := +test=hotspot +frames=30
+top_hotspot16_BUILD := vlt16
 
 TESTS += top_learn_storm16
 top_learn_storm16_FILES := $(TOP_TB_FILES_16)
 top_learn_storm16_TOP   := tb_top
 top_learn_storm16_SEED  := 35
 top_learn_storm16_ARGS  := +test=learn_storm +frames=40
+top_learn_storm16_BUILD := vlt16
 
 TESTS += top_class_lanes
 top_class_lanes_FILES := $(TOP_TB_FILES)
@@ -193,6 +204,7 @@ top_resv_burst16_FILES := $(TOP_TB_FILES_16)
 top_resv_burst16_TOP   := tb_top
 top_resv_burst16_SEED  := 56
 top_resv_burst16_ARGS  := +test=resv_burst
+top_resv_burst16_BUILD := vlt16
 
 TESTS += top_resv_step
 top_resv_step_FILES := $(TOP_TB_FILES)
@@ -224,20 +236,25 @@ top_sched_change_cut_TOP   := tb_top
 top_sched_change_cut_SEED  := 67
 top_sched_change_cut_ARGS  := +test=sched_change_cut
 
-# use case 1 takes over an hour of wall time per run, so it runs in make test-long
+# use case 1 runs in the 16-port Verilator build in make test, and make test-long runs it in the
+# simulator, where it takes over an hour of wall time per run
+TESTS += top_uc1_guard16
 TESTS_LONG += top_uc1_guard16
 top_uc1_guard16_FILES := $(TOP_TB_FILES_16)
 top_uc1_guard16_TOP   := tb_top
 top_uc1_guard16_SEED  := 60
 top_uc1_guard16_ARGS  := +test=uc1_guard +timeout_us=6000
-top_uc1_guard16_TIMEOUT := 8400
+top_uc1_guard16_TIMEOUT := $(if $(LONG),8400,1200)
+top_uc1_guard16_BUILD := $(if $(LONG),,vlt16)
 
+TESTS += top_uc1_preempt16
 TESTS_LONG += top_uc1_preempt16
 top_uc1_preempt16_FILES := $(TOP_TB_FILES_16)
 top_uc1_preempt16_TOP   := tb_top
 top_uc1_preempt16_SEED  := 61
 top_uc1_preempt16_ARGS  := +test=uc1_preempt +timeout_us=6000
-top_uc1_preempt16_TIMEOUT := 8400
+top_uc1_preempt16_TIMEOUT := $(if $(LONG),8400,1200)
+top_uc1_preempt16_BUILD := $(if $(LONG),,vlt16)
 
 TESTS += top_gate_guard
 top_gate_guard_FILES := $(TOP_TB_FILES)
@@ -292,6 +309,7 @@ top_psfp_gate_edges16_FILES := $(TOP_TB_FILES_16)
 top_psfp_gate_edges16_TOP   := tb_top
 top_psfp_gate_edges16_SEED  := 73
 top_psfp_gate_edges16_ARGS  := +test=psfp_gate_edges +frames=20
+top_psfp_gate_edges16_BUILD := vlt16
 
 TESTS += top_psfp_line_rate
 top_psfp_line_rate_FILES := $(TOP_TB_FILES)
@@ -304,6 +322,7 @@ top_psfp_line_rate16_FILES := $(TOP_TB_FILES_16)
 top_psfp_line_rate16_TOP   := tb_top
 top_psfp_line_rate16_SEED  := 75
 top_psfp_line_rate16_ARGS  := +test=psfp_line_rate +frames=100
+top_psfp_line_rate16_BUILD := vlt16
 
 TESTS += top_psfp_short_gate
 top_psfp_short_gate_FILES := $(TOP_TB_FILES)
@@ -328,3 +347,4 @@ top_psfp_irq_learn16_FILES := $(TOP_TB_FILES_16)
 top_psfp_irq_learn16_TOP   := tb_top
 top_psfp_irq_learn16_SEED  := 79
 top_psfp_irq_learn16_ARGS  := +test=psfp_irq_learn +frames=40
+top_psfp_irq_learn16_BUILD := vlt16
