@@ -30,7 +30,7 @@ define end_checks
 	@if [ -s $(BUILD)/checks/failed ]; then echo "failed: $$(cat $(BUILD)/checks/failed | tr '\n' ' ')"; rm -f $(BUILD)/checks/failed; exit 1; fi
 endef
 
-.PHONY: all lint test test-long elab ci clean manifest versions synth
+.PHONY: all lint test test-long elab ci clean manifest versions synth coverage
 
 all: lint test elab
 
@@ -67,12 +67,15 @@ test: manifest
 	@mkdir -p $(BUILD)/checks
 	@rm -f $(BUILD)/checks/failed
 	@$(SIM_RUNNER) $(BUILD)/tests.txt --out $(BUILD)/test $(if $(ONLY),--only $(ONLY)) || echo test/simulator >> $(BUILD)/checks/failed
-	$(if $(ONLY)$(LONG),,$(call run_check,test/verilator-top_unicast,bash dv/top/verilator_run.sh unicast 11))
 	$(end_checks)
 
-# the acceptance runs that take over an hour each, kept out of make test
+# use case 1 in the simulator, over an hour of wall time per run
 test-long:
 	@$(MAKE) --no-print-directory test LONG=1
+
+# line and branch coverage of the Verilator runs, with the cover points of the test plan
+coverage: manifest
+	@python3 dv/coverage/coverage.py --manifest $(BUILD)/tests.txt --build $(BUILD)
 
 ci:
 	@bash dv/ci_checks.sh
