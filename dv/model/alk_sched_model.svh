@@ -268,60 +268,6 @@ class alk_list_timeline;
   endfunction
 endclass
 
-// Credit of an 802.1Qav shaper for a class that always has a frame waiting, replayed over the frames
-// it sent: the credit grows at the idle slope while the class does not transmit and falls at the send
-// slope while it does. A frame counts as sending for the launcher's duration of its length. Slopes are
-// in bits per ns (Gb/s).
-class alk_cbs_model;
-  real idle_slope;
-  real port_rate = 10.0;
-  real mac_period = 6.4;
-  real hi_credit = 1.0e12;
-  real lo_credit = -1.0e12;
-  real credit;
-  real last_end;
-  bit started;
-  real worst_credit;
-  real sent_time;
-  real last_duration;
-  real first_start;
-  real last_start;
-
-  function new(real idle_slope);
-    this.idle_slope = idle_slope;
-    worst_credit = 0.0;
-  endfunction
-
-  // returns the credit at the start of the frame
-  function real frame(real start, int len);
-    real duration = ((len + 20 + 7) / 8 + 1) * mac_period;
-    real at_start;
-    if (!started) begin
-      started = 1;
-      credit = 0.0;
-      first_start = start;
-    end else begin
-      credit += idle_slope * (start - last_end);
-      if (credit > hi_credit) credit = hi_credit;
-    end
-    at_start = credit;
-    if (at_start < worst_credit) worst_credit = at_start;
-    credit += (idle_slope - port_rate) * duration;
-    if (credit < lo_credit) credit = lo_credit;
-    last_end = start + duration;
-    last_start = start;
-    sent_time += duration;
-    last_duration = duration;
-    return at_start;
-  endfunction
-
-  // share of the time the class was sending from its first start to its last, the last frame left out
-  function real share();
-    if (last_start <= first_start) return 0.0;
-    return (sent_time - last_duration) / (last_start - first_start);
-  endfunction
-endclass
-
 // Schedules of the whole switch: the reservation table and one gate control list per port, with the
 // joint commit that gives all of them one CurrentTime.
 class alk_sched_model;
@@ -337,10 +283,13 @@ class alk_sched_model;
   // a slot may take the window in force within this much of its first beat
   real slot_tolerance = 1.0;
 
-  // duration rule of the launcher, in MAC cycles
+  // MAC cycles a frame occupies from the cycle of its decision, and the decision's lead on the first beat
   static function int frame_cycles(int len);
-    return (len + 20 + 7) / 8 + 1;
+    return (len + 7) / 8 + 4;
   endfunction
+
+  localparam int DecisionCycles = 2;
+  localparam real FitMargin = 11.0;
 
   function new(int ports);
     num_ports = ports;
@@ -375,7 +324,8 @@ class alk_sched_model;
   endfunction
 
   // Earliest start at or after t of a frame of len bytes of class c under the guard band: the gate is
-  // open at the start and the frame, by the duration rule, ends no later than the close.
+  // open at the start, and the frame, decided two cycles before it starts, ends by the duration rule more
+  // than the fit margin before the close.
   function real earliest_start(int port, int c, int len, real t, real mac_period = 6.4);
     real duration = frame_cycles(len) * mac_period;
     real s = t;
@@ -384,7 +334,7 @@ class alk_sched_model;
       longint close_at;
       gcl[port].open_interval(c, longint'($floor(s)), open_at, close_at);
       if (real'(open_at) > s) s = real'(open_at);
-      if (s + duration <= real'(close_at)) return s;
+      if (s - DecisionCycles * mac_period + duration + FitMargin < real'(close_at)) return s;
       s = real'(close_at);
     end
     return -1.0;
@@ -401,5 +351,59 @@ class alk_sched_model;
     if (all_open) return 1;
     if (!some_open) return 0;
     return 2;
+  endfunction
+endclass
+
+// Credit of an 802.1Qav shaper for a class that always has a frame waiting, replayed over the frames
+// it sent: the credit grows at the idle slope while the class does not transmit and falls at the send
+// slope while it does. A frame counts as sending for the launcher's duration of its length. Slopes are
+// in bits per ns (Gb/s).
+class alk_cbs_model;
+  real idle_slope;
+  real port_rate = 10.0;
+  real mac_period = 6.4;
+  real hi_credit = 1.0e12;
+  real lo_credit = -1.0e12;
+  real credit;
+  real last_end;
+  bit started;
+  real worst_credit;
+  real sent_time;
+  real last_duration;
+  real first_start;
+  real last_start;
+
+  function new(real idle_slope);
+    this.idle_slope = idle_slope;
+    worst_credit = 0.0;
+  endfunction
+
+  // returns the credit at the start of the frame
+  function real frame(real start, int len);
+    real duration = alk_sched_model::frame_cycles(len) * mac_period;
+    real at_start;
+    if (!started) begin
+      started = 1;
+      credit = 0.0;
+      first_start = start;
+    end else begin
+      credit += idle_slope * (start - last_end);
+      if (credit > hi_credit) credit = hi_credit;
+    end
+    at_start = credit;
+    if (at_start < worst_credit) worst_credit = at_start;
+    credit += (idle_slope - port_rate) * duration;
+    if (credit < lo_credit) credit = lo_credit;
+    last_end = start + duration;
+    last_start = start;
+    sent_time += duration;
+    last_duration = duration;
+    return at_start;
+  endfunction
+
+  // share of the time the class was sending from its first start to its last, the last frame left out
+  function real share();
+    if (last_start <= first_start) return 0.0;
+    return (sent_time - last_duration) / (last_start - first_start);
   endfunction
 endclass

@@ -211,19 +211,23 @@ module automatic tb_model;
     // the close at 1000 is taken from a replica reading of 996.8, which a cycle at 994 never reaches
     expect_int("cycle at 994", m.gate_in_cycle(0, 1, 994.0), 1);
     expect_int("cycle at 996", m.gate_in_cycle(0, 1, 996.0), 2);
-    // gate 0 is open [0, 400) of each cycle: a 64 B frame (12 cycles, 76.8 ns) fits from 300 but not
-    // from 330, and waits for 1000
+    // gate 0 is open [0, 400) of each cycle: a 64 B frame (12 cycles, 76.8 ns from its decision 12.8 ns
+    // before its start) fits while it ends more than 11 ns before the close, so from a start below 325,
+    // and otherwise waits for 1000
     expect_real("64 B fits", m.earliest_start(0, 0, 64, 300.0), 300.0);
+    expect_real("64 B fits 11 ns before the close", m.earliest_start(0, 0, 64, 324.9), 324.9);
+    expect_real("64 B waits", m.earliest_start(0, 0, 64, 325.0), 1000.0);
     expect_real("64 B waits", m.earliest_start(0, 0, 64, 330.0), 1000.0);
     // gate 1 is open [400, 1000), so a 64 B frame ready at 950 waits for 1400
     expect_real("64 B frame on gate 1", m.earliest_start(0, 1, 64, 950.0), 1400.0);
     expect_int("64 B frame", alk_sched_model::frame_cycles(64), 12);
     expect_int("1518 B frame", alk_sched_model::frame_cycles(1518), 194);
+    expect_int("65 B frame", alk_sched_model::frame_cycles(65), 13);
   endtask
 
   task cbs_cases();
     alk_cbs_model s = new(2.5);
-    // a 1000 B frame sends for ceil(1020 / 8) + 1 = 129 MAC cycles, 825.6 ns, and leaves
+    // a 1000 B frame sends for ceil(1000 / 8) + 4 = 129 MAC cycles, 825.6 ns, and leaves
     // -7.5 * 825.6 = -6192 bits, which the idle slope of 2.5 Gb/s recovers in 2476.8 ns
     expect_real("first credit", s.frame(0.0, 1000), 0.0);
     expect_real("credit after recovery", s.frame(3302.4, 1000), 0.0, 1.0e-3);

@@ -10,6 +10,16 @@ class alk_capture;
   real last_ptp;
   real frag_start[$];
   real frag_end[$];
+
+  // ideal time at the start of the cycle in which the first beat was first offered
+  real offered_ptp;
+endclass
+
+// a MAC control frame sent for a change of pfc_req
+class alk_control_frame;
+  real change_ptp;
+  real start_ptp;
+  bit [7:0] value;
 endclass
 
 class alk_hold_change;
@@ -39,6 +49,17 @@ class alk_mac_tx;
   bit stopped;
   bit mid_frame;
   bit preempt_enable;
+
+  // control frames: waiting in the order of their changes, and sent
+  bit [7:0] pfc_seen;
+  bit pfc_known;
+  alk_control_frame control_wait[$];
+  alk_control_frame controls[$];
+  int control_cycle;
+
+  // idle cycles between frames: gaps of three with a first beat waiting (the rule's worst case)
+  int idle_run;
+  int worst_gaps;
 
   // line occupancy in bytes of line time, counted from window_start
   realtime window_start;
@@ -73,6 +94,10 @@ class alk_mac_tx;
     int fragment_bytes;
     int owed;
     bit rst_prev;
+    bit express_offered;
+    bit preempt_offered;
+    real express_offer_ptp;
+    real preempt_offer_ptp;
 
     vif.txe_tready <= 0;
     vif.txp_tready <= 0;
@@ -94,6 +119,12 @@ class alk_mac_tx;
         line = LINE_IDLE;
         preempt_open = 0;
         owed = 0;
+        control_wait.delete();
+        control_cycle = 0;
+        pfc_known = 0;
+        express_offered = 0;
+        preempt_offered = 0;
+        idle_run = 0;
         if (rst_prev && (vif.txe_tvalid || vif.txp_tvalid)) begin
           $error("tx port %0d: valid in reset", port);
           errors++;
@@ -127,10 +158,41 @@ class alk_mac_tx;
         errors++;
       end
 
+      // first cycle in which each channel offered its next frame
+      if (vif.txe_tvalid === 1'b1 && express_frame == null && !express_offered) begin
+        express_offered = 1;
+        express_offer_ptp = ptp.at(cycle_start);
+      end
+      if (vif.txp_tvalid === 1'b1 && preempt_frame == null && !preempt_offered) begin
+        preempt_offered = 1;
+        preempt_offer_ptp = ptp.at(cycle_start);
+      end
+
+      // idle cycles of the line, and whether the three-cycle gap delayed a waiting frame
+      if (line == LINE_IDLE && control_cycle == 0 && !(vif.txe_tvalid && vif.txe_tready) &&
+          !(vif.txp_tvalid && vif.txp_tready))
+        idle_run++;
+      else begin
+        if (idle_run == 3 && (express_offered && express_offer_ptp < ptp.at(cycle_start) - 1.0 ||
+                              preempt_offered && preempt_offer_ptp < ptp.at(cycle_start) - 1.0))
+          worst_gaps++;
+        idle_run = 0;
+      end
+
+      // control frame on the line: a 64-byte frame, eight cycles of data and then the gap
+      if (control_cycle > 0) begin
+        int bytes = (control_cycle == 1 ? 8 : 0) + (control_cycle == 8 ? 8 + 12 : 8);
+        owed += bytes;
+        count_line(bytes);
+        control_cycle = (control_cycle == 8) ? 0 : control_cycle + 1;
+      end
+
       // express beat
       if (vif.txe_tvalid && vif.txe_tready) begin
         if (express_frame == null) begin
           express_frame = new();
+          express_frame.offered_ptp = express_offer_ptp;
+          express_offered = 0;
           express_frame.port = port;
           express_frame.channel = 0;
           express_frame.first_time = $realtime;
@@ -160,6 +222,8 @@ class alk_mac_tx;
       if (vif.txp_tvalid && vif.txp_tready) begin
         if (preempt_frame == null) begin
           preempt_frame = new();
+          preempt_frame.offered_ptp = preempt_offer_ptp;
+          preempt_offered = 0;
           preempt_frame.port = port;
           preempt_frame.channel = 1;
           preempt_frame.first_time = $realtime;
@@ -212,7 +276,29 @@ class alk_mac_tx;
 
       owed = (owed > 8) ? owed - 8 : 0;
 
+      // each change of pfc_req queues one control frame with the new value
+      if (!$isunknown(vif.pfc_req)) begin
+        if (pfc_known && vif.pfc_req != pfc_seen) begin
+          alk_control_frame c = new();
+          c.change_ptp = ptp.at(cycle_start);
+          c.value = vif.pfc_req;
+          control_wait.push_back(c);
+        end
+        pfc_seen  = vif.pfc_req;
+        pfc_known = 1;
+      end
+
       mid_frame = (express_frame != null || preempt_frame != null);
+
+      // A waiting control frame starts once the line is free and no preempted frame is left to finish.
+      // It goes ahead of every frame not yet accepted, and never preempts.
+      if (line == LINE_IDLE && control_cycle == 0 && owed <= 4 && control_wait.size() > 0 &&
+          preempt_frame == null) begin
+        alk_control_frame c = control_wait.pop_front();
+        c.start_ptp = ptp.at(last_edge);
+        controls.push_back(c);
+        control_cycle = 1;
+      end
 
       // grant the line for the next cycle
       if (line == LINE_EXPRESS) begin
@@ -221,9 +307,13 @@ class alk_mac_tx;
       end else if (line == LINE_PREEMPT) begin
         vif.txe_tready <= 0;
         vif.txp_tready <= 1;
-      end else if (owed > 4 || stopped) begin
+      end else if (control_cycle > 0 || owed > 4 || stopped) begin
         vif.txe_tready <= 0;
         vif.txp_tready <= 0;
+      end else if (control_wait.size() > 0) begin
+        // only the rest of a preempted frame may go ahead of a waiting control frame
+        vif.txe_tready <= 0;
+        vif.txp_tready <= (preempt_frame != null) && !(vif.tx_hold && preempt_enable);
       end else if (vif.txe_tvalid || preempt_frame == null && !vif.txp_tvalid) begin
         vif.txe_tready <= 1;
         vif.txp_tready <= 0;

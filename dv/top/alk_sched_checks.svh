@@ -167,6 +167,8 @@ class alk_gate_checker;
   // the close takes effect at the MAC cycle nearest its time
   real close_tolerance = 4.2;
 
+  // frames that a control frame may delay past their close, and by how much, by frame id
+  real close_extra[int unsigned];
 
   int checked;
   int closed_starts;
@@ -241,7 +243,7 @@ class alk_gate_checker;
           fail($sformatf("port %0d: class %0d %s resumes fragment %0d at %.1f with its gate closed", p, cls,
                          f.describe(), k, c.frag_start[k]));
         end
-        if (finish > close_at + close_tolerance) begin
+        if (finish > close_at + close_tolerance + (close_extra.exists(id) ? close_extra[id] : 0.0)) begin
           overruns++;
           fail($sformatf("port %0d: class %0d %s %s at %.1f, %.1f ns past the close at %0d", p, cls,
                          f.describe(), whole ? "ends" : $sformatf("fragment %0d ends", k), finish,
