@@ -25,8 +25,9 @@ Testbench
    * - Transmit MAC model
      - ``dv/top/alk_mac_tx.svh``
      - One per port. Paces the express and preemptable channels as a 10GBASE-R MAC behind a merge sublayer,
-       honors ``tx_hold``, can stop accepting (paused link) and captures every frame with its channel, the
-       time of its first beat and the ideal PTP time of that beat.
+       honors ``tx_hold``, inserts a control frame for every change of ``pfc_req``, can stop accepting
+       (paused link) and captures every frame with its channel, the time of its first beat and the ideal
+       PTP time of that beat.
    * - AXI4-Lite master
      - ``dv/top/alk_axil_master.svh``
      - Read, write and poll tasks with random delays of 0 to 3 cycles on every channel.
@@ -45,8 +46,9 @@ Testbench
      - Frames, forwarding (VLAN, MAC table with learning, aging and static entries, link-local trap), the
        ideal PTP clock with timed steps, the schedule timeline (802.1Qbv list config with base time in the
        past and extension, the window of every slot, the gate state of every MAC cycle, the earliest start of
-       every frame, credit of the shapers, joint commit) and policing (stream gates, meters, maximum SDU,
-       blocking and the per-stream counters).
+       every frame, credit of the shapers, joint commit) and policing (stream gates across steps, meters,
+       maximum SDU, blocking, the per-stream counters and the values a counter read may return while
+       records are still on their way).
    * - Top
      - ``dv/top/tb_top.sv``
      - Clocks, the DUT, interfaces, power-up reset and the watchdog.
@@ -82,17 +84,27 @@ expects it to be dropped.
 Transmit pacing
 ---------------
 
-The transmit model owes eight bytes for the preamble at each frame start, eight for each beat, and the last
-beat's valid bytes plus 12 at the end. ``tready`` is raised for a new frame once at most four bytes are owed.
-Inside a frame ``tready`` stays high on the channel that holds the line. Express frames take the line first.
-With preemption enabled in the model, a preemptable frame that has sent at least 64 bytes of its current
-fragment yields at the next beat boundary to a waiting express frame or to ``tx_hold``, paying 4 bytes of
-mCRC and 12 of gap, and each continuation fragment pays its own preamble. The model flags a beat on both
-channels in one cycle, ``tvalid`` falling inside a frame, ``tvalid`` in a cycle after one in reset, and
-unknown ``tvalid``, ``tx_hold`` or ``pfc_req`` outside reset.
+The transmit model accepts beats by the owed-byte rule of the interface specification (Transmit pacing),
+cycle by cycle and with no freedom of its own. Express frames take the line first. With preemption enabled
+in the model, a preemptable fragment of at least 64 bytes is cut at the next beat boundary for a waiting
+express frame or ``tx_hold``, and each continuation fragment pays its own preamble. Because the rule leaves
+the MAC no choice, its longest gap between frames, three idle cycles, is reached only through the lengths
+of the frames before it. Tests with best-effort frames of every length reach it, and the model counts each
+such gap that held back a frame already offered.
 
-Egress utilization is the line time used (frame bytes, preamble, gap and preemption overhead) divided by eight
-bytes times the number of MAC cycles of that port in the measuring window.
+Each change of ``pfc_req`` queues a control frame with the new value. It starts once the line is free and no
+preempted frame is left to finish, goes ahead of every frame not yet accepted and is paced as a 64-byte
+frame. Only the rest of a preempted frame is accepted while a control frame waits. The model logs every
+control frame with its value, the cycle of its change and its start, and records for every captured frame
+the cycle in which its first beat was first offered. A test can then find the frames whose decision, two
+cycles before that offer, came before a change that their first beat had not yet passed, which the
+interface allows to start late and end after their close by the delay it states.
+
+The model flags a beat on both channels in one cycle, ``tvalid`` falling inside a frame, ``tvalid`` in a
+cycle after one in reset, and unknown ``tvalid``, ``tx_hold`` or ``pfc_req`` outside reset.
+
+Egress utilization is the line time used (frame bytes, preamble, gap, preemption overhead and control
+frames) divided by eight bytes times the number of MAC cycles of that port in the measuring window.
 
 PFC link partner
 ----------------
@@ -466,12 +478,98 @@ the model's gate states and earliest start. The policing tests run the policing 
      - Interrupts
      - Passes
 
+The tests below check the rules for control frames, counter reads and time steps against pending
+changes, and the accesses right after each reset. Their status is that of the RTL of this testbench's
+branch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+     - Covers
+     - Status
+   * - ``top_gate_pfc``
+     - Port 1 runs a 3 us gate list with a 400 ns class 7 window under best-effort load of every length from
+       inputs 2 and 3, and input 0 sends a class 7 frame for every window. Class 3 is lossless with its cell
+       XOFF at 1 and XON at 0, so each lossless frame into port 1 raises and lowers ``pfc_req`` of port 1.
+       The end of that frame sweeps the window in steps of 45 ns, 30 rounds in PFC mode and 30 in PAUSE
+       mode. Every frame on port 1 must start with its gate open and end before its close, and every class 7
+       frame must start within 6.4 ns of its opening, except by the 70.4 ns that the interface allows a
+       frame whose decision came before a change that its first beat had not passed. Control frames must
+       carry class 3 alone in PFC mode and all classes in PAUSE mode, at least one must start in the
+       microsecond before an opening, and the MAC's three-cycle gap must have held back a waiting frame.
+     - Control frames against gates, transmit pacing
+     - Fails: control frames whose change falls inside a best-effort frame that ends just before an
+       opening hold the line at the opening, and class 7 frames start up to 110 ns late
+   * - ``top_counter_latency16``
+     - 64 B frames at line rate on all 16 ports, each on a metered stream of its own, while stream and meter
+       counters are read at random through the counter window. Every low-word read is timed from the
+       address handshake to the first edge with ``rvalid`` high and must take the 10 cycles of the
+       interface. Every value must lie between the model's count of frames whose statistics record reached
+       the counter (700 cycles) before the address handshake and its count of frames that may have reached
+       the join by the data handshake. Every counter is then compared with the model.
+     - Counter read latency under the heaviest statistics load
+     - Fails: 11 cycles
+   * - ``top_sgate_step``
+     - 16 stream gates, one stream each on four per port. A forward step jumps over a pending change of
+       twelve gates to 7 us after it, and frames stamped from 100 ns after the landing must get the new
+       lists' states there, at least one of them where the old list differs. The other four gates are then
+       enabled closed by a commit with a far change time, and a backward step requested after the lead
+       lands 12 us before its CurrentTime. Frames stamped before CurrentTime must find those gates open and
+       frames after it closed. Every verdict and counter is compared with the policing model.
+     - Stream gates across steps
+     - Fails: the new lists start about 1.5 us late, and the gates show their new initial state
+       before CurrentTime
+   * - ``top_commit_step``
+     - Traffic on a reserved pair and class 7 frames in port 3's windows, checked slot by slot and frame by
+       frame, while a step is requested in a commit's lead (twice, ``COMMIT_STATUS.LEAD`` read), a commit is
+       made while a step is pending, and a step requested after a commit's lead jumps over its change time.
+       The first two must be refused with their interrupts and leave the other request unchanged. The
+       schedules must run their new lists from the landing of the third.
+     - Concurrent commit and step
+     - Fails: the step and the commit are taken
+   * - ``top_reset_first``
+     - Each MAC domain alone and then the core alone are reset in mid-traffic, each MAC reset while a frame
+       is on the wire both ways. A frame waits on the receive channel through every reset, and the receive
+       model counts the resets after which a beat was offered in the first cycle, which must be every one.
+       A register of the port is read in the first core cycle after each MAC reset and must hold its
+       written value, and ``ID`` is read in the first cycle after the core reset.
+     - Each reset alone, an access in the first cycle after it
+     - Passes
+
+Cover points
+------------
+
+Each corner case of the requirements is reached by at least one test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Tests
+   * - A time step that lands inside an open window
+     - ``top_resv_step``, ``top_commit_step``
+   * - A 1518 B best-effort frame that would overlap a window
+     - ``top_gate_guard``
+   * - A scheduled frame that arrives one cell time before its window
+     - ``top_resv_early``
+   * - An empty reserved pair that is lent out
+     - ``top_resv_lend``
+   * - All 16 inputs bursting into one output just as its window opens
+     - ``top_resv_burst16``
+   * - Each reset alone in mid-traffic (the core, each MAC domain)
+     - ``top_reset_core``, ``top_reset_mac``, ``top_reset_first``
+   * - An access in the first cycle after each reset ends
+     - ``top_reset_first``, and ``top_reset_core`` for the core
+
 Not covered
 -----------
 
 The stream identification and filter tables (maximum SDU, blocking) are covered at the top level only
 through the policing tests. Strict priority between classes at an output is not checked at the top level,
-only the order within each class. A backward step across a schedule change time is not modelled.
+only the order within each class. A backward step across a schedule change time is not modelled, for
+the windows, the gate lists and the stream gates alike.
 
 Results
 =======

@@ -166,6 +166,11 @@ class alk_sgate_config;
   endfunction
 endclass
 
+// One stream gate over schedule time. The state in force is a function of schedule time alone, which is
+// also the state across a step: a change that a forward step jumps over runs from the landing at its own
+// entry and cycle, and a gate without a running list shows its earlier state until CurrentTime, also after
+// a backward step back into a commit's lead. A change already made before a backward step that lands ahead
+// of its change time is kept by the gate and not by this model, so tests keep such steps clear of changes.
 class alk_sgate;
   alk_sgate_config configs[$];
 
@@ -379,6 +384,12 @@ class alk_psfp_result;
   bit color_unsure;
 endclass
 
+// the statistics record of one policed frame, at the meter time of its join
+class alk_stat_event;
+  real at;
+  alk_psfp_result result;
+endclass
+
 class alk_psfp_model;
   int num_ports;
   alk_fwd_model fwd;
@@ -407,6 +418,9 @@ class alk_psfp_model;
   // uncertainty of a stamp against a gate event, ns
   real stamp_margin = 3.0;
 
+  // statistics records since the last counter clear, in join order
+  alk_stat_event stat_events[$];
+
   function new(int ports, alk_fwd_model fwd);
     num_ports = ports;
     this.fwd  = fwd;
@@ -418,6 +432,38 @@ class alk_psfp_model;
   function void clear_counters();
     foreach (stream_count[h, k]) stream_count[h][k] = 0;
     foreach (meter_count[m, k]) meter_count[m][k] = 0;
+    stat_events.delete();
+  endfunction
+
+  // whether a policed frame's record counts in counter k of a stream filter (group 2) or meter (group 3)
+  static function bit counts_in(alk_psfp_result r, int group, int index, int k);
+    if (!r.policed) return 0;
+    if (group == 3) return r.meter_en && r.meter == index && r.color == k;
+    if (r.filter != index) return 0;
+    case (k)
+      0: return 1;
+      1: return r.pass;
+      2: return !r.pass;
+      3: return r.sdu_pass;
+      4: return !r.sdu_pass;
+      default: return r.color == 2;
+    endcase
+  endfunction
+
+  // The values a counter may hold: low counts the records that certainly reached it by the schedule time
+  // certain_by, and high those that may have been made by possible_by. A record's time is known to within
+  // window, and a frame whose color lay within the meter time uncertainty may count in any color.
+  function void counter_range(int group, int index, int k, real certain_by, real possible_by, real window,
+                              output longint low, output longint high);
+    low  = 0;
+    high = 0;
+    foreach (stat_events[i]) begin
+      alk_psfp_result r = stat_events[i].result;
+      bit match = counts_in(r, group, index, k);
+      bit unsure = r.color_unsure && (group == 3 ? r.meter_en && r.meter == index : k == 5 && r.filter == index);
+      if ((match || unsure) && stat_events[i].at - window <= possible_by) high++;
+      if (match && !unsure && stat_events[i].at + window <= certain_by) low++;
+    end
   endfunction
 
   function void add_stream(bit [47:0] da, int vid, int handle);
@@ -586,6 +632,12 @@ class alk_psfp_model;
     r.forwarded = (r.reason == 0);
 
     // statistics record
+    begin
+      alk_stat_event x = new();
+      x.at = join_at;
+      x.result = r;
+      stat_events.push_back(x);
+    end
     stream_count[h][0]++;
     if (r.pass) stream_count[h][1]++;
     else stream_count[h][2]++;

@@ -36,6 +36,11 @@ class alk_mac_rx;
   bit mid_frame;
   int cut_frames;
 
+  // resets of either domain after which a beat was offered in the very first cycle
+  int first_offers;
+  int reset_ends;
+  bit reset_sampled;
+
   // A beat accepted at an edge belongs to the cycle that began at the edge before, and its
   // time stamp is the time of that earlier edge.
   realtime last_edge;
@@ -89,6 +94,13 @@ class alk_mac_rx;
       @(posedge vif.clk);
       last_edge = $realtime;
 
+      // first edge at which neither reset is sampled
+      if (reset_sampled && !vif.rst && !vif.core_rst) begin
+        reset_ends++;
+        if (vif.rx_tvalid === 1'b1) first_offers++;
+      end
+      reset_sampled = vif.rst || vif.core_rst;
+
       // own reset
       if (reset_request > 0) begin
         if (!in_reset) reset_start = $realtime;
@@ -100,6 +112,10 @@ class alk_mac_rx;
         vif.rst <= 0;
         reset_end = $realtime;
       end
+
+      // a reset leaves nothing owed, so a waiting frame is offered in the first cycle after it
+      if (in_reset) owed = 0;
+      if (in_reset || vif.core_rst) idle = 0;
 
       // partner pause state after its round trip
       pause_line.push_back(vif.pfc_req);

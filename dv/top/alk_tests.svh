@@ -1,4 +1,8 @@
 `include "alk_tests_psfp.svh"
+`include "alk_tests_gates.svh"
+`include "alk_tests_counters.svh"
+`include "alk_tests_steps.svh"
+`include "alk_tests_resets.svh"
 
 class alk_tests;
   alk_env env;
@@ -59,6 +63,18 @@ class alk_tests;
         end else if (alk_sched_tests::known(name)) begin
           alk_sched_tests sched = new(env);
           sched.run(name, frames);
+        end else if (alk_gate_pfc_tests::known(name)) begin
+          alk_gate_pfc_tests gates = new(env);
+          gates.run(name, frames);
+        end else if (alk_counter_tests::known(name)) begin
+          alk_counter_tests counters = new(env);
+          counters.run(name, frames);
+        end else if (alk_step_tests::known(name)) begin
+          alk_step_tests steps = new(env);
+          steps.run(name, frames);
+        end else if (alk_reset_tests::known(name)) begin
+          alk_reset_tests resets = new(env);
+          resets.run(name, frames);
         end else begin
           $error("unknown test %s", name);
           errors++;

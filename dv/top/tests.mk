@@ -328,3 +328,33 @@ top_psfp_irq_learn16_FILES := $(TOP_TB_FILES_16)
 top_psfp_irq_learn16_TOP   := tb_top
 top_psfp_irq_learn16_SEED  := 79
 top_psfp_irq_learn16_ARGS  := +test=psfp_irq_learn +frames=40
+
+TESTS += top_gate_pfc
+top_gate_pfc_FILES := $(TOP_TB_FILES)
+top_gate_pfc_TOP   := tb_top
+top_gate_pfc_SEED  := 81
+top_gate_pfc_ARGS  := +test=gate_pfc
+
+TESTS += top_counter_latency16
+top_counter_latency16_FILES := $(TOP_TB_FILES_16)
+top_counter_latency16_TOP   := tb_top
+top_counter_latency16_SEED  := 83
+top_counter_latency16_ARGS  := +test=counter_latency +frames=100
+
+TESTS += top_sgate_step
+top_sgate_step_FILES := $(TOP_TB_FILES)
+top_sgate_step_TOP   := tb_top
+top_sgate_step_SEED  := 84
+top_sgate_step_ARGS  := +test=sgate_step
+
+TESTS += top_commit_step
+top_commit_step_FILES := $(TOP_TB_FILES)
+top_commit_step_TOP   := tb_top
+top_commit_step_SEED  := 86
+top_commit_step_ARGS  := +test=commit_step
+
+TESTS += top_reset_first
+top_reset_first_FILES := $(TOP_TB_FILES)
+top_reset_first_TOP   := tb_top
+top_reset_first_SEED  := 85
+top_reset_first_ARGS  := +test=reset_first

@@ -1,0 +1,178 @@
+// Gate lists while the MAC inserts control frames for changes of pfc_req.
+class alk_gate_pfc_tests extends alk_sched_tests;
+  // a control frame that appears between a frame's decision and its first beat delays that frame by up
+  // to 11 MAC cycles
+  localparam real ControlDelay = 70.4;
+  localparam real DecisionLead = 12.8;
+
+  function new(alk_env env);
+    super.new(env);
+  endfunction
+
+  static function bit known(string name);
+    return name == "gate_pfc";
+  endfunction
+
+  task run(string name, int frames);
+    case (name)
+      "gate_pfc": gate_pfc(frames > 0 ? frames : 30);
+      default: fail($sformatf("unknown gate test %s", name));
+    endcase
+    env.slot_obs = null;
+    env.errors += errors;
+  endtask
+
+  // true when a change of pfc_req on port p appeared between the decision of a frame first offered at
+  // offered and its first beat at first
+  function bit change_between(int p, real offered, real first);
+    foreach (env.tx[p].controls[i]) begin
+      real t = env.tx[p].controls[i].change_ptp;
+      if (t >= offered - DecisionLead - 0.5 && t <= first + 0.5) return 1;
+    end
+    foreach (env.tx[p].control_wait[i]) begin
+      real t = env.tx[p].control_wait[i].change_ptp;
+      if (t >= offered - DecisionLead - 0.5 && t <= first + 0.5) return 1;
+    end
+    return 0;
+  endfunction
+
+  // One round per gate cycle: a lossless frame into port 1, ending at a point that sweeps the class 7
+  // window, raises pfc_req of port 1 when the input buffer takes it and lowers it once it has left. Each
+  // change makes the MAC of port 1 send a control frame on its line. A class 7 frame waits for every
+  // window of port 1.
+  task pfc_rounds(int rounds, longint change, longint cycle, longint window_offset);
+    for (int k = 0; k < rounds; k++) begin
+      longint cycle_start = change + ((longint'(ptp_now()) - change) / cycle + 2) * cycle;
+      real window = real'(cycle_start + window_offset);
+      alk_frame f = frame_to(1, 2, $urandom_range(512, 64), 3);
+      send_ending_at(1, f, window - 1500.0 + 45.0 * (k % 40));
+    end
+  endtask
+
+  // Port 1 runs a gate list with a 400 ns class 7 window in every 3 us while inputs 2 and 3 load it with
+  // best-effort frames of every length and input 0 sends one class 7 frame for each window. Lossless
+  // frames into port 1 make its pfc_req change around the windows, first in PFC mode (class 3) and then
+  // in PAUSE mode. Every frame on port 1 must start with its gate open and end before its close, and
+  // every class 7 frame must start within 6.4 ns of its window's opening, except by the delay of a
+  // control frame whose change appeared between the frame's decision and its first beat. The MAC's
+  // control frames must carry class 3 alone in PFC mode and all eight classes in PAUSE mode.
+  task gate_pfc(int rounds);
+    alk_list_config cfgs[int];
+    alk_tsel_options opt = new();
+    bit refused;
+    longint now;
+    longint change;
+    real check_start;
+    int lost;
+    int excused = 0;
+    int near_open = 0;
+    int phase_controls[2];
+    localparam longint Cycle = 3000;
+    localparam longint WindowOffset = 1000;
+
+    env.axil.write_ok(ALK_REG_LOSSLESS_MASK, 32'h08);
+    env.model.lossless_mask = 8'h08;
+    env.axil.write_ok(ALK_REG_CLASS_CELL_PFC + 3 * ALK_REG_CLASS_STRIDE, {5'd0, 11'd0, 5'd0, 11'd1});
+    env.teach(1);
+    write_tsel(1, opt);
+    reserve_class_space(7, 64);
+    cfgs[3] = gate_pattern(future_base(40000), Cycle, WindowOffset, 400);
+    commit(cfgs, refused, now);
+    if (refused) fail("gate list commit refused");
+    change = model.gcl[1].configs[model.gcl[1].configs.size()-1].change_time;
+    wait_change(cfgs);
+
+    // best-effort load of every length from inputs 2 and 3, classes 0 to 2
+    foreach (be_dest[p]) be_dest[p].delete();
+    for (int p = 2; p < num_ports; p++) begin
+      be_dest[p].push_back(1);
+      be_on[p] = 1;
+      env.rx[p].idle_min = 40;
+      env.rx[p].idle_max = 160;
+    end
+    be_pcp_low = 0;
+    be_pcp_high = 2;
+    be_len_low = 64;
+    be_len_high = 1518;
+    start_feeders();
+    check_start = ptp_now();
+    fork
+      class7_per_window(0, 1, 1.0e15);
+    join_none
+
+    pfc_rounds(rounds, change, Cycle, WindowOffset);
+    env.core_cycles(4000);
+    phase_controls[0] = env.tx[1].controls.size();
+
+    // PAUSE mode on the total occupancy, with the class 0 levels
+    env.axil.write_ok(ALK_REG_CLASS_CELL_PFC, {5'd0, 11'd0, 5'd0, 11'd1});
+    env.axil.write_ok(ALK_REG_CTRL, 32'h3);
+    env.core_cycles(2000);
+    begin
+      int from = env.tx[1].controls.size();
+      pfc_rounds(rounds, change, Cycle, WindowOffset);
+      env.core_cycles(4000);
+      phase_controls[1] = env.tx[1].controls.size() - from;
+      for (int i = from; i < env.tx[1].controls.size(); i++)
+        if (env.tx[1].controls[i].value != 8'h00 && env.tx[1].controls[i].value != 8'hFF)
+          fail($sformatf("PAUSE mode: control frame with pfc_req %02h at %.1f", env.tx[1].controls[i].value,
+                         env.tx[1].controls[i].change_ptp));
+    end
+    for (int i = 0; i < phase_controls[0]; i++)
+      if (env.tx[1].controls[i].value != 8'h00 && env.tx[1].controls[i].value != 8'h08)
+        fail($sformatf("PFC mode: control frame with pfc_req %02h at %.1f", env.tx[1].controls[i].value,
+                       env.tx[1].controls[i].change_ptp));
+    class7_stop = 1;
+    env.core_cycles(4000);
+    stop_feeders();
+    env.drain();
+    env.axil.write_ok(ALK_REG_CTRL, 32'h1);
+
+    // frames that a control frame may delay: a change between their decision and their first beat
+    foreach (env.tx[1].frames[i]) begin
+      alk_capture c = env.tx[1].frames[i];
+      if (c.first_ptp >= check_start && change_between(1, c.offered_ptp, c.first_ptp)) begin
+        int unsigned id = alk_frame::tag_of(c.data);
+        gate_check.close_extra[id] = ControlDelay;
+        if (sched_open.exists(id)) begin
+          sched_latest[id] = sched_open[id] + 6.4 + ControlDelay;
+          excused++;
+        end
+      end
+    end
+
+    // control frames sent in the last microsecond before a class 7 opening
+    foreach (env.tx[1].controls[i]) begin
+      real t = env.tx[1].controls[i].start_ptp;
+      longint open_at;
+      longint close_at;
+      model.gcl[1].open_interval(7, longint'(t), open_at, close_at);
+      if (real'(open_at) - t < 1000.0 && real'(open_at) > t) near_open++;
+    end
+
+    finish_gate_checks(check_start);
+    check_starts(lost);
+
+    // the control frames near each late class 7 frame, for the report
+    foreach (env.tx[1].frames[i]) begin
+      alk_capture c = env.tx[1].frames[i];
+      int unsigned id = alk_frame::tag_of(c.data);
+      if (!sched_open.exists(id) || c.first_ptp - sched_open[id] <= 6.4) continue;
+      foreach (env.tx[1].controls[k])
+        if (env.tx[1].controls[k].start_ptp > c.first_ptp - 200.0 && env.tx[1].controls[k].start_ptp < c.first_ptp)
+          $display("  class 7 frame %0d (offered at %.1f, first beat at %.1f): control frame %02h, change at %.1f, start at %.1f",
+                   id, c.offered_ptp, c.first_ptp, env.tx[1].controls[k].value, env.tx[1].controls[k].change_ptp,
+                   env.tx[1].controls[k].start_ptp);
+    end
+    $display("gate and PFC: %0d control frames in PFC mode and %0d in PAUSE mode, %0d started within 1 us before an opening",
+             phase_controls[0], phase_controls[1], near_open);
+    $display("gate and PFC: %0d class 7 frames, worst start error %.2f ns, %0d late, %0d lost, %0d delayed by a change",
+             sched_open.size(), worst_start, sched_late, lost, excused);
+    $display("gate and PFC: %0d gaps of three idle cycles ahead of a waiting frame on port 1", env.tx[1].worst_gaps);
+    if (sched_late != 0 || lost != 0) fail("class 7 frames late or lost");
+    if (phase_controls[0] < rounds || phase_controls[1] < rounds)
+      fail("too few changes of pfc_req on port 1");
+    if (near_open == 0) fail("no control frame came just before a window");
+    if (env.tx[1].worst_gaps == 0) fail("the MAC's longest gap never delayed a waiting frame");
+  endtask
+endclass
