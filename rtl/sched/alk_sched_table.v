@@ -2,7 +2,8 @@
 `include "alk_sched.vh"
 
 module alk_sched_table #(
-    parameter NUM_PORTS = 16
+    parameter NUM_PORTS = 16,
+    parameter WINDOWS   = `ALK_RSV_WINDOWS
 ) (
     input  wire                                                   clk,
     input  wire                                                   rst,
@@ -32,7 +33,7 @@ module alk_sched_table #(
   localparam LSB = `ALK_RSV_PAIR_LSB;
   localparam EW = LSB + N * RW;
   localparam IW = `ALK_SCHED_INDEX_W;
-  localparam DEPTH = `ALK_RSV_WINDOWS;
+  localparam DEPTH = WINDOWS;
   localparam MAX_OUT = `ALK_MAX_PORTS;
   localparam LAST = DEPTH - 1;
   localparam [IW-1:0] LAST_INDEX = LAST[IW-1:0];

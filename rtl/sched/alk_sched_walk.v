@@ -2,7 +2,8 @@
 `include "alk_sched.vh"
 
 module alk_sched_walk #(
-    parameter NUM_PORTS = 16
+    parameter NUM_PORTS   = 16,
+    parameter FIFO_ADDR_W = `ALK_SCHED_FIFO_ADDR_W
 ) (
     input  wire                                                   clk,
     input  wire                                                   rst,
@@ -237,12 +238,12 @@ module alk_sched_walk #(
   wire [REC_W-1:0] head;
   wire head_valid;
   wire pop;
-  wire [`ALK_SCHED_FIFO_ADDR_W:0] fill;
+  wire [FIFO_ADDR_W:0] fill;
   wire unused_fill = &{1'b0, fill};
 
   alk_fifo #(
       .WIDTH (REC_W),
-      .ADDR_W(`ALK_SCHED_FIFO_ADDR_W)
+      .ADDR_W(FIFO_ADDR_W)
   ) u_records (
       .clk     (clk),
       .rst     (rst),
