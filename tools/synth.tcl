@@ -68,8 +68,14 @@ set_reset_inputs [env_list SYN_RESETS]
 set_design_rules -same_polarity
 read_sdc $::env(SYN_SDC)
 
+# inner stages guide the equivalence check of the layout
+set stage_options {}
+if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
+  lappend stage_options -stages $::env(SYN_STAGES)
+}
+
 set start [clock seconds]
-synthesize
+synthesize {*}$stage_options
 set elapsed [expr {[clock seconds] - $start}]
 write_netlist $out/netlist.v
 
