@@ -2,6 +2,8 @@ include tools/tools.mk
 include syn/config.mk
 include tools/synth.mk
 include syn/units.mk
+include tools/pnr.mk
+include syn/pnr.mk
 .DEFAULT_GOAL := all
 
 BUILD      := build
@@ -99,4 +101,63 @@ synth:
 	@rm -f $(BUILD)/checks/failed
 	@$(MAKE) --no-print-directory -k $(SYN_CHECKS)
 	@python3 syn/report.py $(foreach n,$(SYN_BUILDS),$(BUILD)/synth/$(n)) || echo synth/report >> $(BUILD)/checks/failed
+	$(end_checks)
+
+# layout of the 4-port build unit by unit: synthesis, the flow to GDS, then the equivalence check of the
+# routed netlist; every step is a check of its own, and the summary reads the reports of all units
+PNR_CHECKS := $(foreach u,$(PNR_UNITS),pnr-unit/$(u))
+
+pnr-synth/%: SYN_TOP = $*
+pnr-synth/%: SYN_SDC = $(PNR_SDC)
+pnr-synth/%: SYN_FILELISTS = rtl/lib/asap7_boxes.f rtl/lib/lib.f $(SYN_UNIT_LIST_$*)
+pnr-synth/%: SYN_NO_PORTS = $(filter $*,$(PNR_SINGLE))
+pnr-synth/%: SYN_RESETS = $(PNR_RESETS_$*)
+pnr-synth/%: SYN_MAC_PORTS = $(PNR_MAC_PORTS_$*)
+pnr-synth/%: SYN_STAGES = $(BUILD)/pnr/$*/synth/stages
+pnr-synth/%: SYN_THREADS = $(PNR_CORES)
+
+pnr-synth/%:
+	@rm -rf $(BUILD)/pnr/$*
+	@mkdir -p $(BUILD)/pnr/$*/synth
+	$(call run_check,$@,($(call SYN_RUN,$(BUILD)/pnr/$*/synth,$(PNR_PORTS))))
+
+pnr-layout/%:
+	$(call run_check,$@,$(call PNR_FLOW,$(BUILD)/pnr/$*/flow,$*,$(BUILD)/pnr/$*/synth/netlist.v,$(PNR_MAC_PORTS_$*)))
+
+PNR_RESULTS = $(BUILD)/pnr/$(1)/flow/results/asap7/$(1)/base
+
+pnr-eq/%:
+	@rm -rf $(BUILD)/pnr/$*/eq
+	@mkdir -p $(BUILD)/pnr/$*/eq/in
+	@cp -r $(BUILD)/pnr/$*/synth/stages $(BUILD)/pnr/$*/eq/in/stages
+	@cp $(call PNR_RESULTS,$*)/6_final.v $(BUILD)/pnr/$*/eq/in/routed.v
+	$(call run_check,$@/ref,$(call EQ_REF,$(BUILD)/pnr/$*/eq/in/ref.v,$*,$(if $(filter $*,$(PNR_SINGLE)),,NUM_PORTS=$(PNR_PORTS)),rtl/lib/asap7_boxes.f rtl/lib/lib.f $(SYN_UNIT_LIST_$*)))
+	$(call EQ_JOB,$(BUILD)/pnr/$*/eq,$*,$(PNR_CLOCKS_$*))
+	$(call run_check,$@,$(call EQ_RUN,$(BUILD)/pnr/$*/eq))
+
+# the steps of one unit run in turn; each can also be run alone on the results of the one before
+pnr-unit/%:
+	@$(MAKE) --no-print-directory pnr-synth/$*
+	@$(MAKE) --no-print-directory pnr-layout/$*
+	@$(MAKE) --no-print-directory pnr-eq/$*
+
+.PHONY: pnr gate-sim
+pnr:
+	@rm -f $(BUILD)/checks/failed
+	@$(MAKE) --no-print-directory -k $(PNR_CHECKS)
+	@python3 syn/layout_report.py $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u)) || echo pnr/report >> $(BUILD)/checks/failed
+	$(end_checks)
+
+# the synthesized 4-port netlist under a top-level test, from unknown flops, with the kit's cell models
+GATE_NETLIST ?= $(BUILD)/synth/$(PNR_PORTS)/netlist.v
+GATE_CELLS   := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+                $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GATE_TEST    := unicast
+GATE_SEED    := 11
+
+gate-sim:
+	@rm -f $(BUILD)/checks/failed
+	@$(if $(GATE_KEEP_NETLIST),true,$(MAKE) --no-print-directory synth/ports-$(PNR_PORTS))
+	$(call run_check,gate-sim/top_$(GATE_TEST),$(call GATE_SIM,dv/gate/tb_gate.f,tb_gate,$(GATE_SEED),+test=$(GATE_TEST) $(GATE_NETLIST) $(GATE_CELLS)))
+	$(call run_check,gate-sim/passed,grep -q "^TEST PASSED" $(BUILD)/checks/gate-sim/top_$(GATE_TEST).log)
 	$(end_checks)

@@ -1,0 +1,126 @@
+#!/usr/bin/env python3
+"""Summarize the flow's reports of one or more layouts; fail on a missing report or an unread line."""
+
+import re
+import sys
+from pathlib import Path
+
+SIGNOFF_LINES = {
+    "design": re.compile(r"^design (\S+)$"),
+    "cells": re.compile(r"^cells (\d+)$"),
+    "area": re.compile(r"^area ([0-9.]+)$"),
+    "macro": re.compile(r"^macro (\S+) (\d+)$"),
+    "unrouted": re.compile(r"^unrouted (\d+)$"),
+    "timing": re.compile(r"^timing (\S+) (\S+) setup (none|-?[0-9.]+) hold (none|-?[0-9.]+)$"),
+}
+ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\.")
+VIOLATION = re.compile(r"^\s*violation type:")
+STEP_LOGS = ("2_1_floorplan.log", "3_3_place_gp.log", "4_1_cts.log", "5_2_route.log", "6_report.log")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_signoff(path):
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    result = {"macros": {}, "timing": []}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        for key, pattern in SIGNOFF_LINES.items():
+            match = pattern.match(line)
+            if match:
+                break
+        else:
+            raise ReportError(f"{path}:{number}: unread line: {line}")
+        if key == "design":
+            result["design"] = match.group(1)
+        elif key == "macro":
+            result["macros"][match.group(1)] = int(match.group(2))
+        elif key == "timing":
+            slacks = [None if text == "none" else float(text) for text in match.group(3, 4)]
+            result["timing"].append((match.group(1), match.group(2), *slacks))
+        elif key == "area":
+            result["area"] = float(match.group(1))
+        else:
+            result[key] = int(match.group(1))
+    for key in ("design", "cells", "area", "unrouted"):
+        if key not in result:
+            raise ReportError(f"{path}: no {key} line")
+    corners = {corner for corner, _, _, _ in result["timing"]}
+    if corners != {"WC", "BC"}:
+        raise ReportError(f"{path}: corners {sorted(corners)}, not WC and BC")
+    return result
+
+
+def count_violations(path):
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    return sum(1 for line in path.read_text(errors="replace").splitlines() if VIOLATION.match(line))
+
+
+def wall_seconds(log_dir):
+    logs = sorted(log_dir.glob("*.log"))
+    names = {log.name for log in logs}
+    for name in STEP_LOGS:
+        if name not in names:
+            raise ReportError(f"{log_dir / name}: missing")
+    total = 0.0
+    for log in logs:
+        found = False
+        for line in log.read_text(errors="replace").splitlines():
+            if line.startswith("Elapsed time:"):
+                match = ELAPSED.match(line)
+                if not match:
+                    raise ReportError(f"{log}: unread line: {line}")
+                hours, minutes, seconds = match.groups()
+                total += int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
+                found = True
+        if not found and log.name in STEP_LOGS:
+            raise ReportError(f"{log}: no elapsed time")
+    return total
+
+
+def slack_text(value):
+    return "none" if value is None else f"{value:.0f}"
+
+
+def report(folder):
+    folder = Path(folder)
+    top = folder.name
+    base = Path("asap7") / top / "base"
+    flow = folder / "flow"
+    signoff = read_signoff(flow / "reports" / base / "signoff.txt")
+    violations = count_violations(flow / "reports" / base / "5_route_drc.rpt")
+    seconds = wall_seconds(flow / "logs" / base)
+
+    print(f"== {signoff['design']} ({folder})")
+    print(f"cells {signoff['cells']}, area {signoff['area']:.0f} um2, DRC violations {violations}, "
+          f"unrouted nets {signoff['unrouted']}, flow {seconds / 60:.1f} min")
+    for name, count in sorted(signoff["macros"].items()):
+        print(f"macro {name} x {count}")
+    print("corner clock                setup     hold   (worst slack, ps)")
+    failing = violations > 0 or signoff["unrouted"] > 0
+    for corner, clock, setup, hold in signoff["timing"]:
+        print(f"{corner:<6} {clock:<18} {slack_text(setup):>8} {slack_text(hold):>8}")
+        failing |= any(value is not None and value < 0 for value in (setup, hold))
+    print(f"sign-off {'FAIL' if failing else 'PASS'}")
+    return not failing
+
+
+def main():
+    if len(sys.argv) < 2:
+        print("usage: layout_report.py LAYOUT_FOLDER...", file=sys.stderr)
+        return 2
+    passed = True
+    for folder in sys.argv[1:]:
+        try:
+            passed &= report(folder)
+        except ReportError as error:
+            print(f"FAIL {error}")
+            passed = False
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,64 @@
+# run after the final report on the extracted layout; one fact per line, read by syn/layout_report.py
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set out [open $::env(REPORTS_DIR)/signoff.txt w]
+puts $out "design $::env(DESIGN_NAME)"
+
+# cells without fill, taps and end caps
+set cells 0
+set area 0.0
+array set macros {}
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master isEndCap] || [string match "TAPCELL*" [$master getName]]} {
+    continue
+  }
+  incr cells
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  if {[$master isBlock]} {
+    set name [$master getName]
+    if {![info exists macros($name)]} { set macros($name) 0 }
+    incr macros($name)
+  }
+}
+puts $out "cells $cells"
+puts $out [format "area %.1f" $area]
+foreach name [lsort [array names macros]] {
+  puts $out "macro $name $macros($name)"
+}
+
+# signal nets with more than one pin and no wire
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ne "SIGNAL"} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $out "unrouted $unrouted"
+
+# worst slack per corner and clock, setup and hold; a clock without a timed path says none
+foreach corner [sta::corners] {
+  set corner_name [$corner name]
+  foreach clock [all_clocks] {
+    set clock_name [get_name $clock]
+    set line "timing $corner_name $clock_name"
+    foreach {check delay} {setup max hold min} {
+      set paths [find_timing_paths -path_group $clock_name -path_delay $delay -corner $corner_name \
+                   -group_path_count 1 -sort_by_slack]
+      if {[llength $paths] == 0} {
+        append line " $check none"
+      } else {
+        append line [format " %s %.1f" $check [get_property [lindex $paths 0] slack]]
+      }
+    }
+    puts $out $line
+  }
+}
+close $out

@@ -1,0 +1,48 @@
+# layout of the 4-port build unit by unit, smallest first; each unit is synthesized as its own top
+
+PNR_PORTS  := 4
+PNR_UNITS  ?= alk_xbar alk_port_tx alk_port_rx alk_obuf alk_ibuf alk_tsel alk_fdb alk_sched alk_csr \
+              alk_time alk_psfp
+PNR_SDC    := syn/alk_unit.sdc
+PNR_CONFIG := syn/layout.mk
+PNR_CORES  ?= 3
+
+SYN_UNIT_LIST_alk_port_rx := rtl/port_rx/port_rx.f
+SYN_UNIT_LIST_alk_fdb     := rtl/fdb/fdb.f
+SYN_UNIT_LIST_alk_ibuf    := rtl/ibuf/ibuf.f
+SYN_UNIT_LIST_alk_xbar    := rtl/xbar/xbar.f
+SYN_UNIT_LIST_alk_obuf    := rtl/obuf/obuf.f
+
+# units built once per port have no NUM_PORTS
+PNR_SINGLE := alk_tsel alk_port_tx alk_port_rx
+
+PNR_RESETS_alk_xbar    := rst
+PNR_RESETS_alk_fdb     := rst
+PNR_RESETS_alk_sched   := rst
+PNR_RESETS_alk_obuf    := rst port_rst
+PNR_RESETS_alk_ibuf    := rst port_rst_mac
+PNR_RESETS_alk_port_rx := rst_core port_rst_core port_rst_mac
+PNR_RESETS_alk_psfp    := rst
+PNR_RESETS_alk_tsel    := rst_core port_rst_core port_rst_mac
+PNR_RESETS_alk_port_tx := port_rst_core port_rst_mac
+PNR_RESETS_alk_time    := rst_core port_rst_core port_rst_mac
+PNR_RESETS_alk_csr     := rst_core port_rst_core port_rst_mac
+
+# ports of the single MAC domain of a unit, timed against mac_clk; the MAC reset belongs to it as well
+PNR_MAC_PORTS_alk_port_rx := port_rst_mac mac_time* mac_time_valid mac_sched_ns* mac_epoch* s_rx_*
+PNR_MAC_PORTS_alk_ibuf    := port_rst_mac pfc_req*
+PNR_MAC_PORTS_alk_tsel    := port_rst_mac $(SYN_UNIT_MAC_PORTS_alk_tsel)
+PNR_MAC_PORTS_alk_port_tx := port_rst_mac $(SYN_UNIT_MAC_PORTS_alk_port_tx)
+
+# clock inputs of each unit, for the equivalence check
+PNR_CLOCKS_alk_xbar    := clk
+PNR_CLOCKS_alk_fdb     := clk
+PNR_CLOCKS_alk_sched   := clk
+PNR_CLOCKS_alk_obuf    := clk
+PNR_CLOCKS_alk_psfp    := clk
+PNR_CLOCKS_alk_ibuf    := clk mac_clk
+PNR_CLOCKS_alk_port_rx := clk_core mac_clk
+PNR_CLOCKS_alk_tsel    := clk_core mac_clk
+PNR_CLOCKS_alk_port_tx := clk_core mac_clk
+PNR_CLOCKS_alk_time    := clk_core $(foreach p,0 1 2 3,mac_clk[$(p)])
+PNR_CLOCKS_alk_csr     := clk_core $(foreach p,0 1 2 3,mac_clk[$(p)])
