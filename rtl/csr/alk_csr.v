@@ -146,7 +146,6 @@ module alk_csr #(
   wire [                     15:0] wr_addr;
   wire [                     31:0] wr_data;
   wire [                     31:0] wr_mask;
-  wire [                     31:0] wr_value;
   wire [                     31:0] wr_set;
   wire                             wr_port;
   wire                             wr_class;
@@ -161,6 +160,7 @@ module alk_csr #(
   wire [                 8*32-1:0] tbl_image;
   wire [              16*8*32-1:0] port_image;
   wire [                40*32-1:0] class_image;
+  wire [  `ALK_CSR_IMG_CNT*32-1:0] wr_image;
 
   // counters
   wire [                     31:0] cnt_sel;
@@ -206,6 +206,15 @@ module alk_csr #(
   assign image[`ALK_CSR_IMG_TBL*32+:8*32] = tbl_image;
   assign image[`ALK_CSR_IMG_CNT*32+:4*32] = {{31'd0, cnt_clearing}, cnt_hi, 32'd0, cnt_sel};
 
+  // a partial write keeps the unstrobed bytes of each word from that word alone, so that the
+  // write address selects no word of the image in front of the registers
+  generate
+    genvar g;
+    for (g = 0; g < `ALK_CSR_IMG_CNT; g = g + 1) begin : g_wr_image
+      assign wr_image[g*32+:32] = (image[g*32+:32] & ~wr_mask) | wr_set;
+    end
+  endgenerate
+
   alk_csr_axil #(
       .NUM_PORTS(N)
   ) u_axil (
@@ -238,7 +247,6 @@ module alk_csr #(
       .wr_addr       (wr_addr),
       .wr_data       (wr_data),
       .wr_mask       (wr_mask),
-      .wr_value      (wr_value),
       .wr_set        (wr_set),
       .wr_port       (wr_port),
       .wr_class      (wr_class),
@@ -268,7 +276,8 @@ module alk_csr #(
       .wr_en             (wr_en),
       .wr_addr           (wr_addr),
       .wr_low_byte       (wr_mask[0]),
-      .wr_value          (wr_value),
+      .wr_image          (wr_image[`ALK_CSR_IMG_GLOBAL*32+:32*32]),
+      .wr_tbl_image      (wr_image[`ALK_CSR_IMG_TBL*32+:8*32]),
       .wr_set            (wr_set),
       .tbl_start         (tbl_start),
       .tbl_index         (tbl_index),
@@ -312,8 +321,8 @@ module alk_csr #(
       .rst            (rst_core),
       .wr_en          (wr_en),
       .wr_addr        (wr_addr),
-      .wr_value       (wr_value),
       .wr_set         (wr_set),
+      .wr_image       (wr_image[`ALK_CSR_IMG_GLOBAL*32+:32*32]),
       .rd_addr        (rd_addr),
       .rd_sample      (rd_sample),
       .time_now       (time_now),
@@ -414,8 +423,8 @@ module alk_csr #(
       .clk             (clk_core),
       .rst             (rst_core),
       .start           (tbl_start),
-      .start_table     (wr_value[`ALK_TBL_ID_W-1:0]),
-      .start_op        (wr_value[`ALK_TBL_ID_W+:`ALK_TBL_OP_W]),
+      .start_table     (wr_set[`ALK_TBL_ID_W-1:0]),
+      .start_op        (wr_set[`ALK_TBL_ID_W+:`ALK_TBL_OP_W]),
       .start_index     (tbl_index),
       .start_data      (tbl_data),
       .busy            (tbl_busy),
@@ -460,7 +469,8 @@ module alk_csr #(
       .wr_class       (wr_class),
       .wr_obuf_min    (wr_obuf_min),
       .wr_word        (wr_addr[8:2]),
-      .wr_value       (wr_value),
+      .wr_port_image  (wr_image[`ALK_CSR_IMG_PORT*32+:16*8*32]),
+      .wr_class_image (wr_image[`ALK_CSR_IMG_CLASS*32+:40*32]),
       .port_image     (port_image),
       .class_image    (class_image),
       .mac_cfg        (mac_cfg),

@@ -38,7 +38,6 @@ module alk_csr_axil #(
     output wire [                     15:0] wr_addr,
     output wire [                     31:0] wr_data,
     output wire [                     31:0] wr_mask,
-    output wire [                     31:0] wr_value,
     output wire [                     31:0] wr_set,
     output wire                             wr_port,
     output wire                             wr_class,
@@ -102,7 +101,6 @@ module alk_csr_axil #(
   wire        write_exec;
   wire        wr_hit;
   wire [31:0] byte_mask;
-  wire [31:0] wr_old;
 
   // read channel
   reg  [ 2:0] rd_state_reg;
@@ -266,13 +264,10 @@ module alk_csr_axil #(
     end
   end
 
-  // a write merges its strobed bytes into the register's current value
-  assign wr_old = image[word_index(aw_addr_reg)*32+:32];
   assign wr_en = write_exec;
   assign wr_addr = aw_addr_reg;
   assign wr_data = w_data_reg;
   assign wr_mask = byte_mask;
-  assign wr_value = (wr_old & ~byte_mask) | (w_data_reg & byte_mask);
   assign wr_set = w_data_reg & byte_mask;
   assign wr_port = write_exec && in_ports(aw_addr_reg);
   assign wr_class = write_exec && in_classes(aw_addr_reg);
@@ -283,7 +278,7 @@ module alk_csr_axil #(
     if (rst) begin
       cnt_sel_reg <= 32'd0;
     end else if (write_exec && aw_addr_reg == `ALK_CSR_CNT_SEL) begin
-      cnt_sel_reg <= wr_value & `ALK_CSR_CNT_SEL_MASK;
+      cnt_sel_reg <= ((cnt_sel_reg & ~byte_mask) | wr_set) & `ALK_CSR_CNT_SEL_MASK;
     end
   end
 

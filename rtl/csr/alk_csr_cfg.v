@@ -14,8 +14,9 @@ module alk_csr_cfg #(
     input  wire                                               wr_obuf_min,
     input  wire [                                        6:0] wr_word,
     /* verilator lint_off UNUSEDSIGNAL */
-    // no port or class field reaches the top nibble
-    input  wire [                                       31:0] wr_value,
+    // words as the write leaves them, read at the register fields only
+    input  wire [                                16*8*32-1:0] wr_port_image,
+    input  wire [                                  40*32-1:0] wr_class_image,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [                                16*8*32-1:0] port_image,
     output wire [                                  40*32-1:0] class_image,
@@ -104,17 +105,19 @@ module alk_csr_cfg #(
             wr_word[2:0], 2'b00
           })
             `ALK_CSR_PORT_VLAN: begin
-              vid_reg[p*12+:12] <= wr_value[11:0];
-              pcp_reg[p*3+:3]   <= wr_value[14:12];
+              vid_reg[p*12+:12] <= wr_port_image[(p*8+0)*32+:12];
+              pcp_reg[p*3+:3]   <= wr_port_image[(p*8+0)*32+12+:3];
             end
-            `ALK_CSR_PORT_MAX_LEN:
-            max_len_reg[p*`ALK_LEN_W+:`ALK_LEN_W] <= wr_value[`ALK_LEN_W-1:0];
+            `ALK_CSR_PORT_MAX_LEN: begin
+              max_len_reg[p*`ALK_LEN_W+:`ALK_LEN_W] <= wr_port_image[(p*8+1)*32+:`ALK_LEN_W];
+            end
             `ALK_CSR_PORT_PCP_MAP: begin
-              pcp_map_reg[p*NC*`ALK_CLASS_W+:NC*`ALK_CLASS_W] <= wr_value[NC*`ALK_CLASS_W-1:0];
+              pcp_map_reg[p*NC*`ALK_CLASS_W+:NC*`ALK_CLASS_W] <=
+                  wr_port_image[(p*8+2)*32+:NC*`ALK_CLASS_W];
             end
             `ALK_CSR_PORT_MAC_CFG: begin
-              mac_cfg_reg[p*MACCFG_USED+:MACCFG_USED] <= wr_value[MACCFG_USED-1:0];
-              mac_pending_reg[p]                      <= 1'b1;
+              mac_cfg_reg[p*MACCFG_USED+:MACCFG_USED] <= wr_port_image[(p*8+3)*32+:MACCFG_USED];
+              mac_pending_reg[p] <= 1'b1;
             end
             default: begin
             end
@@ -145,25 +148,25 @@ module alk_csr_cfg #(
             wr_word[1:0], 2'b00
           })
             `ALK_CSR_CLASS_CELLS: begin
-              cell_min_reg[c*11+:11] <= wr_value[10:0];
-              cell_max_reg[c*11+:11] <= wr_value[26:16];
+              cell_min_reg[c*11+:11] <= wr_class_image[(c*4+0)*32+:11];
+              cell_max_reg[c*11+:11] <= wr_class_image[(c*4+0)*32+16+:11];
             end
             `ALK_CSR_CLASS_CELL_PFC: begin
-              cell_xoff_reg[c*11+:11] <= wr_value[10:0];
-              cell_xon_reg[c*11+:11]  <= wr_value[26:16];
+              cell_xoff_reg[c*11+:11] <= wr_class_image[(c*4+1)*32+:11];
+              cell_xon_reg[c*11+:11]  <= wr_class_image[(c*4+1)*32+16+:11];
             end
             `ALK_CSR_CLASS_DESCS: begin
-              desc_min_reg[c*12+:12] <= wr_value[11:0];
-              desc_max_reg[c*12+:12] <= wr_value[27:16];
+              desc_min_reg[c*12+:12] <= wr_class_image[(c*4+2)*32+:12];
+              desc_max_reg[c*12+:12] <= wr_class_image[(c*4+2)*32+16+:12];
             end
             default: begin
-              desc_xoff_reg[c*12+:12] <= wr_value[11:0];
-              desc_xon_reg[c*12+:12]  <= wr_value[27:16];
+              desc_xoff_reg[c*12+:12] <= wr_class_image[(c*4+3)*32+:12];
+              desc_xon_reg[c*12+:12]  <= wr_class_image[(c*4+3)*32+16+:12];
             end
           endcase
         end
         if (wr_obuf_min && wr_word[2:0] == c[2:0]) begin
-          obuf_min_reg[c*10+:10] <= wr_value[9:0];
+          obuf_min_reg[c*10+:10] <= wr_class_image[(32+c)*32+:10];
         end
       end
     end

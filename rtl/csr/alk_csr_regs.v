@@ -9,7 +9,11 @@ module alk_csr_regs #(
     input  wire                        wr_en,
     input  wire [                15:0] wr_addr,
     input  wire                        wr_low_byte,
-    input  wire [                31:0] wr_value,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // words as the write leaves them, read at the register fields only
+    input  wire [           32*32-1:0] wr_image,
+    input  wire [            8*32-1:0] wr_tbl_image,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                31:0] wr_set,
     output wire                        tbl_start,
     output reg  [`ALK_TBL_INDEX_W-1:0] tbl_index,
@@ -135,33 +139,37 @@ module alk_csr_regs #(
       if (wr_en) begin
         case (wr_addr)
           `ALK_CSR_CTRL: begin
-            age_enable_reg <= wr_value[0];
-            pause_mode_reg <= wr_value[1];
+            age_enable_reg <= wr_image[(`ALK_CSR_CTRL>>2)*32];
+            pause_mode_reg <= wr_image[(`ALK_CSR_CTRL>>2)*32+1];
           end
-          `ALK_CSR_SCRATCH: scratch_reg <= wr_value;
-          `ALK_CSR_AGE_PERIOD: age_period_reg <= wr_value;
-          `ALK_CSR_MGMT_MASK: mgmt_mask_reg <= wr_value[`ALK_MAX_PORTS-1:0];
-          `ALK_CSR_LOSSLESS_MASK: lossless_mask_reg <= wr_value[NC-1:0];
+          `ALK_CSR_SCRATCH: scratch_reg <= wr_image[(`ALK_CSR_SCRATCH>>2)*32+:32];
+          `ALK_CSR_AGE_PERIOD: age_period_reg <= wr_image[(`ALK_CSR_AGE_PERIOD>>2)*32+:32];
+          `ALK_CSR_MGMT_MASK: begin
+            mgmt_mask_reg <= wr_image[(`ALK_CSR_MGMT_MASK>>2)*32+:`ALK_MAX_PORTS];
+          end
+          `ALK_CSR_LOSSLESS_MASK: begin
+            lossless_mask_reg <= wr_image[(`ALK_CSR_LOSSLESS_MASK>>2)*32+:NC];
+          end
           `ALK_CSR_IBUF_SHARED: begin
-            de_limit_reg  <= wr_value[10:0];
-            voq_alpha_reg <= wr_value[19:16];
+            de_limit_reg  <= wr_image[(`ALK_CSR_IBUF_SHARED>>2)*32+:11];
+            voq_alpha_reg <= wr_image[(`ALK_CSR_IBUF_SHARED>>2)*32+16+:4];
           end
-          `ALK_CSR_IRQ_ENABLE: irq_enable_reg <= wr_value[IRQ_W-1:0];
+          `ALK_CSR_IRQ_ENABLE: irq_enable_reg <= wr_image[(`ALK_CSR_IRQ_ENABLE>>2)*32+:IRQ_W];
           `ALK_CSR_COUNTER_CTRL: counter_clear <= wr_set[0];
-          `ALK_CSR_TBL_DATA0: tbl_data[31:0] <= wr_value;
-          `ALK_CSR_TBL_DATA1: tbl_data[63:32] <= wr_value;
-          `ALK_CSR_TBL_DATA2: tbl_data[95:64] <= wr_value;
-          `ALK_CSR_TBL_DATA3: tbl_data[127:96] <= wr_value;
-          `ALK_CSR_TBL_INDEX: tbl_index <= wr_value[`ALK_TBL_INDEX_W-1:0];
+          `ALK_CSR_TBL_DATA0: tbl_data[31:0] <= wr_tbl_image[0*32+:32];
+          `ALK_CSR_TBL_DATA1: tbl_data[63:32] <= wr_tbl_image[1*32+:32];
+          `ALK_CSR_TBL_DATA2: tbl_data[95:64] <= wr_tbl_image[2*32+:32];
+          `ALK_CSR_TBL_DATA3: tbl_data[127:96] <= wr_tbl_image[3*32+:32];
+          `ALK_CSR_TBL_INDEX: tbl_index <= wr_tbl_image[4*32+:`ALK_TBL_INDEX_W];
           default: begin
           end
         endcase
       end
 
-      // table command and its completion
+      // table command and its completion, whose low byte is always strobed
       if (tbl_start) begin
-        tbl_table_reg   <= wr_value[`ALK_TBL_ID_W-1:0];
-        tbl_op_reg      <= wr_value[`ALK_TBL_ID_W+:`ALK_TBL_OP_W];
+        tbl_table_reg   <= wr_set[`ALK_TBL_ID_W-1:0];
+        tbl_op_reg      <= wr_set[`ALK_TBL_ID_W+:`ALK_TBL_OP_W];
         tbl_done_reg    <= 1'b0;
         tbl_timeout_reg <= 1'b0;
       end

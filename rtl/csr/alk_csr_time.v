@@ -8,10 +8,11 @@ module alk_csr_time #(
     input  wire                        rst,
     input  wire                        wr_en,
     input  wire [                15:0] wr_addr,
-    input  wire [                31:0] wr_value,
     /* verilator lint_off UNUSEDSIGNAL */
     // the overflow bits and bit 0 of the set pulse only
     input  wire [                31:0] wr_set,
+    // words as the write leaves them, read at the register fields only
+    input  wire [           32*32-1:0] wr_image,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                15:0] rd_addr,
     input  wire                        rd_sample,
@@ -65,14 +66,26 @@ module alk_csr_time #(
 
       if (wr_en) begin
         case (wr_addr)
-          `ALK_CSR_TS_PENDING_EN: ts_pending_en_reg <= wr_value[2*N-1:0];
-          `ALK_CSR_TS_OVERFLOW_EN: ts_overflow_en_reg <= wr_value[2*N-1:0];
-          `ALK_CSR_TIME_INCR_FRAC: incr_reg[31:0] <= wr_value;
-          `ALK_CSR_TIME_INCR_NS: incr_reg[`ALK_INCR_W-1:32] <= wr_value[`ALK_INCR_W-33:0];
-          `ALK_CSR_TIME_SET_FRAC: set_frac_reg <= wr_value;
-          `ALK_CSR_TIME_SET_NS: set_ns_reg <= wr_value;
-          `ALK_CSR_TIME_SET_SEC_LO: set_sec_reg[31:0] <= wr_value;
-          `ALK_CSR_TIME_SET_SEC_HI: set_sec_reg[`ALK_SEC_W-1:32] <= wr_value[`ALK_SEC_W-33:0];
+          `ALK_CSR_TS_PENDING_EN: begin
+            ts_pending_en_reg <= wr_image[(`ALK_CSR_TS_PENDING_EN>>2)*32+:2*N];
+          end
+          `ALK_CSR_TS_OVERFLOW_EN: begin
+            ts_overflow_en_reg <= wr_image[(`ALK_CSR_TS_OVERFLOW_EN>>2)*32+:2*N];
+          end
+          `ALK_CSR_TIME_INCR_FRAC: begin
+            incr_reg[31:0] <= wr_image[(`ALK_CSR_TIME_INCR_FRAC>>2)*32+:32];
+          end
+          `ALK_CSR_TIME_INCR_NS: begin
+            incr_reg[`ALK_INCR_W-1:32] <= wr_image[(`ALK_CSR_TIME_INCR_NS>>2)*32+:`ALK_INCR_W-32];
+          end
+          `ALK_CSR_TIME_SET_FRAC: set_frac_reg <= wr_image[(`ALK_CSR_TIME_SET_FRAC>>2)*32+:32];
+          `ALK_CSR_TIME_SET_NS: set_ns_reg <= wr_image[(`ALK_CSR_TIME_SET_NS>>2)*32+:32];
+          `ALK_CSR_TIME_SET_SEC_LO: begin
+            set_sec_reg[31:0] <= wr_image[(`ALK_CSR_TIME_SET_SEC_LO>>2)*32+:32];
+          end
+          `ALK_CSR_TIME_SET_SEC_HI: begin
+            set_sec_reg[`ALK_SEC_W-1:32] <= wr_image[(`ALK_CSR_TIME_SET_SEC_HI>>2)*32+:`ALK_SEC_W-32];
+          end
           `ALK_CSR_TIME_CTRL: time_set_valid <= wr_set[0];
           default: begin
           end
