@@ -105,6 +105,8 @@ module alk_csr_axil #(
   // read channel
   reg  [ 2:0] rd_state_reg;
   reg  [15:0] ar_addr_reg;
+  reg  [ 7:0] ar_word_reg;
+  reg         ar_mapped_reg;
   reg  [ 1:0] rd_source_reg;
   reg  [31:0] local_rdata_reg;
   reg         rd_hit_reg;
@@ -292,10 +294,8 @@ module alk_csr_axil #(
   assign s_axil_rresp = rresp_reg;
   assign rd_addr = ar_addr_reg;
   assign rd_sample = (rd_state_reg == RD_SAMPLE);
-  assign local_rdata = image[word_index(ar_addr_reg)*32+:32];
-  assign rd_hit = (mapped(
-      ar_addr_reg
-  ) && !(ar_addr_reg == `ALK_CSR_CNT_LO && !sel_valid)) || sched_rd_hit;
+  assign local_rdata = image[ar_word_reg*32+:32];
+  assign rd_hit = (ar_mapped_reg && !(ar_addr_reg == `ALK_CSR_CNT_LO && !sel_valid)) || sched_rd_hit;
 
   // group, index and counter within the index
   assign sel_index = {22'd0, cnt_sel_reg[`ALK_CSR_CNT_SEL_INDEX]};
@@ -350,6 +350,13 @@ module alk_csr_axil #(
     end
   end
 
+  // the sampled word takes no reset, which keeps the core reset off the enable of its 32 bits
+  always @(posedge clk) begin
+    if (rd_sample) begin
+      local_rdata_reg <= sched_rd_hit ? sched_rdata : local_rdata;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       rd_state_reg  <= RD_IDLE;
@@ -369,14 +376,16 @@ module alk_csr_axil #(
       case (rd_state_reg)
         RD_IDLE: begin
           if (s_axil_arvalid && s_axil_arready) begin
-            ar_addr_reg  <= {s_axil_araddr[15:2], 2'b00};
-            rd_state_reg <= RD_SAMPLE;
+            // the address is decoded as it is taken, so the sampling cycle only selects the word
+            ar_addr_reg   <= {s_axil_araddr[15:2], 2'b00};
+            ar_word_reg   <= word_index({s_axil_araddr[15:2], 2'b00});
+            ar_mapped_reg <= mapped({s_axil_araddr[15:2], 2'b00});
+            rd_state_reg  <= RD_SAMPLE;
           end
         end
 
         RD_SAMPLE: begin
-          local_rdata_reg <= sched_rd_hit ? sched_rdata : local_rdata;
-          rd_hit_reg      <= rd_hit;
+          rd_hit_reg <= rd_hit;
           if (ts_hit) begin
             ts_rd_req     <= 1'b1;
             ts_rd_port    <= ar_addr_reg[6:3];

@@ -95,6 +95,7 @@ module alk_csr_sched #(
   reg     [   S*LW-1:0] adm_len_reg;
   reg     [   S*AW-1:0] adm_ctrl_reg;
   reg     [N*TW*32-1:0] tsel_reg;
+  reg     [  TW*32-1:0] tsel_port_words;
   wire    [       31:0] mask_word;
   /* verilator lint_off UNUSEDSIGNAL */
   // bits above the ports of the build
@@ -128,13 +129,14 @@ module alk_csr_sched #(
   wire    [   S*CW-1:0] oper_ext_at;
   wire    [   S*LW-1:0] oper_len_at;
   wire    [   S*64-1:0] change_at;
-  wire    [N*TW*32-1:0] tsel_at;
+  wire    [  TW*32-1:0] tsel_at;
   wire    [   N*32-1:0] tsel_status_at;
   /* verilator lint_on UNUSEDSIGNAL */
 
   integer               s;
   integer               p;
   integer               w;
+  integer               q;
 
   function in_sch;
     input [15:0] addr;
@@ -211,7 +213,7 @@ module alk_csr_sched #(
   assign oper_ext_at = sch_oper_ext >> (rd_block * CW);
   assign oper_len_at = sch_oper_len >> (rd_block * LW);
   assign change_at = sch_change_time >> (rd_block * 64);
-  assign tsel_at = tsel_reg >> ((rd_port * TW + rd_word) * 32);
+  assign tsel_at = tsel_port_words >> (rd_word * 32);
   assign tsel_status_at = tsel_status >> (rd_port * 32);
   assign commit_write = wr_en && (wr_addr == `ALK_CSR_COMMIT_CTRL) && wr_set[0];
   assign step_write = wr_en && (wr_addr == `ALK_CSR_STEP_CTRL) && wr_set[0];
@@ -402,6 +404,16 @@ module alk_csr_sched #(
             end
           end
         end
+      end
+    end
+  end
+
+  // the port's words are picked before the word, so that no multiply of the port lies on the read
+  always @(*) begin
+    tsel_port_words = {(TW * 32) {1'b0}};
+    for (q = 0; q < N; q = q + 1) begin
+      if (rd_port == q[3:0]) begin
+        tsel_port_words = tsel_reg[q*TW*32+:TW*32];
       end
     end
   end
