@@ -155,6 +155,13 @@ worst static slack of the netlist, in ps, with the number of failing endpoints.
      - above +5,900
      - above +5,900
      - met, 37 ps to spare
+   * - ``alk_csr``, write merge and read select changed
+     - 141,159, 31,162, 50,929
+     - -73 (321)
+     - +79 (0)
+     - above +5,900
+     - above +5,900
+     - met, 12 ps to spare
    * - ``alk_time``
      - 449,554, 125,019, 66,972
      - -348 (89)
@@ -248,6 +255,27 @@ slacks of later runs differ from the first.
      - read and write address nets of 48 macros driven from the update pipeline
      - RAM input registers with a copy per eight macros, one more forwarding stage
      - -589
+     - met
+   * - ``alk_csr`` write address to the configuration registers
+     - one word of the register image selected by the write address and merged with the write data in
+       front of every configuration register
+     - each register merges the write data into its own word of the image, so the address only enables
+     - -73
+     - met
+   * - ``alk_csr`` read address to the sampled word
+     - region decode of the address and the select of the register image in the sampling cycle
+     - image word and mapped flag decoded as the address is taken
+     - +37 by the estimate, from read address bit 6, in the run with the mirrors
+     - met
+   * - ``alk_csr`` transmission selection word of a read
+     - port times 12 plus the word as the shift of the 6,144-bit register vector
+     - words of the port selected first, then the word
+     - +14 by the estimate in runs 1 and 2, on a path from read address bit 3 taken to be this one
+     - +68 by the estimate, then not among the four latest
+   * - ``alk_csr`` core reset to the sampled word of a read
+     - the reset on the enable of all 32 bits, a net that static timing leaves unbuffered
+     - the sampled word takes no reset
+     - -25, third run
      - met
    * - ``alk_csr`` counter base choice and add
      - five-way forward select, 33-bit add, then a 32-bit increment and the macro data nets
@@ -369,10 +397,47 @@ moves by some tens of ps with any change of the netlist.
 
 The register block's mirror RAMs for the stream and meter counters add 54 register files of 128x64 (116
 in all) and about 15,300 um2. With that area the write path from the write address through the merge of
-the register image into the configuration registers misses by 73 ps in static timing, at 321 endpoints,
-where the same run without the mirrors gave +58 ps. The path's wide nets are left unbuffered in static
-timing, and the layout estimate, which buffers them, meets the clock with 37 ps to spare, against 2 ps
-without the mirrors.
+the register image into the configuration registers missed by 73 ps in static timing, at 321 endpoints,
+where the same run without the mirrors gave +58 ps. The layout estimate, which buffers the wide nets that
+static timing leaves as they stand, met the clock with 37 ps to spare, against 2 ps without the mirrors.
+
+The write merge was then restructured, and the read side after it, in the four runs below, each with the
+changes of the runs above it. The write and read latencies at the ports are unchanged. The last RTL was
+synthesized a second time and gave the same netlist figures and the same endpoints. By the estimate the
+latest path moved between runs to paths that none of these changes touched, so its slack varies by some
+tens of ps with any change of the netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Change
+     - Static slack (failing endpoints)
+     - Layout estimate
+     - Latest path by the estimate
+   * - 1
+     - each register merges the write data into its own word
+     - +38 (0), core reset to the sampled word of a read
+     - met, 14 ps to spare
+     - read address bit 3 to the sampled word
+   * - 2
+     - read word and mapped flag decoded as the address is taken
+     - +64 (0), read address to the sampled word
+     - met, 6 ps to spare
+     - core reset to the MAC table counters, then read address bit 3 at 14 ps
+   * - 3
+     - transmission selection words selected by port before the word
+     - -25 (1), core reset to the sampled word of a read
+     - met, 68 ps to spare
+     - read address to the sampled word
+   * - 4
+     - sampled word without reset
+     - +79 (0), core reset to the commit time registers
+     - met, 12 ps to spare
+     - stream counter RAM, middle part of the add behind the select of the update just ahead
+
+The best static figure is that of run 4 and the best estimate that of run 3, whose single static miss run 4
+removed. The slack of run 4 is that of the RTL of this revision.
 
 The list timer paths were then restructured as listed above, and the scheduler meets the core clock with
 65 ps of static slack. Transmission selection meets both clocks. Its MAC clock runs the launcher's

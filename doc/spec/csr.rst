@@ -10,7 +10,7 @@ crossings runs on ``clk_core``. The register map is given in the register chapte
 specification.
 
 The unit is built from the modules below, all listed in ``rtl/csr/csr.f``. ``alk_csr`` itself only
-assembles the register image that reads and partial writes use and connects the others.
+assembles the register image, forms from it the words that a partial write leaves, and connects the others.
 
 .. list-table::
    :header-rows: 1
@@ -67,6 +67,12 @@ while the other half of the write is awaited, while the response is not yet take
 
 A write of an unmapped or reserved address is answered with SLVERR and has no effect. A read of one is
 answered with SLVERR and zero data.
+
+A write keeps the bytes that its strobes leave out. Each register takes them from its own word of the
+register image, so the write address only decodes which registers are enabled and never selects a word of
+the image. A read address is decoded into its image word and its mapped flag as it is taken, and the
+sampling cycle only selects that word. The transmission selection words are selected by port before the
+word within the port.
 
 Accesses that meet
 ------------------
