@@ -5,8 +5,12 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and worked from the
 requirements and the plan alone. They traced concrete cases by hand (operations meeting on one state, full
 queues, errors and resets in mid-operation) and recomputed the budgets. A second reading of the plan added
-cases R1 to R5. Every fix below is part of the architecture. The last column names the test or run that
-covers the case, or says that it does not exist yet.
+cases R1 to R5. The later changes of the architecture were reviewed in the same way, which added cases R7 to
+R11: the refusal of a time step and a commit during each other's lead, the fixed read latencies of the
+counters with the mirror RAMs of the stream and meter groups, the stream gates across a time step, and the
+transmit pacing of the MAC with its control frames and the launcher's frame duration. Every fix below is
+part of the architecture. The last column names the test or run that covers the case, or says that it does
+not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -169,3 +173,54 @@ covers the case, or says that it does not exist yet.
        obuf's bound checker reports it.
      - ``sched_window``, ``top_resv_before``, ``top_resv_burst16``. A configuration outside the condition is
        listed as a known issue, no test drives it.
+   * - R7
+     - A commit of all 256 stream gates is followed within its lead by a time set, which ends the lead, and
+       a step is requested 32 cycles after the set, which both the register block and the time unit take.
+       The stream gate client then asks the calculator 256 times for the commit and 256 times for the step,
+       one at a time, at least 35.5 us against a step lead of 32.8 us. Gates still lack their stepped walk
+       when the step applies, and the bound assertion on the stepped walks fires.
+     - minor
+     - A step request is refused for one step lead after a set, as during a commit's lead, so the set's
+       placements have drained before a step's requests begin.
+     - No test covers it yet. ``csr_commit_step`` covers the lead without a set.
+   * - R8
+     - Frames of 64, 64 and 65 bytes leave back to back. The second 64-byte frame needs three idle cycles
+       after it, so the 65-byte frame, decided in that frame's last beat cycle, is accepted four cycles after
+       its decision and its ninth beat falls 12 cycles after the decision. The transmission selection
+       specification gives it D = ceil((L + 20) / 8) + 1 = 12 cycles, one fewer than the interface's
+       ceil(L / 8) + 4, so the fit check passes a frame that ends one MAC cycle later than it assumed. Every
+       frame whose last beat holds one to four bytes is affected.
+     - major
+     - The unit takes the interface's D = ceil(L / 8) + 4, which holds for every order of lengths (worked for
+       all runs of 64 to 68 bytes and of mixed lengths up to 1,518 bytes).
+     - ``egress_guard`` once its frames follow two 64-byte frames under the pacing rule. No test covers it
+       yet.
+   * - R9
+     - ``pfc_req`` changes in MAC cycles x and x + 1 (class 3 raised, class 4 released, each through its own
+       synchronizer). A class 7 frame decided at its gate opening in cycle x is offered in x + 2, and both
+       control frames go ahead of it. Its first beat is accepted in x + 22, 128 ns late, where the interface
+       allows 70.4 ns. With a hysteresis of one or two cells on a lossless class, changes arrive as fast as
+       control frames can leave or faster, and the port sends no data frame at all.
+     - major
+     - ``pfc_req`` keeps each value for at least 24 MAC cycles, so at most one change falls between a
+       decision and its first beat and control frames take at most half the line. The XOFF headroom includes
+       the extra 154 ns.
+     - No test covers it yet. The transmit model already logs each control frame with the cycle of its
+       change.
+   * - R10
+     - Preemption is on and a Set-And-Hold-MAC opens a 100 us express window. A 1,518-byte preemptable frame
+       is cut after 64 bytes and stays in progress until the release. Class 3 crosses XOFF 1 us into the
+       window, and its control frame waits for the rest of the held frame, about 100 us. The link partner sends
+       some 125 KB meanwhile, more than the 1,024 cells of the input buffer, so lossless frames are lost.
+     - major
+     - A control frame is sent as express traffic between the fragments of a preempted frame and is counted
+       in the express channel's backlog, so its wait is bounded by one express frame.
+     - No test covers it yet. ``top_pfc`` reads ``pfc_req`` directly and does not see the control frame.
+   * - R11
+     - The transmit pacing rule says that at the end of a cycle the MAC subtracts 8 and a count of 8 or less
+       becomes 0. Read in that order, a 64-byte frame sent with nothing owed leaves 12 bytes owed after its last
+       beat, 0 after the next cycle, and the next frame starts after one idle cycle, not two or three.
+     - minor
+     - The rule says that the count drops by 8 and never below 0.
+     - The transmit model of the testbench, whose utilization in ``top_line_rate`` would exceed the line with
+       the short gap.
