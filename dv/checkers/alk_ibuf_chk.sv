@@ -44,7 +44,11 @@ module alk_ibuf_chk #(
     input logic                                  pool_read_wait,
     input logic                                  enq_valid,
     input logic                                  enq_ready,
-    input logic                                  take_valid
+    input logic                                  take_valid,
+    // flow control requests
+    input logic                                  mac_clk,
+    input logic                                  port_rst_mac,
+    input logic [          `ALK_NUM_CLASSES-1:0] pfc_req
 );
 
   localparam int CELLS = 1024;
@@ -179,6 +183,19 @@ module alk_ibuf_chk #(
   a_held_matches_used :
   assert property (@(posedge clk) disable iff (rst) init_done |-> $countones(held) == used_count);
 
+  // pfc_req and the MAC reset of the cycle before
+  logic [`ALK_NUM_CLASSES-1:0] pfc_last;
+  logic                        rst_last;
+  always_ff @(posedge mac_clk) begin
+    pfc_last <= pfc_req;
+    rst_last <= port_rst_mac;
+  end
+
+  // pfc_req held 24 MAC cycles after every change but the one a reset makes
+  a_pfc_req_hold :
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+      !rst_last && (pfc_req != pfc_last) |=> (pfc_req == pfc_last) [* 23]);
+
 endmodule
 
 bind alk_ibuf alk_ibuf_chk #(
@@ -223,7 +240,10 @@ bind alk_ibuf alk_ibuf_chk #(
     .pool_read_wait  (u_voq.u_pool.read_wait_reg),
     .enq_valid       (u_voq.enq_valid),
     .enq_ready       (u_voq.enq_ready),
-    .take_valid      (u_voq.take_valid)
+    .take_valid      (u_voq.take_valid),
+    .mac_clk         (mac_clk),
+    .port_rst_mac    (port_rst_mac),
+    .pfc_req         (pfc_req)
 );
 
 module alk_ibuf_voq_chk #(

@@ -499,6 +499,40 @@ module tb_ibuf;
     pfc_seen <= pfc_req;
   end
 
+  // Every change of pfc_req must come at least PFC_HOLD MAC cycles after the one before, a reset
+  // aside, and a settled request must reach pfc_req within PFC_LATENCY MAC cycles.
+  localparam int PFC_HOLD = 24;
+  localparam int PFC_LATENCY = 28;
+  bit hold_checks = 1'b0;
+  bit pause_checks = 1'b0;
+  bit hold_after_reset = 1'b1;
+  int hold_since = PFC_HOLD;
+  int hold_changes = 0;
+  int hold_at_limit = 0;
+  logic [NC-1:0] hold_prev = '0;
+  always @(posedge mac_clk) begin
+    if (hold_after_reset) begin
+      hold_since = PFC_HOLD;
+    end else begin
+      hold_since++;
+      if (pfc_req !== hold_prev) begin
+        hold_changes++;
+        if (hold_since == PFC_HOLD) hold_at_limit++;
+        if (hold_checks) begin
+          `CHECK(
+              hold_since >= PFC_HOLD,
+              ("pfc_req changed from %b to %b %0d MAC cycles after its last change", hold_prev, pfc_req, hold_since))
+        end
+        hold_since = 0;
+      end
+    end
+    if (pause_checks && !port_rst_mac) begin
+      `CHECK(pfc_req == '0 || pfc_req == '1, ("pfc_req %b in PAUSE mode", pfc_req))
+    end
+    hold_prev = pfc_req;
+    hold_after_reset = port_rst_mac;
+  end
+
   function automatic bit sender_paused();
     if (!honour_pfc || !pfc_mac) return 1'b0;
     return ($realtime - pfc_rise_time) >= pfc_reaction * 6.4;
@@ -527,6 +561,7 @@ module tb_ibuf;
 
   task automatic check_flow();
     logic [NC-1:0] want;
+    repeat (PFC_LATENCY) @(posedge mac_clk);
     flow_update();
     for (int c = 0; c < NC; c++) want[c] = cfg_pause_mode ? exp_pause : exp_xoff[c];
     `CHECK(
@@ -972,6 +1007,75 @@ module tb_ibuf;
     `CHECK(pfc_req == '0, ("pfc still asserted after the drain"))
   endtask
 
+  // Two lossless classes that request at one cell and release at none, so that every frame raises
+  // and lowers its class and pfc_req would change in close or consecutive MAC cycles. First frames
+  // at random gaps, then one at a time with grants held and the drain in steps, compared with the
+  // model, then PAUSE mode at random gaps.
+  task automatic test_pfc_hold();
+    cfg_lossless_mask = 8'b0001_1000;
+    for (int c = 3; c <= 4; c++) begin
+      cell_xoff[c] = 1;
+      cell_xon[c]  = 0;
+      desc_xoff[c] = 1;
+      desc_xon[c]  = 0;
+    end
+    class_pool = '{3, 4};
+    mcast_pct = 0;
+    len_min = 64;
+    len_max = 192;
+    grant_pct = 100;
+    idle_pct = 0;
+    gap_min = 0;
+    gap_max = 60;
+    hold_checks = 1'b1;
+    send_frames(300, 0);
+    drain();
+    repeat (PFC_LATENCY) @(posedge mac_clk);
+    `CHECK(pfc_req == '0, ("pfc_req %b after the drain", pfc_req))
+    `CHECK(hold_at_limit > 10,
+           ("only %0d of %0d changes waited for the end of a hold", hold_at_limit, hold_changes))
+    $display("random gaps: %0d changes of pfc_req, %0d at the end of a hold", hold_changes,
+             hold_at_limit);
+
+    exact_mode  = 1'b1;
+    quiet_mode  = 1'b1;
+    flow_checks = 1'b1;
+    grants_on   = 1'b0;
+    for (int c = 3; c <= 4; c++) begin
+      cell_xoff[c] = 4;
+      cell_xon[c]  = 2;
+      desc_xoff[c] = 6;
+      desc_xon[c]  = 3;
+    end
+    send_frames(24, 0);
+    drain_in_steps();
+    quiet_mode  = 1'b0;
+    flow_checks = 1'b0;
+    exact_mode  = 1'b0;
+    drain();
+
+    cfg_pause_mode = 1'b1;
+    cfg_lossless_mask = '0;
+    cell_xoff[0] = 1;
+    cell_xon[0] = 0;
+    desc_xoff[0] = 1;
+    desc_xon[0] = 0;
+    repeat (PFC_LATENCY) @(posedge mac_clk);
+    pause_checks  = 1'b1;
+    hold_changes  = 0;
+    hold_at_limit = 0;
+    send_frames(200, 0);
+    drain();
+    repeat (PFC_LATENCY) @(posedge mac_clk);
+    `CHECK(pfc_req == '0, ("pfc_req %b after the drain in PAUSE mode", pfc_req))
+    `CHECK(
+        hold_at_limit > 10,
+        ("PAUSE mode: only %0d of %0d changes waited for the end of a hold", hold_at_limit, hold_changes))
+    $display("PAUSE mode: %0d changes of pfc_req, %0d at the end of a hold", hold_changes,
+             hold_at_limit);
+    `CHECK(flow_compares > 10, ("only %0d flow control comparisons", flow_compares))
+  endtask
+
   task automatic test_hotspot();
     class_pool = '{2};
     fixed_len = 64;
@@ -1140,6 +1244,7 @@ module tb_ibuf;
           "limits": test_limits();
           "lossy_flood": test_lossy_flood();
           "pfc_flood": test_pfc_flood();
+          "pfc_hold": test_pfc_hold();
           "hotspot": test_hotspot();
           "burst": test_burst();
           "pause": test_pause();

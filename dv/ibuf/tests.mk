@@ -54,3 +54,9 @@ ibuf_pause_FILES := dv/ibuf/tb_ibuf.f
 ibuf_pause_TOP   := tb_ibuf
 ibuf_pause_SEED  := 9
 ibuf_pause_ARGS  := +test=pause
+
+TESTS += ibuf_pfc_hold
+ibuf_pfc_hold_FILES := dv/ibuf/tb_ibuf.f
+ibuf_pfc_hold_TOP   := tb_ibuf
+ibuf_pfc_hold_SEED  := 10
+ibuf_pfc_hold_ARGS  := +test=pfc_hold

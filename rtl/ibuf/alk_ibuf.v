@@ -62,6 +62,8 @@ module alk_ibuf #(
   localparam REC_W = 2 * CELL_W + CNT_W + LW + 3 + TAG_W;
   localparam [`ALK_SLOT_W-1:0] PHASE_WRITE_A = 3'd3;
   localparam [`ALK_SLOT_W-1:0] PHASE_WRITE_B = 3'd7;
+  localparam HOLD_W = 5;
+  localparam [HOLD_W-1:0] HOLD_LAST = 5'd23;
 
   wire              free_init_done;
   wire              voq_init_done;
@@ -133,6 +135,10 @@ module alk_ibuf #(
 
   reg  [    NC-1:0] pfc_req_reg;
   wire [    NC-1:0] xoff_mac;
+  reg  [    NC-1:0] xoff_prev_reg;
+  reg  [HOLD_W-1:0] pfc_hold_reg;
+  wire              pfc_settled;
+  wire              pfc_take;
 
   // The core reset is registered once per buffer, and that copy resets the buffer, so the
   // reset from the port loads one flop here. The keep attribute stops synthesis from joining
@@ -370,11 +376,25 @@ module alk_ibuf #(
       .q  (xoff_mac)
   );
 
+  // Every change of pfc_req costs a control frame on the line, so a value is held for 24 MAC
+  // cycles. A change is taken once it has shown for two cycles, because the bits of one change
+  // can leave their synchronizers a cycle apart.
+  assign pfc_settled = (xoff_mac == xoff_prev_reg);
+  assign pfc_take = pfc_settled && (xoff_mac != pfc_req_reg) && (pfc_hold_reg == HOLD_LAST);
+
   always @(posedge mac_clk) begin
     if (port_rst_mac) begin
-      pfc_req_reg <= {NC{1'b0}};
+      xoff_prev_reg <= {NC{1'b0}};
+      pfc_req_reg   <= {NC{1'b0}};
+      pfc_hold_reg  <= HOLD_LAST;
     end else begin
-      pfc_req_reg <= xoff_mac;
+      xoff_prev_reg <= xoff_mac;
+      if (pfc_take) begin
+        pfc_req_reg  <= xoff_mac;
+        pfc_hold_reg <= {HOLD_W{1'b0}};
+      end else if (pfc_hold_reg != HOLD_LAST) begin
+        pfc_hold_reg <= pfc_hold_reg + 1'b1;
+      end
     end
   end
 
