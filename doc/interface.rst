@@ -242,6 +242,9 @@ Concurrent requests
    * - A step request while a commit is in its lead (``COMMIT_STATUS.LEAD``, from the accepted commit
        until the schedule time reaches ``COMMIT_TIME``)
      - Refused (``STEP_STATUS.REFUSED``, ``IRQ_STATUS.STEP_REFUSED``). The commit goes ahead unchanged.
+   * - A step request from a ``TIME_CTRL.SET`` write until the schedule time reaches the set time plus
+       32,768 ns
+     - Refused (``STEP_STATUS.REFUSED``, ``IRQ_STATUS.STEP_REFUSED``). The set applies unchanged.
    * - A commit while a step is pending (``STEP_STATUS.PENDING``)
      - Refused (``COMMIT_STATUS.REFUSED``, ``IRQ_STATUS.COMMIT_REFUSED``). The step applies unchanged.
    * - A step requested after a commit's lead, while a changed schedule waits for its change time

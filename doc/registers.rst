@@ -189,7 +189,8 @@ The time of the block is ``{seconds[47:0], nanoseconds[31:0], fraction[31:0]}``,
      - ``TIME_CTRL``
      - WO
      - 0x00000000
-     - [0] ``SET``, loads the clock with the four set words together, in one ``time_set_valid`` pulse.
+     - [0] ``SET``, loads the clock with the four set words together, in one ``time_set_valid`` pulse. A
+       step request is refused from this write until the schedule time reaches the set time plus 32,768 ns.
    * - 0x0060
      - ``TIME_NOW_NS``
      - RO
@@ -440,8 +441,8 @@ port p. Schedule times are 64-bit counts of nanoseconds since the PTP epoch, spl
      - RO
      - 0x00000000
      - [0] ``PENDING``, a step is pending. A commit is refused while it is set. [7:4] ``EPOCH``, the
-       current time epoch. [8] ``REFUSED``, the last request was refused, because a step was pending or
-       because a commit was in its lead. It is cleared by the next request that is taken.
+       current time epoch. [8] ``REFUSED``, the last request was refused, because a step was pending, a
+       commit was in its lead or a time set was in its lead. It is cleared by the next request that is taken.
    * - 0x0530
      - ``STEP_TIME_LO``
      - RO
@@ -483,9 +484,10 @@ A write of one to ``COMMIT_CTRL.COMMIT`` with an empty ``COMMIT_MASK`` does noth
 refused while any schedule is pending or a step is pending, and in the cycle after a step request, which sets
 ``REFUSED`` and ``IRQ_STATUS.COMMIT_REFUSED`` and sends nothing. A write of one to ``STEP_CTRL`` while
 ``COMMIT_STATUS.LEAD`` is set is refused in the same way (``STEP_STATUS.REFUSED``,
-``IRQ_STATUS.STEP_REFUSED``) and never reaches the time unit. The two rules keep the cycle-start
-calculator's work for a commit and for a step from queuing behind each other, because each lead covers one
-round trip of the calculator's worst queue and not two. An accepted commit clears ``REFUSED`` and, two cycles after the write takes effect, sends one
+``IRQ_STATUS.STEP_REFUSED``) and never reaches the time unit. The time unit refuses a step in a time set's
+lead (``TIME_CTRL``) with the same status and interrupt. These rules keep the cycle-start calculator's work
+for a step from queuing behind that of a commit or a set, and the work for a commit from queuing behind that
+of a step, because each lead covers one round trip of the calculator's worst queue and not two. An accepted commit clears ``REFUSED`` and, two cycles after the write takes effect, sends one
 ``sch_commit_valid`` pulse with the mask and a CurrentTime of the schedule time in the cycle the write took
 effect plus 32,768 ns. A schedule counts as pending from its accepted commit until its engine's pending flag
 has risen and fallen again. An engine must raise its flag within 14 cycles of the pulse, because a schedule

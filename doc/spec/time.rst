@@ -300,16 +300,18 @@ cycle. A set and a step start a new epoch, and ``sched_epoch`` counts them modul
 Steps
 -----
 
-A request is taken when no step is pending, no set is in progress and the last step or set applied at least
-32 cycles before. Otherwise ``evt_step_refused`` pulses. A taken request sets ``step_at`` to the
-``sched_now`` of its cycle plus the step lead of 32,768 ns (``ALK_STEP_LEAD_NS``) and ``step_epoch`` to
-``sched_epoch`` plus one. ``step_pending``, ``step_at``, ``step_offset`` and ``step_epoch`` show the step from
-the cycle after the request, so there is no cycle in which a step has been taken but is not shown. A second
-request in that cycle is refused like any request while a step is pending. A commit in the cycle of the
-request itself is taken before the step exists, exactly as a commit one cycle earlier would be, and a commit
-in any later cycle sees ``step_pending`` high. The offset is split into whole seconds (rounded down) and ns
-by a shift-and-subtract over its 64 bits, which ends 69 cycles after the request. A negative offset is
-first negated, in two 32-bit halves.
+A request is taken when no step is pending, no set is in progress or in its lead, and the last step applied at
+least 32 cycles before. Otherwise ``evt_step_refused`` pulses. The lead of a set runs from the cycle of
+``set_valid`` through the cycle in which the set applies and ends at the first cycle whose ``sched_now`` is at
+or past the set's schedule time plus the step lead. A later set starts a new lead. A taken request sets
+``step_at`` to the ``sched_now`` of its cycle plus the step lead of 32,768 ns (``ALK_STEP_LEAD_NS``) and
+``step_epoch`` to ``sched_epoch`` plus one. ``step_pending``, ``step_at``, ``step_offset`` and ``step_epoch``
+show the step from the cycle after the request, so there is no cycle in which a step has been taken but is not
+shown. A second request in that cycle is refused like any request while a step is pending. A commit in the
+cycle of the request itself is taken before the step exists, exactly as a commit one cycle earlier would be,
+and a commit in any later cycle sees ``step_pending`` high. The offset is split into whole seconds (rounded
+down) and ns by a shift-and-subtract over its 64 bits, which ends 69 cycles after the request. A negative
+offset is first negated, in two 32-bit halves.
 
 ``step_apply`` is high in the cycle whose advance takes the schedule time to ``step_at`` or beyond. At the end
 of that cycle the master adds the offset to ``{seconds, ns}`` and ``sched_now`` besides the increment, so no
@@ -351,7 +353,8 @@ worst queue, every client at once while the stream gate engine asks for all 256 
 requests of at most 40 cycles, 20.5 us, which is below the step lead and the commit lead of 32,768 ns, so
 every engine knows its position after a step or a commit before it is needed. Two such queues in turn would
 not fit in one lead, so the register block refuses a step request during a commit's lead and a commit while
-a step is pending.
+a step is pending. A set makes every engine ask again, so the master refuses a step request during a set's
+lead in the same way.
 
 Time stamp queues
 =================
@@ -458,15 +461,15 @@ Step tests
 ----------
 
 ``time_step`` (seeds 1, 2 and 3, so three sets of MAC clock phases and a different third port) runs the same
-testbench with ``+test=steps``. It applies steps of +1, -1, +1,000, -1,000, +10^6, -10^6, +2*10^9 and
--2*10^9 ns with the master rate at +200 ppm and again at -200 ppm, each requested at a random cycle with a
-second request in the cycle after it. It then places six steps of -1 ns so that the cycle in which some
-replica adds the offset is the one in which its ns pass a second, where the ns wrap twice, with a
-positioning step before each. In every MAC cycle of every valid replica the testbench compares
-``mac_sched_ns``, ``mac_time`` and the internal replica time with the ideal line of the epoch the replica
-shows. The ideal is discontinuous at the step, so the epoch shown is accepted when the ideal old time at
-that edge lies from 1.5 ns before to 0.5 ns after ``step_at`` (half a ns of rounding and the 1 ns budget). It
-also records time stamps from MAC edges within 20 ns of every step instant into the rx and tx queues and
+testbench with ``+test=steps``. Once the lead of the initial set has ended, it applies steps of +1, -1,
++1,000, -1,000, +10^6, -10^6, +2*10^9 and -2*10^9 ns with the master rate at +200 ppm and again at -200 ppm,
+each requested at a random cycle with a second request in the cycle after it. It then places six steps of -1
+ns so that the cycle in which some replica adds the offset is the one in which its ns pass a second, where the
+ns wrap twice, with a positioning step before each. In every MAC cycle of every valid replica the testbench
+compares ``mac_sched_ns``, ``mac_time`` and the internal replica time with the ideal line of the epoch the
+replica shows. The ideal is discontinuous at the step, so the epoch shown is accepted when the ideal old time
+at that edge lies from 1.5 ns before to 0.5 ns after ``step_at`` (half a ns of rounding and the 1 ns budget).
+It also records time stamps from MAC edges within 20 ns of every step instant into the rx and tx queues and
 checks them when they are read back.
 
 .. list-table::
@@ -525,6 +528,13 @@ offset, that it never shows ``step_at`` or later in the old epoch, that ``mac_sc
 times 10^9 plus ns, and that the loop takes no straddling mark and starts no load close before a step. In the
 core they assert that ``step_apply``, decided a cycle ahead, equals the direct test of whether the cycle's
 advance reaches ``step_at``.
+
+``time_set_step`` sets the time and requests steps in the cycle of the set, while it is converted, in the
+cycle it applies, 40 cycles after it and at six random points of its lead, then in every cycle from 10 ns
+before the end of the lead until one is taken. The testbench model of the master refuses every request up to
+the end of the lead and the first one at or past it is taken, at most 2 ns after the end. Before the set lead
+existed, the request 40 cycles after the set was taken and the one in the cycle of the apply was dropped
+without a refusal, and the test failed.
 
 The master's set model applies a set 62 cycles after ``set_valid``, because the conversion to schedule time
 was added. Before, it applied in the next cycle.

@@ -176,6 +176,8 @@ module tb_time;
   longint unsigned model_step_at;
   longint unsigned model_step_offset;
   int model_guard = 0;
+  bit model_set_lead = 0;
+  longint unsigned model_set_until;
   int steps_applied = 0;
   int steps_refused_expected = 0;
 
@@ -190,14 +192,19 @@ module tb_time;
       model_pps = 1'b0;
       model_epoch = 0;
       model_step_pending = 0;
+      model_set_lead = 0;
       set_countdown = 0;
     end else if (set_countdown == 1) begin
+      // a step request meets the set as it applies
+      if (step_req) steps_refused_expected++;
       set_countdown = 0;
       model_pps = ((model_sub >> 32) < 500000000);
       model_load(set_held);
       model_epoch = (model_step_pending ? model_epoch + 1 : model_epoch) + 1;
       model_step_pending = 0;
       model_guard = 32;
+      model_set_lead = 1;
+      model_set_until = model_flat() + STEP_LEAD;
     end else begin
       if (set_countdown > 1) set_countdown--;
       if (set_valid && set_countdown == 0) begin
@@ -205,8 +212,9 @@ module tb_time;
         set_held = set_value;
       end
       if (model_guard > 0) model_guard--;
+      if (model_set_lead && model_flat() >= model_set_until) model_set_lead = 0;
       if (step_req) begin
-        if (model_step_pending || set_countdown != 0 || model_guard != 0) begin
+        if (model_step_pending || set_countdown != 0 || model_guard != 0 || model_set_lead) begin
           steps_refused_expected++;
         end else begin
           model_step_pending = 1;
@@ -405,6 +413,84 @@ module tb_time;
       $error("steps applied %0d (model %0d), refused %0d (model %0d)", applied_seen, steps_applied, refused_seen, steps_refused_expected);
     end
     $display("steps: %0d applied, %0d refused", applied_seen, refused_seen);
+  endtask
+
+  // Step requests from the write of a time set through its lead: in the write cycle, while the set is
+  // computed, in the cycle it applies, 40 cycles after it, at random points of the lead and in every
+  // cycle around its end, where the first request at or after the set time plus the lead is taken.
+  task automatic test_set_step();
+    longint unsigned set_flat;
+    longint unsigned lead_end;
+    longint unsigned taken_at;
+    int refused_before;
+    int expected_before;
+    int applied_before;
+    int requests;
+    refused_before = refused_seen;
+    expected_before = steps_refused_expected;
+    applied_before = applied_seen;
+    set_flat = 64'd2000 * NS_PER_SEC + 64'd70000;
+
+    @(negedge clk_core);
+    set_value = {48'd2000, 32'd70000, 32'h0};
+    set_valid = 1'b1;
+    step_req = 1'b1;
+    step_req_offset = 64'd1000;
+    @(negedge clk_core);
+    set_valid = 1'b0;
+    step_req = 1'b0;
+    wait_core(10);
+    request_step(1000);
+    while (set_countdown != 1) @(negedge clk_core);
+    step_req = 1'b1;
+    @(negedge clk_core);
+    step_req = 1'b0;
+    lead_end = set_flat + STEP_LEAD;
+    if (!model_set_lead || model_set_until != lead_end) begin
+      errors++;
+      $error("set lead not started at the set, model lead_end %0d", model_set_until);
+    end
+    wait_core(39);
+    request_step(1000);
+    requests = 4;
+    for (int k = 0; k < 6; k++) begin
+      wait_core(100 + $urandom % 2500);
+      request_step(-1000);
+      requests++;
+    end
+    if (model_flat() >= lead_end - 100) begin
+      errors++;
+      $error("random requests ran past the lead");
+    end
+
+    // the last cycles of the lead and the first after it, a request in each lead_end one is taken
+    while (model_flat() + 10 < lead_end) @(negedge clk_core);
+    step_req = 1'b1;
+    step_req_offset = 64'd5000;
+    while (!step_pending) begin
+      @(negedge clk_core);
+      requests++;
+    end
+    step_req = 1'b0;
+    taken_at = step_at - STEP_LEAD;
+    if (taken_at < lead_end || taken_at >= lead_end + 3) begin
+      errors++;
+      $error("step taken at schedule time %0d, the set lead ends at %0d", taken_at, lead_end);
+    end
+    while (step_pending) @(posedge clk_core);
+    wait_core(40);
+    wait_lock("after the set and the step");
+    wait_core(4000);
+
+    if (applied_seen - applied_before != 1 || refused_seen - refused_before != requests - 1
+        || steps_refused_expected - expected_before != requests - 1) begin
+      errors++;
+      $error("set lead: %0d requests, %0d refused (model %0d), %0d applied", requests,
+             refused_seen - refused_before, steps_refused_expected - expected_before,
+             applied_seen - applied_before);
+    end
+    $display("set lead: %0d requests, %0d refused, step taken at %0d ns after the set", requests,
+             refused_seen - refused_before, taken_at - set_flat);
   endtask
 
   // time stamp queues
@@ -895,7 +981,11 @@ module tb_time;
     wait_core(4000);
 
     if (test_name == "steps") begin
+      // steps are refused in the lead of the set above
+      while (model_set_lead) @(negedge clk_core);
       test_timed_steps();
+    end else if (test_name == "set_step") begin
+      test_set_step();
     end else begin
 
     // steady state, then the rate moved by plus and minus 200 ppm

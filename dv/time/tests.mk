@@ -27,3 +27,9 @@ time_step_seed3_FILES := dv/time/tb_time.f
 time_step_seed3_TOP   := tb_time
 time_step_seed3_SEED  := 3
 time_step_seed3_ARGS  := +test=steps
+
+TESTS += time_set_step
+time_set_step_FILES := dv/time/tb_time.f
+time_set_step_TOP   := tb_time
+time_set_step_SEED  := 1
+time_set_step_ARGS  := +test=set_step

@@ -79,6 +79,9 @@ module alk_time_step (
   reg  [                 4:0] bit_reg;
   reg                         set_apply_reg;
   reg  [              EW-1:0] set_epoch_reg;
+  reg                         set_lead_reg;
+  reg  [        REMAIN_W-1:0] set_remain_reg;
+  wire [        REMAIN_W-1:0] set_remain_after;
 
   wire [                31:0] shifted;
   wire [                31:0] less;
@@ -94,7 +97,8 @@ module alk_time_step (
   wire [                31:0] lead_high_plus;
   wire [              TW-1:0] lead_at;
 
-  assign busy = (set_state_reg != ST_IDLE) || pending_reg || (guard_reg != 6'd0);
+  assign busy = (set_state_reg != ST_IDLE) || set_apply_reg || set_lead_reg || pending_reg ||
+      (guard_reg != 6'd0);
   assign take = step_req && !busy && !set_valid;
 
   // step_at is complete at the end of the request cycle, so step_pending can rise in the next
@@ -256,6 +260,23 @@ module alk_time_step (
           set_state_reg <= ST_IDLE;
         end
       endcase
+    end
+  end
+
+  // A time set has its own lead, in which a step is refused as during a commit's lead. The set
+  // moves every schedule engine, and their calculator requests must drain before a step's begin.
+  assign set_remain_after = set_remain_reg - {{(REMAIN_W - 9) {1'b0}}, ns_advance};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      set_lead_reg   <= 1'b0;
+      set_remain_reg <= {REMAIN_W{1'b0}};
+    end else if (set_apply_reg) begin
+      set_lead_reg   <= 1'b1;
+      set_remain_reg <= LEAD[REMAIN_W-1:0];
+    end else if (set_lead_reg) begin
+      set_lead_reg   <= !set_remain_after[REMAIN_W-1] && (set_remain_after != {REMAIN_W{1'b0}});
+      set_remain_reg <= set_remain_after;
     end
   end
 
