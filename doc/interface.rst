@@ -129,7 +129,8 @@ Each port has two AXI4-Stream masters in its MAC domain, express (``m_txe_*``) a
      - out
      - 8
      - Per-class pause request. The MAC sends PFC frames (IEEE 802.1Q, clause 36) for the classes whose bit is
-       asserted, or a PAUSE frame in PAUSE mode, where all eight bits are equal.
+       asserted, or a PAUSE frame in PAUSE mode, where all eight bits are equal. After every change outside
+       reset, ``pfc_req`` keeps its new value for at least 24 MAC cycles.
 
 Frames leave unmodified, FCS included. Once a frame's first beat is valid, ``tvalid`` stays high until its last
 beat is accepted, so the MAC never sees an underrun. The MAC may lower ``tready`` at any time (for example
