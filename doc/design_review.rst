@@ -181,8 +181,11 @@ not exist yet.
        when the step applies, and the bound assertion on the stepped walks fires.
      - minor
      - A step request is refused for one step lead after a set, as during a commit's lead, so the set's
-       placements have drained before a step's requests begin.
-     - No test covers it yet. ``csr_commit_step`` covers the lead without a set.
+       placements have drained before a step's requests begin. The time unit refuses it from the set's write
+       until the schedule time reaches the set time plus 32,768 ns, with the status and interrupt of the other
+       refusals.
+     - ``time_set_step`` (requests from the set's write through its lead and in every cycle around its end),
+       ``csr_commit_step`` (the lead without a set).
    * - R8
      - Frames of 64, 64 and 65 bytes leave back to back. The second 64-byte frame needs three idle cycles
        after it, so the 65-byte frame, decided in that frame's last beat cycle, is accepted four cycles after
@@ -203,10 +206,12 @@ not exist yet.
        control frames can leave or faster, and the port sends no data frame at all.
      - major
      - ``pfc_req`` keeps each value for at least 24 MAC cycles, so at most one change falls between a
-       decision and its first beat and control frames take at most half the line. The XOFF headroom includes
-       the extra 154 ns.
-     - No test covers it yet. The transmit model already logs each control frame with the cycle of its
-       change.
+       decision and its first beat and control frames take at most half the line. A change of the
+       synchronized request is taken once it has shown for two cycles, so the bits of one change stay
+       together. The XOFF headroom includes the extra delay, at most 147.2 ns (one cycle of agreement and 22
+       of hold).
+     - ``ibuf_pfc_hold`` (every frame changes ``pfc_req``, in PFC and PAUSE mode), the bound assertion on
+       the hold in every test with an input buffer, ``top_pfc``, ``top_congestion``.
    * - R10
      - Preemption is on and a Set-And-Hold-MAC opens a 100 us express window. A 1,518-byte preemptable frame
        is cut after 64 bytes and stays in progress until the release. Class 3 crosses XOFF 1 us into the
