@@ -592,7 +592,7 @@ Results
    * - Learning storm, 238 Mpps of new stations into one MAC table bank
      - 261 learned and 395 dropped during the storm, all 656 stations learned afterwards, no frame lost
    * - PFC partner stop in ``top_pfc``
-     - after frame 1,032, XOFF predicted at frame 1,025
+     - after frame 1,033, XOFF predicted at frame 1,025 (the hold of pfc_req adds a MAC cycle)
    * - Drops in ``top_congestion`` (seeds 16, 1, 2, 3)
      - 45, 43, 36 and 47, each frame as predicted
    * - All tests with seeds 1 to 3 besides their own
