@@ -129,13 +129,59 @@ Each port has two AXI4-Stream masters in its MAC domain, express (``m_txe_*``) a
      - out
      - 8
      - Per-class pause request. The MAC sends PFC frames (IEEE 802.1Q, clause 36) for the classes whose bit is
-       asserted, or a PAUSE frame in PAUSE mode, where all eight bits are equal.
+       asserted, or a PAUSE frame in PAUSE mode, where all eight bits are equal, as described under Transmit
+       pacing.
 
 Frames leave unmodified, FCS included. Once a frame's first beat is valid, ``tvalid`` stays high until its last
-beat is accepted, so the MAC never sees an underrun. The MAC may lower ``tready`` at any time (for example
-while a preemptable frame is held by an express frame). The egress time stamp is the PTP time at the start of the MAC
-cycle in which the first beat is accepted, that is at the clock edge before the one that transfers the
+beat is accepted, so the MAC never sees an underrun. The egress time stamp is the PTP time at the start of the
+MAC cycle in which the first beat is accepted, that is at the clock edge before the one that transfers the
 beat. The receive time stamp is taken the same way for the first beat of a received frame.
+
+Transmit pacing
+---------------
+
+The launch times under Schedules hold for a MAC that accepts beats by the rule below. The MAC keeps a count
+of the line bytes it owes, updated in every cycle in this order:
+
+#. At the first beat of a frame, and at the first beat of each continuation fragment of a preempted frame,
+   it adds 8 for the preamble and start delimiter.
+#. For each accepted beat it adds 8, or for a last beat its valid bytes plus 12, the minimum inter-frame gap.
+   The FCS is part of the frame.
+#. When it cuts a preemptable fragment it adds 16, the mCRC and the gap.
+#. At the end of the cycle it subtracts 8, and a count of 8 or less becomes 0.
+
+The MAC accepts an offered first beat of a frame in exactly those cycles that follow a cycle that ended with
+at most 4 bytes owed, no frame in progress on the line and no control frame waiting (see below). This is the
+deficit idle count of IEEE 802.3, clause 46, with a frame starting in lane 0 or lane 4. Once the first beat of an express frame is accepted, every later
+beat is accepted in the following cycles without a stall. A preemptable frame is accepted in the same way
+except while it is preempted. With preemption enabled, a preemptable fragment that has sent at least 64 bytes
+is cut at the next beat boundary when an express frame is offered or ``tx_hold`` is high. When both channels
+offer a first beat, the express frame is taken.
+
+A frame whose last beat is accepted in cycle n is therefore followed by two or three idle cycles: a first beat
+offered by then is accepted in cycle n + 3 or n + 4. Three idle cycles leave nothing owed, so two gaps of three
+idle cycles never follow each other. Transmission selection takes a frame of L bytes to occupy
+D = ceil(L / 8) + 4 MAC cycles from the cycle in which it decides the frame. The frame's first beat is offered
+two cycles after that decision, and under this rule, with no preemption and no control frame, the next first
+beat is accepted no later than two cycles after the D cycles have passed, whatever the lengths and order of
+the frames before it. A MAC that holds ``tready`` low beyond this rule (for example a stalled line) delays
+frames past that prediction. Frames that then no longer fit before their gate closes are returned to their
+queues and sent later, and the start times under Schedules are not met while it lasts.
+
+Each change of ``pfc_req``, that is a cycle in which its value differs from the cycle before, makes the MAC
+send one control frame of 64 bytes with the new value (PFC frames, or a PAUSE frame in PAUSE mode). Control
+frames are sent in the order of their changes. A control frame never preempts a frame. It starts in the first
+cycle in which a first beat could be accepted by the rule above with no frame in progress on the line in
+either channel (a preempted frame is in progress until its last fragment ends), and it goes ahead of every
+frame whose first beat the MAC has not yet accepted. On the line it is paced as a 64-byte frame, eight cycles
+of data followed by the gap.
+
+Transmission selection counts each control frame as 12 MAC cycles (D of a 64-byte frame) of the line, from
+the cycle after the change on, so a frame decided after the change never overruns its close because of it.
+A frame decided in or before the cycle of the change, whose first beat the MAC has not yet accepted when the
+change appears, is delayed by up to 11 cycles (70.4 ns). A first beat is accepted two to four cycles after
+its decision, so this affects only changes in those cycles. Such a frame can end up to 70.4 ns after its gate
+closes, and a scheduled frame that is decided at its gate opening starts up to 70.4 ns late.
 
 Management
 ==========
@@ -170,9 +216,12 @@ schedules with different base times and cycle times change at the boundaries the
        traffic for that slot only.
    * - Gate control list
      - A gate event applies in the MAC cycle whose first beat is nearest its time, the first cycle whose
-       replica time is at least the event time less 3.2 ns. A frame of a closed class does not start, and a
-       frame starts only if it ends before its class closes, unless it is preemptable, preemption is on and
-       the MAC is held. A frame waiting for its gate starts within 6.4 ns of the programmed opening.
+       replica time is at least the event time less 3.2 ns. A frame is decided two MAC cycles before its first
+       beat is offered and is taken to end D cycles (Transmit pacing) after the cycle of its decision. A frame
+       of a closed class does not start, and a frame starts only if it ends more than 11 ns before its class
+       closes (R + 6.4 D + 11 < C, with R the replica time of the deciding cycle and C the close in ns),
+       unless it is preemptable, preemption is on and the MAC is held. A frame waiting for its gate starts
+       within 6.4 ns of the programmed opening.
        ``tx_hold`` follows Set-And-Hold-MAC and Set-And-Release-MAC with the advances of the port's
        transmission selection registers.
    * - Stream gates
