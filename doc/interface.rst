@@ -152,8 +152,8 @@ of the line bytes it owes, updated in every cycle in this order:
 
 The MAC accepts an offered first beat of a frame in exactly those cycles that follow a cycle that ended with
 at most 4 bytes owed, no frame in progress on the line and no control frame waiting (see below). This is the
-deficit idle count of IEEE 802.3, clause 46, with a frame starting in lane 0 or lane 4. Once the first beat of an express frame is accepted, every later
-beat is accepted in the following cycles without a stall. A preemptable frame is accepted in the same way
+deficit idle count of IEEE 802.3, clause 46, with a frame starting in lane 0 or lane 4. Once the first beat
+of an express frame is accepted, every later beat is accepted in the following cycles without a stall. A preemptable frame is accepted in the same way
 except while it is preempted. With preemption enabled, a preemptable fragment that has sent at least 64 bytes
 is cut at the next beat boundary when an express frame is offered or ``tx_hold`` is high. When both channels
 offer a first beat, the express frame is taken.
@@ -178,10 +178,18 @@ of data followed by the gap.
 
 Transmission selection counts each control frame as 12 MAC cycles (D of a 64-byte frame) of the line, from
 the cycle after the change on, so a frame decided after the change never overruns its close because of it.
-A frame decided in or before the cycle of the change, whose first beat the MAC has not yet accepted when the
-change appears, is delayed by up to 11 cycles (70.4 ns). A first beat is accepted two to four cycles after
-its decision, so this affects only changes in those cycles. Such a frame can end up to 70.4 ns after its gate
-closes, and a scheduled frame that is decided at its gate opening starts up to 70.4 ns late.
+A frame can still be delayed by up to 11 cycles (70.4 ns) for each control frame that goes ahead of it:
+
+* A change in the two to four cycles from a frame's decision to the acceptance of its first beat delays
+  that frame. It can then end up to 70.4 ns after its gate closes, and if it is a scheduled frame decided at
+  its gate opening, it starts up to 70.4 ns late.
+* A change while the last frame before a gate opening is on the line puts the control frame after it, at
+  the opening, and the scheduled frame waiting for it starts up to 70.4 ns late.
+* A change after a frame was fetched ahead and before it is decided can leave the frame too little time
+  before its close. The frame is returned to its queue and sent later, and its beats, which still reach the
+  transmit channel, are dropped there at 8 bytes per MAC cycle ahead of the next frame of the channel. A
+  scheduled frame queued behind it starts late by up to 70.4 ns plus 6.4 ns for every 8 bytes of the
+  returned frame.
 
 Management
 ==========

@@ -18,6 +18,7 @@ module alk_port_tx_chan_chk (
     input logic        token_wr_valid,
     input logic        token_wr_ready,
     input logic        flush,
+    input logic        drop_beat,
     input logic [2:0]  drop_frames_reg,
     input logic [2:0]  drop_tokens_reg
 );
@@ -75,10 +76,16 @@ module alk_port_tx_chan_chk (
       drop_frames_reg <= 3'd4 && drop_tokens_reg <= 3'd4)
   else $error("more flushed frames pending than the channel can hold");
 
-  a_flush_idle :
+  // a flush may come while a frame is on the wire, and its beats are dropped only after that
+  // frame's last beat has left
+  a_flush_not_launch :
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac) flush |-> !launch)
+  else $error("flush and launch in one cycle");
+
+  a_drop_after_frame :
   assert property (@(posedge mac_clk) disable iff (port_rst_mac)
-      flush |-> (!in_frame || (m_tvalid && m_tready && m_tlast)) && !launch)
-  else $error("flush while a frame is on the wire");
+      drop_beat |-> !in_frame || (m_tvalid && m_tlast))
+  else $error("flushed beat dropped before the frame on the wire left the queue");
 
   a_no_launch_dropping :
   assert property (@(posedge mac_clk) disable iff (port_rst_mac)
@@ -111,6 +118,7 @@ module alk_port_tx_chk (
     input logic [1:0] flush_pend_reg,
     input logic       flush_take_0,
     input logic       flush_take_1,
+    input logic [1:0] first_waiting,
     input logic [1:0] launch
 );
 
@@ -134,6 +142,12 @@ module alk_port_tx_chk (
   assert property (@(posedge mac_clk) disable iff (port_rst_mac)
       flush[1] |-> !flush_pend_reg[1] || flush_take_1)
   else $error("preemptable flush overwritten before it crossed");
+
+  // obuf returns the oldest frames without a commit, so a launched frame commits first
+  a_flush_after_commit :
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+      (flush_take_0 |-> !first_waiting[0]) and (flush_take_1 |-> !first_waiting[1]))
+  else $error("flush crossed ahead of the commit of a launched frame");
 
   a_flush_not_launch :
   assert property (@(posedge mac_clk) disable iff (port_rst_mac) (flush & launch) == 2'b00)
@@ -171,6 +185,7 @@ bind alk_port_tx_chan alk_port_tx_chan_chk u_chk (
     .token_wr_valid(token_delay_reg[TOKEN_DELAY-1]),
     .token_wr_ready(token_wr_ready),
     .flush         (flush),
+    .drop_beat     (drop_beat),
     .drop_frames_reg(drop_frames_reg),
     .drop_tokens_reg(drop_tokens_reg)
 );

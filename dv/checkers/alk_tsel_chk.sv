@@ -215,8 +215,8 @@ bind alk_tsel_launch alk_tsel_launch_chk u_chk (
     .gate_state            (gate_state),
     .skip                  (skip),
     .credit_ok             (credit_ok),
-    .g_chan_0_head_class   (g_chan[0].head_class),
-    .g_chan_1_head_class   (g_chan[1].head_class),
+    .g_chan_0_head_class   (head_class[0]),
+    .g_chan_1_head_class   (head_class[1]),
     .g_chan_0_head_duration(head_duration[0]),
     .g_chan_1_head_duration(head_duration[1])
 );

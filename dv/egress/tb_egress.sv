@@ -48,6 +48,7 @@ module tb_egress;
   logic [63:0] mac_step_at = '0;
   logic mac_time_valid = 1'b0;
   logic [`ALK_MACCFG_W-1:0] mac_cfg = '0;
+  logic [NC-1:0] pfc_req = '0;
   logic [NC-1:0] head_valid = '0;
   logic [NC*LW-1:0] head_len = '0;
   logic [3:0] head_count = '0;
@@ -117,6 +118,7 @@ module tb_egress;
       .mac_step_at        (mac_step_at),
       .mac_time_valid     (mac_time_valid),
       .mac_cfg            (mac_cfg),
+      .mac_pfc_req        (pfc_req),
       .launch             (launch),
       .launch_len         (launch_len),
       .flush              (flush),
@@ -297,6 +299,7 @@ module tb_egress;
   int flushes_seen = 0;
   int committed_id[int];
   int frames_returned = 0;
+  bit queue_fetches = 0;
 
   task automatic drive_beat(input int ch);
     int id;
@@ -387,10 +390,12 @@ module tb_egress;
         head_len[c*LW+:LW] = head_valid[c] ? LW'(frames[class_q[c][0]].len) : '0;
       end
       head_count = 4'(fetch_total);
-      // like obuf: one fetch per slot, and only for a channel whose reader is idle
+      // one fetch per slot, by default only for a channel whose reader is idle; obuf itself takes
+      // fetches in order and reads one frame per channel at a time, which queue_fetches models
       slot_phase = (slot_phase + 1) % 8;
       fetch_ready = (($urandom % 100) < fetch_ready_pct) && slot_phase == 6
-          && stream_q[fetch_channel].size() == 0 && chan_fetched[fetch_channel].size() < 4
+          && (queue_fetches || stream_q[fetch_channel].size() == 0)
+          && chan_fetched[fetch_channel].size() < 4
           && !(stream_q[1-fetch_channel].size() > 0
                && frames[stream_q[1-fetch_channel][0]].cls == fetch_class);
 
@@ -467,6 +472,7 @@ module tb_egress;
         end
         class_q[frames[id].cls].push_front(id);
         frames_returned++;
+
       end
       fetch_total++;
       flushes_seen++;
@@ -498,6 +504,119 @@ module tb_egress;
     logic [`ALK_TIME_W-1:0] stamp;
   } stamp_t;
   stamp_t stamp_q[$];
+
+  // One line for both channels, paced by the transmit pacing of the interface specification: the
+  // bytes owed for preamble, data, gap and cut fragments, a first beat only after a cycle that ends
+  // with at most 4 owed, express frames first, and a 64-byte control frame for each change of
+  // pfc_req once no frame is in progress. Every next first beat must be possible no later than two
+  // cycles after the launcher's duration of the frame before it.
+  bit line_model = 0;
+  logic [1:0] line_ready = 2'b00;
+  int line_owed = 0;
+  bit line_express = 0;
+  bit line_preempt = 0;
+  bit line_fragment = 0;
+  int line_fragment_bytes = 0;
+  int line_control_left = 0;
+  int line_controls_waiting = 0;
+  int line_controls_sent = 0;
+  int line_cuts = 0;
+  logic [NC-1:0] line_pfc_seen = '0;
+  longint line_free_by = -1;
+  int line_free_checked = 0;
+  int line_free_errors = 0;
+  int line_last_id = 0;
+  bit line_check_free = 1;
+  longint line_cycle = 0;
+
+  always @(posedge mac_clk) begin
+    bit moved_e;
+    bit moved_p;
+    moved_e = tvalid[0] && tready[0];
+    moved_p = tvalid[1] && tready[1];
+    line_cycle++;
+    if (port_rst_mac || !line_model) begin
+      line_owed = 0;
+      line_express = 0;
+      line_preempt = 0;
+      line_fragment = 0;
+      line_control_left = 0;
+      line_controls_waiting = 0;
+      line_pfc_seen = pfc_req;
+      line_free_by = -1;
+      line_ready = 2'b00;
+    end else begin
+      // the cycle that ends here
+      if (line_control_left > 0) begin
+        line_owed += (line_control_left == 8) ? 8 : 0;
+        line_owed += (line_control_left == 1) ? 8 + 12 : 8;
+        line_control_left--;
+      end
+      if (moved_e) begin
+        if (!line_express) begin
+          line_owed += 8;
+          line_express = 1;
+        end
+        line_owed += tlast[0] ? $countones(tkeep[0]) + 12 : 8;
+        if (tlast[0]) begin
+          line_express = 0;
+          line_last_id = g_mac[0].cur_id;
+          line_free_by = launch_cycle.exists(line_last_id) ?
+              launch_cycle[line_last_id] + frame_duration(frames[line_last_id].len) + 2 : -1;
+        end
+      end
+      if (moved_p) begin
+        if (!line_fragment) begin
+          line_owed += 8;
+          line_fragment = 1;
+          line_fragment_bytes = 0;
+          line_preempt = 1;
+        end
+        line_fragment_bytes += 8;
+        line_owed += tlast[1] ? $countones(tkeep[1]) + 12 : 8;
+        if (tlast[1]) begin
+          line_preempt = 0;
+          line_fragment = 0;
+        end
+      end
+      if (line_fragment && !(moved_p && tlast[1]) && mac_cfg[`ALK_MACCFG_PREEMPT_EN]
+          && line_fragment_bytes >= 64 && (tvalid[0] || tx_hold)) begin
+        line_owed += 16;
+        line_fragment = 0;
+        line_cuts++;
+      end
+      if (pfc_req != line_pfc_seen) line_controls_waiting++;
+      line_pfc_seen = pfc_req;
+      line_owed = (line_owed > 8) ? line_owed - 8 : 0;
+
+      // the next cycle
+      if (line_express) line_ready = 2'b01;
+      else if (line_fragment) line_ready = 2'b10;
+      else if (line_control_left > 0 || line_owed > 4) line_ready = 2'b00;
+      else if (line_controls_waiting > 0 && !line_preempt) begin
+        line_controls_waiting--;
+        line_controls_sent++;
+        line_control_left = 8;
+        line_ready = 2'b00;
+      end else if (tvalid[0] || (!line_preempt && !tvalid[1])) line_ready = 2'b01;
+      else if (!tx_hold || !mac_cfg[`ALK_MACCFG_PREEMPT_EN]) line_ready = 2'b10;
+      else line_ready = 2'b01;
+
+      // the first cycle after an express frame in which a new frame could start
+      if (line_free_by >= 0 && line_ready == 2'b01 && !line_express) begin
+        if (line_check_free && line_controls_sent == 0 && !mac_cfg[`ALK_MACCFG_PREEMPT_EN]) begin
+          line_free_checked++;
+          if (line_cycle > line_free_by) begin
+            line_free_errors++;
+            errors++;
+            $error("frame %0d of %0d B: next first beat possible in cycle %0d, its duration allows %0d",
+                   line_last_id, frames[line_last_id].len, line_cycle, line_free_by);
+          end
+        end
+        line_free_by = -1;
+      end
+    end
+  end
 
   for (genvar ch = 0; ch < 2; ch++) begin : g_mac
     bit in_frame = 0;
@@ -591,7 +710,7 @@ module tb_egress;
         $error("channel %0d: gap inside frame %0d", ch, cur_id);
       end
       #0.01;
-      tready[ch] = (($urandom % 100) < tready_pct) && !mac_stall[ch];
+      tready[ch] = line_model ? line_ready[ch] : (($urandom % 100) < tready_pct) && !mac_stall[ch];
     end
   end
 
@@ -636,6 +755,7 @@ module tb_egress;
   end
 
 `include "tb_egress_gate.svh"
+`include "tb_egress_line.svh"
 
   // test steps
   task automatic wait_mac(input int cycles);
@@ -923,6 +1043,10 @@ module tb_egress;
       "flush_behind": run_flush_behind();
       "epoch": run_epoch();
       "window": run_window();
+      "pacing": run_pacing();
+      "fetch_lead": run_fetch_lead();
+      "flush_busy": run_flush_busy();
+      "control": run_control();
       default: begin
         errors++;
         $error("unknown test %s", test_name);

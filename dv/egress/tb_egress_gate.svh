@@ -105,10 +105,11 @@
   int span_errors = 0;
   int spans_checked = 0;
   longint launch_cycle[int];
+  bit log_launches = $test$plusargs("launch_log");
   longint launch_r[int];
 
   function automatic int frame_duration(input int len);
-    return (len + 20 + 7) / 8 + 1;
+    return (len + 7) / 8 + 4;
   endfunction
 
   function automatic int hold_advance_of(input logic [1:0] op);
@@ -233,6 +234,7 @@
         end
         cbs_launch(ch, id);
         launch_cycle[id] = n - 1;
+        if (log_launches) $display("launch of frame %0d on channel %0d in cycle %0d", id, ch, n - 1);
         launch_r[id] = r_at(n - 1);
         sp.cls = frames[id].cls;
         sp.ch = ch;
@@ -392,7 +394,7 @@
       // the largest whole ns close that the longest fitting duration still clears
       close_t = r_at(n0) + (32 * dmax + `ALK_TS_GUARD_FIFTHS) / 5 + 1;
       longer = trial % 2;
-      len = 8 * (dmax - 1) - 20 + longer;
+      len = 8 * (dmax - 4) + longer;
       plan(o, 8'h20, `ALK_GOP_SET);
       plan(close_t, 8'h00, `ALK_GOP_SET);
       plan(close_t + 3000, 8'h20, `ALK_GOP_SET);

@@ -166,6 +166,7 @@ module tb_tsel;
       .mac_step_at        (64'd0),
       .mac_time_valid     (1'b1),
       .mac_cfg            (mac_cfg),
+      .mac_pfc_req        (8'h00),
       .launch             (launch),
       .launch_len         (launch_len),
       .flush              (flush),

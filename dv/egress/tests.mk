@@ -1,7 +1,8 @@
 TESTS += egress_rate egress_mixed egress_priority egress_preempt egress_stall egress_reset egress_reset_seed2 egress_turns
 TESTS += egress_gate_open egress_gate_open_seed2 egress_guard egress_hold egress_cbs egress_flush_express
 TESTS += egress_flush_closed egress_flush_nopreempt egress_epoch egress_walker egress_walker_seed2 egress_window
-TESTS += egress_flush_behind egress_cbs_second
+TESTS += egress_flush_behind egress_cbs_second egress_pacing egress_fetch_lead egress_flush_busy
+TESTS += egress_control
 egress_rate_FILES        := dv/egress/tb_egress.f
 egress_rate_TOP          := tb_egress
 egress_rate_SEED         := 1
@@ -90,3 +91,19 @@ egress_cbs_second_FILES := dv/egress/tb_egress.f
 egress_cbs_second_TOP := tb_egress
 egress_cbs_second_SEED := 24
 egress_cbs_second_ARGS := +test=cbs_second
+egress_pacing_FILES := dv/egress/tb_egress.f
+egress_pacing_TOP := tb_egress
+egress_pacing_SEED := 25
+egress_pacing_ARGS := +test=pacing
+egress_fetch_lead_FILES := dv/egress/tb_egress.f
+egress_fetch_lead_TOP := tb_egress
+egress_fetch_lead_SEED := 26
+egress_fetch_lead_ARGS := +test=fetch_lead
+egress_flush_busy_FILES := dv/egress/tb_egress.f
+egress_flush_busy_TOP := tb_egress
+egress_flush_busy_SEED := 27
+egress_flush_busy_ARGS := +test=flush_busy
+egress_control_FILES := dv/egress/tb_egress.f
+egress_control_TOP := tb_egress
+egress_control_SEED := 28
+egress_control_ARGS := +test=control

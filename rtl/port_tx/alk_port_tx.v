@@ -52,6 +52,7 @@ module alk_port_tx (
   wire [2*`ALK_DATA_W-1:0] tdata;
   wire [2*`ALK_KEEP_W-1:0] tkeep;
   wire [              1:0] first_accept;
+  wire [              1:0] first_waiting;
   wire [         2*CW-1:0] frame_class;
   wire [              1:0] frame_ptp;
   wire [              1:0] rec_valid;
@@ -85,6 +86,7 @@ module alk_port_tx (
           .m_tkeep      (tkeep[ch*`ALK_KEEP_W+:`ALK_KEEP_W]),
           .m_tlast      (tlast[ch]),
           .first_accept (first_accept[ch]),
+          .first_waiting(first_waiting[ch]),
           .frame_class  (frame_class[ch*CW+:CW]),
           .frame_ptp    (frame_ptp[ch])
       );
@@ -116,7 +118,9 @@ module alk_port_tx (
 
   // commits and flushes: both channels may start a frame in the same MAC cycle, so each keeps
   // its commit until the single write port of the crossing takes it. A flush waits behind every
-  // commit, so obuf sees the commits of launched frames before it returns the rest.
+  // commit, so obuf sees the commits of launched frames before it returns the rest. A flush can
+  // come while its channel still has a launched frame whose first beat the MAC has not taken, so
+  // it also waits for that frame's commit.
   reg  [     1:0] commit_pend_reg;
   reg  [2*CW-1:0] commit_class_reg;
   reg  [2*LW-1:0] commit_len_reg;
@@ -132,9 +136,11 @@ module alk_port_tx (
 
   assign commit_take_0 = commit_pend_reg[0] && commit_wr_ready;
   assign commit_take_1 = commit_pend_reg[1] && !commit_pend_reg[0] && commit_wr_ready;
-  assign flush_take_0 = flush_pend_reg[0] && (commit_pend_reg == 2'b00) && commit_wr_ready;
-  assign flush_take_1 = flush_pend_reg[1] && !flush_pend_reg[0] && (commit_pend_reg == 2'b00)
-      && commit_wr_ready;
+  wire flush_ok_0 = flush_pend_reg[0] && !first_waiting[0];
+  wire flush_ok_1 = flush_pend_reg[1] && !first_waiting[1];
+
+  assign flush_take_0 = flush_ok_0 && (commit_pend_reg == 2'b00) && commit_wr_ready;
+  assign flush_take_1 = flush_ok_1 && !flush_ok_0 && (commit_pend_reg == 2'b00) && commit_wr_ready;
 
   always @(posedge mac_clk) begin
     if (port_rst_mac) begin
@@ -180,10 +186,10 @@ module alk_port_tx (
     end else begin
       cross_data = {
         1'b1,
-        !flush_pend_reg[0],
+        !flush_ok_0,
         {CW{1'b0}},
         {(LW - 2) {1'b0}},
-        flush_pend_reg[0] ? flush_frames_reg[0+:2] : flush_frames_reg[2+:2]
+        flush_ok_0 ? flush_frames_reg[0+:2] : flush_frames_reg[2+:2]
       };
     end
   end
@@ -206,7 +212,7 @@ module alk_port_tx (
   ) u_commit_cross (
       .wr_clk  (mac_clk),
       .wr_rst  (port_rst_mac),
-      .wr_valid((commit_pend_reg != 2'b00) || (flush_pend_reg != 2'b00)),
+      .wr_valid((commit_pend_reg != 2'b00) || flush_ok_0 || flush_ok_1),
       .wr_ready(commit_wr_ready),
       .wr_data (cross_data),
       .rd_clk  (clk_core),

@@ -25,6 +25,7 @@ module alk_port_tx_chan (
     output wire [ `ALK_KEEP_W-1:0] m_tkeep,
     output wire                    m_tlast,
     output wire                    first_accept,
+    output wire                    first_waiting,
     output wire [`ALK_CLASS_W-1:0] frame_class,
     output wire                    frame_ptp
 );
@@ -182,8 +183,10 @@ module alk_port_tx_chan (
     end
   end
 
+  // a dropped beat never reaches the output register, which may still hold the last beat of the
+  // frame on the wire
   always @(posedge mac_clk) begin
-    if (pop) begin
+    if (load && data_rd_valid) begin
       out_data_reg <= data_rd_data[DW-1:0];
       out_keep_reg <= data_rd_data[DW+:KW];
       out_user_reg <= data_rd_data[DW+KW+1+:UW];
@@ -197,6 +200,7 @@ module alk_port_tx_chan (
   assign frame_done   = accept && out_last_reg;
   assign busy         = launch || sending_reg || out_valid_reg;
   assign first_accept = accept && out_first_reg;
+  assign first_waiting = launch || first_pend_reg || (out_valid_reg && out_first_reg);
   assign frame_class  = out_user_reg[`ALK_TXU_CLASS];
   assign frame_ptp    = out_user_reg[`ALK_TXU_PTP];
 

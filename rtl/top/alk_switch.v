@@ -482,6 +482,7 @@ module alk_switch #(
           .mac_step_at        (mac_step_at[p*`ALK_STIME_W+:`ALK_STIME_W]),
           .mac_time_valid     (mac_time_valid[p]),
           .mac_cfg            (mac_cfg[p*`ALK_MACCFG_W+:`ALK_MACCFG_W]),
+          .mac_pfc_req        (pfc_req[p*NC+:NC]),
           .launch             (launch[p*2+:2]),
           .launch_len         (launch_len[p*2*`ALK_LEN_W+:2*`ALK_LEN_W]),
           .flush              (flush[p*2+:2]),

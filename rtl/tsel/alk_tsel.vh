@@ -52,6 +52,14 @@
 // a frame must end this far ahead of its close in 1/5 ns: 11 ns of lead and replica rounding
 `define ALK_TS_GUARD_FIFTHS    55
 `define ALK_TS_PREFETCH_NS     256
+// the first beats of a fetched frame reach the channel 8 to 10 MAC cycles after the fetch
+`define ALK_TS_FETCH_LEAD      16
+// a MAC control frame occupies the line as a 64-byte frame
+`define ALK_TS_CONTROL_CYCLES  12
+`define ALK_TS_CONTROL_W       7
+`define ALK_TS_DURATION_W      9
+`define ALK_TS_NEED_W          15
+`define ALK_TS_ELAPSED_W       5
 `define ALK_TS_TIME_SAT_W      14
 `define ALK_TS_READY_QUIET     8
 

@@ -28,6 +28,7 @@ module alk_tsel_egress (
     input  wire [               `ALK_STIME_W-1:0] mac_step_at,
     input  wire                                   mac_time_valid,
     input  wire [              `ALK_MACCFG_W-1:0] mac_cfg,
+    input  wire [           `ALK_NUM_CLASSES-1:0] mac_pfc_req,
     output wire [                            1:0] launch,
     output wire [               2*`ALK_LEN_W-1:0] launch_len,
     output wire [                            1:0] flush,
@@ -190,6 +191,8 @@ module alk_tsel_egress (
   wire [                   NC-1:0] open_valid;
   wire [NC*`ALK_TS_TIME_SAT_W-1:0] open_in;
   wire [     `ALK_TS_WINDOW_W-1:0] event_count;
+  wire [    `ALK_TS_ELAPSED_W-1:0] elapsed;
+  wire                             time_jump;
   wire                             hold_evt_valid;
   wire                             hold_evt_ready;
   wire [                   CW-1:0] hold_evt_class;
@@ -216,6 +219,8 @@ module alk_tsel_egress (
       .close_held     (close_held),
       .open_valid     (open_valid),
       .open_in        (open_in),
+      .elapsed        (elapsed),
+      .time_jump      (time_jump),
       .event_count    (event_count)
   );
 
@@ -227,6 +232,7 @@ module alk_tsel_egress (
       .cfg_ready      (cfg_arrived),
       .guard_skip     (mac_tsel_cfg[`ALK_TS_MC_GUARD_SKIP]),
       .shaper_cfg     (mac_tsel_cfg[`ALK_TS_MC_CBS_LSB+:2*SHW]),
+      .pfc_req        (mac_pfc_req),
       .gate_state     (gate_state),
       .gate_ready     (gate_ready),
       .tx_hold        (tx_hold),
@@ -235,6 +241,8 @@ module alk_tsel_egress (
       .close_held     (close_held),
       .open_valid     (open_valid),
       .open_in        (open_in),
+      .elapsed        (elapsed),
+      .time_jump      (time_jump),
       .status_valid   (status_valid),
       .status_data    (status_data),
       .fetch_valid    (fetch_wr_valid),

@@ -21,6 +21,8 @@ module alk_tsel_gate (
     output wire [                   `ALK_NUM_CLASSES-1:0] close_held,
     output wire [                   `ALK_NUM_CLASSES-1:0] open_valid,
     output wire [`ALK_NUM_CLASSES*`ALK_TS_TIME_SAT_W-1:0] open_in,
+    output wire [                  `ALK_TS_ELAPSED_W-1:0] elapsed,
+    output wire                                           time_jump,
     output wire [                   `ALK_TS_WINDOW_W-1:0] event_count
 );
 
@@ -216,6 +218,8 @@ module alk_tsel_gate (
   assign gate_ready  = ready_reg;
   assign tx_hold     = hold_reg;
   assign event_count = count_reg;
+  assign elapsed = {`ALK_TS_ELAPSED_W{1'b0}};
+  assign time_jump = 1'b0;
 
   // next close and next open per class, with the hold in force from the closing event on
   wire [DEPTH-1:0] held_after;

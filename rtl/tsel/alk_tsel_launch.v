@@ -12,6 +12,7 @@ module alk_tsel_launch (
     input  wire                                           cfg_ready,
     input  wire                                           guard_skip,
     input  wire [                 2*`ALK_TS_MC_CBS_W-1:0] shaper_cfg,
+    input  wire [                   `ALK_NUM_CLASSES-1:0] pfc_req,
     input  wire [                   `ALK_NUM_CLASSES-1:0] gate_state,
     input  wire                                           gate_ready,
     input  wire                                           tx_hold,
@@ -20,6 +21,8 @@ module alk_tsel_launch (
     input  wire [                   `ALK_NUM_CLASSES-1:0] close_held,
     input  wire [                   `ALK_NUM_CLASSES-1:0] open_valid,
     input  wire [`ALK_NUM_CLASSES*`ALK_TS_TIME_SAT_W-1:0] open_in,
+    input  wire [                  `ALK_TS_ELAPSED_W-1:0] elapsed,
+    input  wire                                           time_jump,
     input  wire                                           status_valid,
     input  wire [  4+`ALK_NUM_CLASSES*(`ALK_LEN_W+1)-1:0] status_data,
     output wire                                           fetch_valid,
@@ -44,9 +47,9 @@ module alk_tsel_launch (
   localparam LW = `ALK_LEN_W;
   localparam SW = `ALK_TS_TIME_SAT_W;
   localparam SHW = `ALK_TS_MC_CBS_W;
-  localparam DW = 9;
+  localparam DW = `ALK_TS_DURATION_W;
   localparam BW = 11;
-  localparam FW = 18;
+  localparam XW = `ALK_TS_CONTROL_W;
   localparam QUEUE_MAX = 2;
   // fetches and flushes not yet reflected in the status are counted mod 16, so at most 14
   localparam [3:0] WINDOW_MAX = 4'd14;
@@ -54,83 +57,149 @@ module alk_tsel_launch (
   // ahead only while everything it holds fits in its 32-beat queue, or a blocked fetch would
   // hold back the other channel's
   localparam [BW-1:0] AHEAD_LIMIT = 11'd32;
-  localparam [SW-1:0] PREFETCH = `ALK_TS_PREFETCH_NS;
-  localparam [FW-1:0] GUARD = `ALK_TS_GUARD_FIFTHS;
+  localparam [BW-1:0] FETCH_LEAD = `ALK_TS_FETCH_LEAD;
+  localparam [XW-1:0] CONTROL = `ALK_TS_CONTROL_CYCLES;
 
-  // latest head status
-  reg              status_seen_reg;
-  reg  [   NC-1:0] head_valid_reg;
-  reg  [NC*LW-1:0] head_len_reg;
-  reg  [      3:0] head_count_reg;
+  // latest head status, with the guard term 32 * D + 55 of each head frame
+  reg                         status_seen_reg;
+  reg  [              NC-1:0] head_valid_reg;
+  reg  [           NC*LW-1:0] head_len_reg;
+  reg  [                 3:0] head_count_reg;
+  reg  [NC*`ALK_TS_NEED_W-1:0] head_need_reg;
 
   // own fetches
-  reg  [      3:0] fetch_count_reg;
-  reg  [   NC-1:0] class_pend_reg;
-  reg  [ NC*4-1:0] class_last_reg;
-  reg  [   NC-1:0] class_chan_reg;
-  reg  [ NC*2-1:0] inflight_reg;
-  reg              turn_reg;
-  reg              flush_busy_reg;
-  reg  [      7:0] flush_count_reg;
+  reg  [                 3:0] fetch_count_reg;
+  reg  [              NC-1:0] class_pend_reg;
+  reg  [            NC*4-1:0] class_last_reg;
+  reg  [              NC-1:0] class_chan_reg;
+  reg  [            NC*2-1:0] inflight_reg;
+  reg                         turn_reg;
+  reg                         flush_busy_reg;
+  reg  [                 7:0] flush_count_reg;
 
-  // per channel: fetched frames not yet launched, and the frame on the wire
-  reg  [      1:0] queue_count_reg  [0:1];
-  reg  [   CW-1:0] queue_class_reg  [0:1] [0:QUEUE_MAX-1];
-  reg  [   LW-1:0] queue_len_reg    [0:1] [0:QUEUE_MAX-1];
-  reg  [   CW-1:0] current_class_reg[0:1];
-  reg  [   DW-1:0] remaining_reg    [0:1];
-  reg  [      1:0] launch_reg;
-  reg  [   LW-1:0] launch_len_reg   [0:1];
+  // MAC control frames still ahead on the line
+  reg  [              NC-1:0] pfc_seen_reg;
+  reg  [              XW-1:0] control_reg;
 
   // hold events, one per frame that waits for its gate or the guard band
-  reg  [   NC-1:0] hold_seen_reg;
-  reg  [   NC-1:0] hold_pend_reg;
+  reg  [              NC-1:0] hold_seen_reg;
+  reg  [              NC-1:0] hold_pend_reg;
 
-  wire             enable;
-  wire [      3:0] window;
-  wire [   NC-1:0] stale;
-  wire [   NC-1:0] known;
-  wire [   NC-1:0] waiting;
-  wire [   NC-1:0] wanted_chan;
-  wire [   NC-1:0] prefetch;
-  wire [   NC-1:0] skip;
-  wire [   NC-1:0] shaped;
-  wire [   NC-1:0] credit_ok;
-  wire [   NC-1:0] queued_class;
-  wire [   NC-1:0] sending_class;
-  wire [      1:0] want;
-  wire [   CW-1:0] pick_class       [0:1];
-  wire [   NC-1:0] fetch_fit        [0:1];
-  wire [      1:0] start;
-  wire [      1:0] fail;
-  wire [      1:0] fetch_go;
-  wire [      1:0] flush_go;
-  wire             fetch_chan;
-  wire [   CW-1:0] fetch_class;
-  wire [   LW-1:0] fetch_len;
-  wire [   BW-1:0] backlog          [0:1];
-  wire [   DW-1:0] head_duration    [0:1];
+  wire                        enable;
+  wire [                 3:0] window;
+  wire [              NC-1:0] stale;
+  wire [              NC-1:0] known;
+  wire [              NC-1:0] waiting;
+  wire [              NC-1:0] wanted_chan;
+  wire [              NC-1:0] prefetch;
+  wire [              NC-1:0] skip;
+  wire [              NC-1:0] shaped;
+  wire [              NC-1:0] credit_ok;
+  wire [              NC-1:0] queued_class;
+  wire [              NC-1:0] sending_class;
+  wire [              CW-1:0] pick_class       [0:1];
+  wire [                 1:0] want;
+  wire [              NC-1:0] fetch_fit        [0:1];
+  wire [                 1:0] start;
+  wire [                 1:0] fail;
+  wire [                 1:0] fetch_go;
+  wire [                 1:0] flush_go;
+  wire                        fetch_chan;
+  wire [              CW-1:0] fetch_class;
+  wire [              LW-1:0] fetch_len;
+  wire [              BW-1:0] backlog          [0:1];
+  wire [              DW-1:0] head_duration    [0:1];
+  wire [              CW-1:0] head_class       [0:1];
+  wire [              XW-1:0] start_delay      [0:1];
 
-  // MAC cycles a frame occupies: ceil((length + 8 B preamble + 12 B gap) / 8 B) plus one of alignment
-  function automatic [DW-1:0] duration(input [LW-1:0] length);
+  // channel queues
+  wire [                 1:0] queue_count      [0:1];
+  wire [              DW-1:0] next_duration    [0:1];
+  wire [              DW-1:0] remaining        [0:1];
+  wire [              NC-1:0] queued_chan      [0:1];
+  wire [              NC-1:0] sending_chan     [0:1];
+  wire [              CW-1:0] current_class    [0:1];
+
+  genvar ch;
+  generate
+    for (ch = 0; ch < 2; ch = ch + 1) begin : g_queue
+      alk_tsel_queue u_queue (
+          .clk          (clk),
+          .rst          (rst),
+          .push         (fetch_go[ch]),
+          .push_class   (fetch_class),
+          .push_len     (fetch_len),
+          .start        (start[ch]),
+          .start_delay  (start_delay[ch]),
+          .flush        (flush_go[ch]),
+          .count        (queue_count[ch]),
+          .head_class   (head_class[ch]),
+          .head_duration(head_duration[ch]),
+          .next_duration(next_duration[ch]),
+          .flush_frames (flush_frames[ch*2+:2]),
+          .queued_class (queued_chan[ch]),
+          .sending_class(sending_chan[ch]),
+          .remaining    (remaining[ch]),
+          .current_class(current_class[ch]),
+          .launch       (launch[ch]),
+          .launch_len   (launch_len[ch*LW+:LW])
+      );
+
+      assign backlog[ch] = {{(BW - DW) {1'b0}}, remaining[ch]}
+          + ((ch == 0) ? {{(BW - XW) {1'b0}}, control_reg} : {BW{1'b0}})
+          + ((queue_count[ch] != 2'd0) ? {{(BW - DW) {1'b0}}, head_duration[ch]} : {BW{1'b0}})
+          + ((queue_count[ch] == 2'd2) ? {{(BW - DW) {1'b0}}, next_duration[ch]} : {BW{1'b0}});
+    end
+  endgenerate
+
+  assign queued_class  = queued_chan[0] | queued_chan[1];
+  assign sending_class = sending_chan[0] | sending_chan[1];
+
+  // guard band: a frame of D cycles fits when 5 * (C - R) > 32 * (B + D) + 55 for the close C,
+  // the replica R of this cycle and the cycles B ahead of it. close_in is C less the replica of
+  // the cycle before, so the elapsed ns are taken off here.
+  localparam GW = 19;
+  localparam NW = `ALK_TS_NEED_W;
+
+  wire signed [GW-1:0] margin     [0:NC-1];
+  wire        [GW-2:0] elapsed_5 = {{(GW - 1 - `ALK_TS_ELAPSED_W - 2) {1'b0}}, elapsed, 2'b00}
+      + {{(GW - 1 - `ALK_TS_ELAPSED_W) {1'b0}}, elapsed};
+
+  function automatic [GW-2:0] scaled_5(input [SW-1:0] left);
     begin
-      duration = {1'b0, length[LW-1:3]} + 9'd4 + {8'd0, (length[2:0] >= 3'd5)};
+      scaled_5 = {{(GW - 1 - SW - 2) {1'b0}}, left, 2'b00} + {{(GW - 1 - SW) {1'b0}}, left};
     end
   endfunction
 
-  // the frame ends more than 11 ns ahead of the close: 5 * (close - now) > 32 * cycles + 55
-  function automatic fits(input valid, input [SW-1:0] left, input [BW:0] cycles);
-    reg [FW-1:0] have;
-    reg [FW-1:0] need;
+  function automatic [NW-1:0] need_of(input [DW-1:0] cycles);
     begin
-      have = ({{(FW - SW) {1'b0}}, left} << 2) + {{(FW - SW) {1'b0}}, left};
-      need = ({{(FW - BW - 1) {1'b0}}, cycles} << 5) + GUARD;
-      fits = !valid || (have > need);
+      need_of = {{(NW - DW - 5) {1'b0}}, cycles, 5'd0} + `ALK_TS_GUARD_FIFTHS;
     end
   endfunction
+
+  // true when the cycles ahead, scaled by 32, plus the elapsed ns leave the margin positive
+  function automatic clears(input signed [GW-1:0] room, input [BW-1:0] ahead,
+                            input [GW-2:0] elapsed_fifths);
+    reg [GW-2:0] used;
+    begin
+      used   = {{(GW - 1 - BW - 5) {1'b0}}, ahead, 5'd0} + elapsed_fifths;
+      clears = room > $signed({1'b0, used});
+    end
+  endfunction
+
+  genvar c;
+  generate
+    for (c = 0; c < NC; c = c + 1) begin : g_margin
+      assign margin[c] = $signed({1'b0, scaled_5(close_in[c*SW+:SW])})
+          - $signed({{(GW - NW) {1'b0}}, head_need_reg[c*NW+:NW]});
+    end
+  endgenerate
+
+  // a class whose next opening is this close is fetched ahead for it
+  wire [SW:0] prefetch_limit = `ALK_TS_PREFETCH_NS + {{(SW + 1 - `ALK_TS_ELAPSED_W) {1'b0}}, elapsed};
 
   assign enable = mac_cfg[`ALK_MACCFG_DELIVERED] && mac_cfg[`ALK_MACCFG_TX_EN] && mac_time_valid
-      && cfg_ready && gate_ready;
+      && cfg_ready && gate_ready && !time_jump;
   assign window = fetch_count_reg - head_count_reg;
 
   // classes flushed from the preemptable channel behind the express frames
@@ -170,7 +239,6 @@ module alk_tsel_launch (
   assign credit_negative = shaper_negative;
 
   // per class: status, gate timing, shaping
-  genvar c;
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_class
       wire [3:0] behind = class_last_reg[c*4+:4] - head_count_reg;
@@ -182,7 +250,8 @@ module alk_tsel_launch (
       assign waiting[c] = known[c] && head_valid_reg[c];
       assign wanted_chan[c] = mac_cfg[`ALK_MACCFG_PREEMPT_EN] && mac_cfg[1+c];
 
-      assign prefetch[c] = !gate_state[c] && open_valid[c] && (open_in[c*SW+:SW] <= PREFETCH);
+      assign prefetch[c] = !gate_state[c] && open_valid[c]
+          && ({1'b0, open_in[c*SW+:SW]} <= prefetch_limit);
 
       // a preemptable frame may overrun its close when the MAC is held from the close on
       assign skip[c] = guard_skip && class_chan_reg[c] && mac_cfg[`ALK_MACCFG_PREEMPT_EN]
@@ -190,20 +259,10 @@ module alk_tsel_launch (
 
       assign shaped[c] = on_0 || on_1;
       assign credit_ok[c] = (!on_0 || shaper_allowed[0]) && (!on_1 || shaper_allowed[1]);
-
-      assign queued_class[c] =
-          ((queue_count_reg[0] != 2'd0) && (queue_class_reg[0][0] == c))
-          || ((queue_count_reg[0] == 2'd2) && (queue_class_reg[0][1] == c))
-          || ((queue_count_reg[1] != 2'd0) && (queue_class_reg[1][0] == c))
-          || ((queue_count_reg[1] == 2'd2) && (queue_class_reg[1][1] == c));
-      assign sending_class[c] =
-          ((remaining_reg[0] != {DW{1'b0}}) && (current_class_reg[0] == c))
-          || ((remaining_reg[1] != {DW{1'b0}}) && (current_class_reg[1] == c));
     end
   endgenerate
 
   // selection and launch per channel
-  genvar ch;
   generate
     for (ch = 0; ch < 2; ch = ch + 1) begin : g_chan
       reg              found;
@@ -212,18 +271,12 @@ module alk_tsel_launch (
       reg     [NC-1:0] fit;
       integer          k;
 
-      wire    [DW-1:0] next_duration = duration(queue_len_reg[ch][1]);
-      wire    [CW-1:0] head_class = queue_class_reg[ch][0];
-
-      assign head_duration[ch] = duration(queue_len_reg[ch][0]);
-      assign backlog[ch] = {2'b0, remaining_reg[ch]}
-          + ((queue_count_reg[ch] != 2'd0) ? {2'b0, head_duration[ch]} : {BW{1'b0}})
-          + ((queue_count_reg[ch] == 2'd2) ? {2'b0, next_duration} : {BW{1'b0}});
-
       // express frames preempt a preemptable frame on the wire, so they lengthen its channel's
-      // backlog
-      wire [BW-1:0] fetch_after = ((ch == 1) && chan_busy[1]) ? backlog[1] + backlog[0]
-          : backlog[ch];
+      // backlog; a control frame goes ahead of a preemptable frame not yet on the wire
+      wire    [BW-1:0] ahead = (ch == 0) ? backlog[0]
+          : backlog[1] + (chan_busy[1] ? backlog[0] : {{(BW - XW) {1'b0}}, control_reg});
+      // the first beats of a frame reach the channel some cycles after its fetch
+      wire    [BW-1:0] fetch_after = (ahead < FETCH_LEAD) ? FETCH_LEAD : ahead;
 
       // strict priority over the classes that may send: the highest one that may have a frame
       // decides, and an unknown status makes the channel wait rather than send a lower class first
@@ -231,12 +284,7 @@ module alk_tsel_launch (
         found = 1'b0;
         best  = {CW{1'b0}};
         for (k = NC - 1; k >= 0; k = k - 1) begin
-          fit[k] = fits(
-            close_valid[k],
-            close_in[k*SW+:SW],
-            {1'b0, fetch_after} + {3'b0, duration(
-              head_len_reg[k*LW+:LW])}
-          );
+          fit[k] = !close_valid[k] || clears(margin[k], fetch_after, elapsed_5);
           candidate[k] = (class_chan_reg[k] == ch) && (wanted_chan[k] == ch)
               && !((ch == 1) && express_block_reg[k])
               && (!shaped[k] || (credit_ok[k] && inflight_reg[k*2+:2] == 2'd0))
@@ -250,38 +298,50 @@ module alk_tsel_launch (
 
       assign pick_class[ch] = best;
       assign fetch_fit[ch] = fit;
-      assign want[ch] = found && waiting[best] && enable && (queue_count_reg[ch] < QUEUE_MAX)
+      assign want[ch] = found && waiting[best] && enable && (queue_count[ch] < QUEUE_MAX)
           && (backlog[ch] <= AHEAD_LIMIT);
 
       // final check of the head frame, from this cycle
-      wire head_fits = fits(
-          close_valid[head_class], close_in[head_class*SW+:SW], {3'b0, head_duration[ch]}
-      ) || skip[head_class];
-      wire gate_ok = gate_state[head_class] && head_fits;
-      wire ready_to_go = (queue_count_reg[ch] != 2'd0) && enable
-          && (!chan_busy[ch] || chan_frame_done[ch]) && !launch_reg[ch];
+      wire [CW-1:0] hc = head_class[ch];
+      wire signed [GW-1:0] head_margin = $signed({1'b0, scaled_5(close_in[hc*SW+:SW])})
+          - $signed({{(GW - NW) {1'b0}}, need_of(head_duration[ch])});
+      wire closes = close_valid[hc];
+      wire head_fits = !closes || skip[hc] || clears(head_margin,
+          (ch == 0) ? {{(BW - XW) {1'b0}}, control_reg} : {BW{1'b0}}, elapsed_5);
+      wire gate_ok = gate_state[hc] && head_fits;
+      wire queued = (queue_count[ch] != 2'd0) && enable && !launch[ch];
+      wire free = !chan_busy[ch] || chan_frame_done[ch];
+      wire ready_to_go = queued && free;
+
+      // A frame that can no longer end before its close after everything ahead of it on the line
+      // is flushed at once, even behind a frame still on the wire, so that a class queued behind it
+      // can meet its window. obuf sends the beats of every flushed frame, so this waits until the
+      // frame's first beats are in the channel, and leaves a pair of frames of one class to the
+      // flush on a free channel.
+      wire [BW-1:0] ahead_of_head = {{(BW - DW) {1'b0}}, remaining[ch]}
+          + ((ch == 0) ? {{(BW - XW) {1'b0}}, control_reg} : backlog[0]);
+      wire late = !gate_state[hc] || !(skip[hc] || !closes
+          || clears(head_margin, ahead_of_head, elapsed_5));
+      wire busy_fail = queued && !free && chan_head_ready[ch] && (flush_frames[ch*2+:2] == 2'd1)
+          && !prefetch[hc] && late;
 
       if (ch == 0) begin : g_express
-        assign start[ch] = ready_to_go && chan_head_ready[ch] && gate_ok && credit_ok[head_class];
-        assign fail[ch]  = ready_to_go && !gate_ok && !prefetch[head_class];
+        assign start[ch] = ready_to_go && chan_head_ready[ch] && gate_ok && credit_ok[hc];
+        assign fail[ch]  = (ready_to_go && !gate_ok && !prefetch[hc]) || busy_fail;
       end else begin : g_preempt
         // the MAC sends express frames first, so a preemptable frame must also fit after the
         // express frames on the wire and fetched, and it waits while the MAC is held
-        wire express_known = !chan_busy[0] || (remaining_reg[0] != {DW{1'b0}});
-        wire after_express = fits(
-            close_valid[head_class],
-            close_in[head_class*SW+:SW],
-            {1'b0, backlog[0]} + {3'b0, head_duration[ch]}
-        ) || skip[head_class];
+        wire express_known = !chan_busy[0] || (remaining[0] != {DW{1'b0}});
+        wire after_express = !closes || skip[hc] || clears(head_margin, backlog[0], elapsed_5);
         wire held = tx_hold && mac_cfg[`ALK_MACCFG_PREEMPT_EN];
 
-        assign start[ch] = ready_to_go && chan_head_ready[ch] && gate_ok && credit_ok[head_class]
+        assign start[ch] = ready_to_go && chan_head_ready[ch] && gate_ok && credit_ok[hc]
             && express_known && after_express && !held;
         // a frame that cannot end before its close after the express frames is flushed at once,
         // not when they end, so it does not hold back a frame of another class whose window opens
         // meanwhile
-        assign fail[ch] = ready_to_go && !prefetch[head_class]
-            && !(gate_state[head_class] && after_express);
+        assign fail[ch] = (ready_to_go && !prefetch[hc] && !(gate_state[hc] && after_express))
+            || busy_fail;
       end
     end
   endgenerate
@@ -303,16 +363,9 @@ module alk_tsel_launch (
   assign flush_go[1] = fail[1] && !fail[0] && !flush_busy_reg && (window == 4'd0);
   assign flush = flush_go;
 
-  // the head frame leaves, with the frame behind it when that is of the same class, since a
-  // class queue gets back only its oldest frames
-  wire [1:0] flush_count_0 = ((queue_count_reg[0] == 2'd2)
-      && (queue_class_reg[0][1] == queue_class_reg[0][0])) ? 2'd2 : 2'd1;
-  wire [1:0] flush_count_1 = ((queue_count_reg[1] == 2'd2)
-      && (queue_class_reg[1][1] == queue_class_reg[1][0])) ? 2'd2 : 2'd1;
-
-  assign flush_frames = {flush_count_1, flush_count_0};
-
   // status intake
+  integer n;
+
   always @(posedge clk) begin
     if (rst) begin
       status_seen_reg <= 1'b0;
@@ -328,6 +381,34 @@ module alk_tsel_launch (
   always @(posedge clk) begin
     if (status_valid) begin
       head_len_reg <= status_data[NC*LW-1:0];
+      for (n = 0; n < NC; n = n + 1) begin
+        head_need_reg[n*NW+:NW] <= need_of(
+            {{(DW - LW + 3) {1'b0}}, status_data[n*LW+3+:LW-3]}
+            + {{(DW - 1) {1'b0}}, (status_data[n*LW+:3] != 3'd0)} + 4);
+      end
+    end
+  end
+
+  // Control frames: each change of the pause request puts one ahead of every frame not yet on
+  // the line, counted from the cycle after the change. A frame that starts takes the control
+  // frames still counted into its own time on the line, since they go just before it, and with
+  // nothing started they run down once neither channel has a frame on the line.
+  wire control_due = (pfc_req != pfc_seen_reg);
+  wire control_sent = (control_reg != {XW{1'b0}}) && (remaining[0] == {DW{1'b0}})
+      && (remaining[1] == {DW{1'b0}}) && !chan_busy[1];
+  wire [XW:0] control_left = (start != 2'b00) ? {(XW + 1) {1'b0}}
+      : {1'b0, control_reg} - {{XW{1'b0}}, control_sent};
+  wire [XW:0] control_sum = control_left + (control_due ? {1'b0, CONTROL} : {(XW + 1) {1'b0}});
+
+  assign start_delay[0] = control_reg;
+  assign start_delay[1] = start[0] ? {XW{1'b0}} : control_reg;
+
+  always @(posedge clk) begin
+    pfc_seen_reg <= pfc_req;
+    if (rst) begin
+      control_reg <= {XW{1'b0}};
+    end else begin
+      control_reg <= control_sum[XW] ? {XW{1'b1}} : control_sum[XW-1:0];
     end
   end
 
@@ -358,13 +439,13 @@ module alk_tsel_launch (
 
   // a class flushed behind express frames is not fetched again on the preemptable channel until
   // the express channel is idle and empty, since the fetch would only be flushed again
-  wire express_ahead = chan_busy[0] || (queue_count_reg[0] != 2'd0);
+  wire express_ahead = chan_busy[0] || (queue_count[0] != 2'd0);
 
   always @(posedge clk) begin
     if (rst || !express_ahead) begin
       express_block_reg <= {NC{1'b0}};
     end else if (flush_go[1]) begin
-      express_block_reg[queue_class_reg[1][0]] <= 1'b1;
+      express_block_reg[head_class[1]] <= 1'b1;
     end
   end
 
@@ -372,10 +453,10 @@ module alk_tsel_launch (
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_book
       wire fetched = fetch_valid && (fetch_class == c[CW-1:0]);
-      wire done_0 = chan_frame_done[0] && (current_class_reg[0] == c[CW-1:0]);
-      wire done_1 = chan_frame_done[1] && (current_class_reg[1] == c[CW-1:0]);
-      wire [1:0] flushed_0 = (flush_go[0] && (queue_class_reg[0][0] == c)) ? flush_count_0 : 2'd0;
-      wire [1:0] flushed_1 = (flush_go[1] && (queue_class_reg[1][0] == c)) ? flush_count_1 : 2'd0;
+      wire done_0 = chan_frame_done[0] && (current_class[0] == c[CW-1:0]);
+      wire done_1 = chan_frame_done[1] && (current_class[1] == c[CW-1:0]);
+      wire [1:0] flushed_0 = (flush_go[0] && (head_class[0] == c)) ? flush_frames[1:0] : 2'd0;
+      wire [1:0] flushed_1 = (flush_go[1] && (head_class[1] == c)) ? flush_frames[3:2] : 2'd0;
       wire [1:0] inflight_next = inflight_reg[c*2+:2] + {1'b0, fetched} - {1'b0, done_0}
                                  - {1'b0, done_1} - flushed_0 - flushed_1;
       wire blocked = waiting[c] && !fetched
@@ -434,58 +515,5 @@ module alk_tsel_launch (
 
   assign hold_evt_valid = |hold_pend_reg;
   assign hold_evt_class = hold_pick;
-
-  // channel queues and launch
-  integer q;
-
-  always @(posedge clk) begin
-    for (q = 0; q < 2; q = q + 1) begin
-      if (rst) begin
-        queue_count_reg[q]   <= 2'd0;
-        current_class_reg[q] <= {CW{1'b0}};
-        remaining_reg[q]     <= {DW{1'b0}};
-        launch_reg[q]        <= 1'b0;
-      end else begin
-        launch_reg[q] <= start[q];
-        if (start[q]) begin
-          current_class_reg[q] <= queue_class_reg[q][0];
-          remaining_reg[q]     <= head_duration[q];
-        end else if (remaining_reg[q] != {DW{1'b0}}) begin
-          remaining_reg[q] <= remaining_reg[q] - 1'b1;
-        end
-
-        // pop on launch or flush, push on fetch; entry 0 is the head
-        if (start[q] || flush_go[q]) begin
-          queue_class_reg[q][0] <= queue_class_reg[q][1];
-          queue_len_reg[q][0]   <= queue_len_reg[q][1];
-        end
-        if (fetch_go[q]) begin
-          if ((queue_count_reg[q] == 2'd0) || (start[q] && (queue_count_reg[q] == 2'd1))) begin
-            queue_class_reg[q][0] <= fetch_class;
-            queue_len_reg[q][0]   <= fetch_len;
-          end else begin
-            queue_class_reg[q][1] <= fetch_class;
-            queue_len_reg[q][1]   <= fetch_len;
-          end
-        end
-        if (flush_go[q]) begin
-          queue_count_reg[q] <= queue_count_reg[q] - flush_frames[q*2+:2];
-        end else begin
-          queue_count_reg[q] <= queue_count_reg[q] + {1'b0, fetch_go[q]} - {1'b0, start[q]};
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (q = 0; q < 2; q = q + 1) begin
-      if (start[q]) begin
-        launch_len_reg[q] <= queue_len_reg[q][0];
-      end
-    end
-  end
-
-  assign launch = launch_reg;
-  assign launch_len = {launch_len_reg[1], launch_len_reg[0]};
 
 endmodule
