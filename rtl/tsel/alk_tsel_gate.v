@@ -7,7 +7,10 @@ module alk_tsel_gate (
     input  wire [                       `ALK_STIME_W-1:0] sched_ns,
     input  wire [                       `ALK_EPOCH_W-1:0] epoch,
     input  wire                                           step_pending,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // a step is near, so its low bits place it against the replica
     input  wire [                       `ALK_STIME_W-1:0] step_at,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                                           s_gev_valid,
     output wire                                           s_gev_ready,
     input  wire [                         `ALK_GEV_W-1:0] s_gev_data,
@@ -218,15 +221,59 @@ module alk_tsel_gate (
   assign gate_ready  = ready_reg;
   assign tx_hold     = hold_reg;
   assign event_count = count_reg;
-  assign elapsed = {`ALK_TS_ELAPSED_W{1'b0}};
-  assign time_jump = 1'b0;
 
-  // next close and next open per class, with the hold in force from the closing event on
+  // Next close and next open per class, with the hold in force from the closing event on. They
+  // are taken from the window as it will be in the next cycle and registered, as the time to
+  // each event from the replica time of the cycle before this one; the launcher takes off the ns
+  // elapsed since. This keeps the subtraction from the replica time off the launch decision, and
+  // the registered replica time keeps it off the input.
+  localparam SW = `ALK_TS_TIME_SAT_W;
+
+  // Time from the replica to an event, saturated, and zero once it has passed. An event of the
+  // current epoch is at most the walker's 2 us ahead, and the oldest one kept is the state in
+  // force, at most a cycle time and its extension (each under 2^32 ns) old, so a 36-bit
+  // difference is exact and keeps the carry chain short.
+  localparam NEAR_W = 36;
+
+  function automatic [SW-1:0] time_to(input [NEAR_W-1:0] at, input [NEAR_W-1:0] now);
+    reg [NEAR_W-1:0] diff;
+    begin
+      diff = at - now;
+      if (diff[NEAR_W-1]) begin
+        time_to = {SW{1'b0}};
+      end else if (|diff[NEAR_W-2:SW]) begin
+        time_to = {SW{1'b1}};
+      end else begin
+        time_to = diff[SW-1:0];
+      end
+    end
+  endfunction
+
+  reg  [NEAR_W-1:0] ns_before_reg;
+  reg               step_pending_before_reg;
+  reg  [NEAR_W-1:0] step_at_before_reg;
+  wire [SW-1:0] step_left = time_to(step_at_before_reg, ns_before_reg);
+  wire [SW-1:0] arrival_left = time_to(s_gev_data[NEAR_W-1:0], ns_before_reg);
+  wire          arrival_current = push && (s_gev_data[`ALK_GEV_EPOCH] == epoch);
+  wire          arrival_upcoming = push && (s_gev_data[`ALK_GEV_EPOCH] == next_epoch);
+  wire [NC-1:0] arrival_states = s_gev_data[`ALK_GEV_STATES];
+  wire [   1:0] arrival_op = s_gev_data[`ALK_GEV_OP];
+
+  // The window after this cycle differs from the present one only by the head, if it leaves, and
+  // the arrival behind the last entry. A leaving head is current (applied) or stale, never of the
+  // next epoch, and the hold after it is the one the entries behind it see either way, so the
+  // head is searched with the rest and dropped at the end when it leaves.
+  wire [   SW-1:0] left           [0:DEPTH-1];
+  wire [DEPTH-1:0] step_before;
   wire [DEPTH-1:0] held_after;
 
   generate
-    for (i = 0; i < DEPTH; i = i + 1) begin : g_held
+    for (i = 0; i < DEPTH; i = i + 1) begin : g_left
       wire prior;
+
+      assign left[i] = time_to(time_reg[i][NEAR_W-1:0], ns_before_reg);
+      assign step_before[i] = step_left < left[i];
+
       if (i == 0) begin : g_first
         assign prior = op_hold_reg;
       end else begin : g_rest
@@ -237,31 +284,9 @@ module alk_tsel_gate (
     end
   endgenerate
 
-  // time from the replica to each event, saturated, and zero once it has passed
-  localparam SW = `ALK_TS_TIME_SAT_W;
-
-  function automatic [SW-1:0] time_to(input [TW-1:0] at, input [TW-1:0] now);
-    reg [TW:0] diff;
-    begin
-      diff = {1'b0, at} - {1'b0, now};
-      if (diff[TW]) begin
-        time_to = {SW{1'b0}};
-      end else if (|diff[TW-1:SW]) begin
-        time_to = {SW{1'b1}};
-      end else begin
-        time_to = diff[SW-1:0];
-      end
-    end
-  endfunction
-
-  wire [SW-1:0] left[0:DEPTH-1];
-  wire [SW-1:0] step_left = time_to(step_at, sched_ns);
-
-  generate
-    for (i = 0; i < DEPTH; i = i + 1) begin : g_left
-      assign left[i] = time_to(time_reg[i], sched_ns);
-    end
-  endgenerate
+  wire arrival_held = (arrival_current && arrival_op == `ALK_GOP_HOLD)
+      || (!(arrival_current && arrival_op == `ALK_GOP_RELEASE) && held_after[DEPTH-1]);
+  wire arrival_step_before = step_left < arrival_left;
 
   // a pending step ends the current epoch at step_at: a class that any waiting event of the next
   // epoch closes, or every class before such an event has arrived, is taken to close there
@@ -273,46 +298,135 @@ module alk_tsel_gate (
     end
   endgenerate
 
+  reg [   NC-1:0] close_valid_reg;
+  reg [NC*SW-1:0] close_in_reg;
+  reg [   NC-1:0] close_held_reg;
+  reg [   NC-1:0] open_valid_reg;
+  reg [NC*SW-1:0] open_in_reg;
+
   genvar c;
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_class
       reg                 close_found;
       reg     [   SW-1:0] close_left;
       reg                 close_hold;
+      reg                 close_step;
       reg                 open_found;
       reg     [   SW-1:0] open_left;
       reg     [DEPTH-1:0] next_closes;
       integer             e;
 
+      // entries 1 on, then the arrival behind them: the first match of each kind, picked by a
+      // one-hot mask so that the choice is an AND-OR tree rather than a chain of 17 muxes
+      reg     [  DEPTH:0] close_match;
+      reg     [  DEPTH:0] open_match;
+      reg     [  DEPTH:0] close_first;
+      reg     [  DEPTH:0] open_first;
+      reg                 close_seen;
+      reg                 open_seen;
+
       always @(*) begin
-        close_found = 1'b0;
-        close_left  = {SW{1'b0}};
-        close_hold  = 1'b0;
-        open_found  = 1'b0;
-        open_left   = {SW{1'b0}};
-        for (e = DEPTH - 1; e >= 0; e = e - 1) begin
+        for (e = 1; e < DEPTH; e = e + 1) begin
+          close_match[e] = current[e] && !states_reg[e][c];
+          open_match[e]  = current[e] && states_reg[e][c];
           next_closes[e] = upcoming[e] && !states_reg[e][c];
-          if (current[e] && !states_reg[e][c]) begin
-            close_found = 1'b1;
-            close_left  = left[e];
-            close_hold  = held_after[e];
-          end
-          if (current[e] && states_reg[e][c]) begin
-            open_found = 1'b1;
-            open_left  = left[e];
-          end
+        end
+        close_match[0]     = 1'b0;
+        open_match[0]      = 1'b0;
+        next_closes[0]     = upcoming[0] && !states_reg[0][c];
+        close_match[DEPTH] = arrival_current && !arrival_states[c];
+        open_match[DEPTH]  = arrival_current && arrival_states[c];
+        close_seen         = 1'b0;
+        open_seen          = 1'b0;
+        for (e = 0; e <= DEPTH; e = e + 1) begin
+          close_first[e] = close_match[e] && !close_seen;
+          open_first[e]  = open_match[e] && !open_seen;
+          close_seen     = close_seen || close_match[e];
+          open_seen      = open_seen || open_match[e];
         end
       end
 
-      wire step_close = step_pending && ((upcoming == {DEPTH{1'b0}}) || (next_closes != {DEPTH{1'b0}}));
-      wire step_first = step_close && (!close_found || (step_left < close_left));
+      always @(*) begin
+        close_found = close_seen;
+        open_found  = open_seen;
+        close_left  = close_first[DEPTH] ? arrival_left : {SW{1'b0}};
+        close_hold  = close_first[DEPTH] && arrival_held;
+        close_step  = close_first[DEPTH] && arrival_step_before;
+        open_left   = open_first[DEPTH] ? arrival_left : {SW{1'b0}};
+        for (e = 1; e < DEPTH; e = e + 1) begin
+          close_left = close_left | (close_first[e] ? left[e] : {SW{1'b0}});
+          close_hold = close_hold | (close_first[e] && held_after[e]);
+          close_step = close_step | (close_first[e] && step_before[e]);
+          open_left  = open_left | (open_first[e] ? left[e] : {SW{1'b0}});
+        end
+      end
 
-      assign close_valid[c] = close_found || step_close;
-      assign close_held[c] = !step_first && close_hold;
-      assign close_in[c*SW+:SW] = step_first ? step_left : close_left;
-      assign open_valid[c] = open_found;
-      assign open_in[c*SW+:SW] = open_left;
+      // the head, unless it leaves in this cycle
+      wire head_close = !pop && current[0] && !states_reg[0][c];
+      wire head_open = !pop && current[0] && states_reg[0][c];
+      wire found = head_close || close_found;
+      wire [SW-1:0] found_left = head_close ? left[0] : close_left;
+      wire found_hold = head_close ? held_after[0] : close_hold;
+      wire found_step = head_close ? step_before[0] : close_step;
+
+      wire any_upcoming = (upcoming != {DEPTH{1'b0}}) || arrival_upcoming;
+      wire any_closes = (next_closes != {DEPTH{1'b0}}) || (arrival_upcoming && !arrival_states[c]);
+      wire step_close = step_pending_before_reg && (!any_upcoming || any_closes);
+      wire step_first = step_close && (!found || found_step);
+
+      always @(posedge clk) begin
+        if (rst) begin
+          close_valid_reg[c] <= 1'b0;
+          close_held_reg[c]  <= 1'b0;
+          open_valid_reg[c]  <= 1'b0;
+        end else begin
+          close_valid_reg[c] <= found || step_close;
+          close_held_reg[c]  <= !step_first && found_hold;
+          open_valid_reg[c]  <= head_open || open_found;
+        end
+      end
+
+      always @(posedge clk) begin
+        close_in_reg[c*SW+:SW] <= step_first ? step_left : found_left;
+        open_in_reg[c*SW+:SW]  <= head_open ? left[0] : open_left;
+      end
     end
   endgenerate
+
+  assign close_valid = close_valid_reg;
+  assign close_in    = close_in_reg;
+  assign close_held  = close_held_reg;
+  assign open_valid  = open_valid_reg;
+  assign open_in     = open_in_reg;
+
+  // replica ns over the two cycles since the times were taken, with the step taken at the same
+  // time; a step, a set of the time or the first cycles after a reset make the registered times
+  // meaningless for a cycle
+  localparam JW = 12;
+
+  reg  [JW-1:0] ns_taken_reg;
+  reg  [EW-1:0] epoch_before_reg;
+  reg  [EW-1:0] epoch_taken_reg;
+  reg  [   1:0] primed_reg;
+  wire [JW-1:0] advance_ns = sched_ns[JW-1:0] - ns_taken_reg;
+
+  always @(posedge clk) begin
+    ns_before_reg      <= sched_ns[NEAR_W-1:0];
+    ns_taken_reg       <= ns_before_reg[JW-1:0];
+    step_at_before_reg <= step_at[NEAR_W-1:0];
+    epoch_before_reg   <= epoch;
+    epoch_taken_reg    <= epoch_before_reg;
+    if (rst) begin
+      primed_reg              <= 2'b00;
+      step_pending_before_reg <= 1'b0;
+    end else begin
+      primed_reg              <= {primed_reg[0], 1'b1};
+      step_pending_before_reg <= step_pending;
+    end
+  end
+
+  assign elapsed = advance_ns[`ALK_TS_ELAPSED_W-1:0];
+  assign time_jump = !primed_reg[1] || (epoch != epoch_before_reg) || (epoch_before_reg != epoch_taken_reg)
+      || (advance_ns[JW-1:`ALK_TS_ELAPSED_W] != {(JW - `ALK_TS_ELAPSED_W) {1'b0}});
 
 endmodule

@@ -157,7 +157,7 @@ module alk_tsel_launch (
 
   // guard band: a frame of D cycles fits when 5 * (C - R) > 32 * (B + D) + 55 for the close C,
   // the replica R of this cycle and the cycles B ahead of it. close_in is C less the replica of
-  // the cycle before, so the elapsed ns are taken off here.
+  // two cycles before, so the elapsed ns are taken off here.
   localparam GW = 19;
   localparam NW = `ALK_TS_NEED_W;
 
