@@ -125,8 +125,8 @@ The first accepted beat of every frame produces a commit with the class from its
 the length that came with its launch. Each channel keeps its commit in a register until the single write
 port of a four-entry asynchronous FIFO into the core takes it, the express channel first, so commits of
 both channels in the same MAC cycle are both delivered. A flush is kept the same way and enters the FIFO
-only when no commit is waiting, so ``alk_obuf`` sees the commits of every frame launched before the flush
-first. The core side reads one entry per cycle onto ``m_commit_*`` or ``m_flush_*``. Frames are at least
+only when no commit is waiting and its channel has no launched frame whose first beat the MAC has not yet
+accepted, so ``alk_obuf`` sees the commits of every frame launched before the flush first. The core side reads one entry per cycle onto ``m_commit_*`` or ``m_flush_*``. Frames are at least
 eight beats long, so a register is always free again before its channel's next frame starts.
 
 Flush
@@ -136,8 +136,14 @@ A flush names the channel's oldest frames that were fetched and not launched. Th
 their way from ``alk_obuf``. The MAC side counts the frames and their tokens to drop, takes their beats from
 the FIFO as they arrive until it has seen as many last beats, and takes as many tokens. ``chan_head_ready``
 stays low until both counts are zero, because the beats of a later frame queue behind the dropped ones. A
-flushed frame is never offered to the MAC. A flush arrives only while the channel is free, at the latest in
-the cycle its last beat is accepted.
+flushed frame is never offered to the MAC. A flush can arrive while a frame of the channel is on the wire or
+launched and waiting for the MAC. Its beats are ahead of the flushed ones in the FIFO, so the dropping
+starts once its last beat has left the FIFO.
+
+Beats are dropped at one per MAC cycle, and ``alk_obuf`` sends every beat of a flushed frame that it had
+started to read. A flushed frame therefore delays the next frame of the channel by one MAC cycle per beat
+that has not been dropped yet, counted from the end of the frame on the wire when the flush came behind one
+(a preemptable frame preempted by an express frame, for example).
 
 Egress time stamps
 ==================
@@ -175,6 +181,8 @@ tag). The bound checker asserts on each master that ``tvalid`` holds until ``tre
 is stable while it waits, that there is no gap inside a frame, that keep is full except on the last beat
 and contiguous on it, and that nothing is offered in reset. It also checks that the first beat after a
 launch carries the sideband's first flag, that no token is lost, that no commit, flush or record is
-overwritten before it leaves, that a flush arrives only on a free channel, and that nothing launches while
-flushed frames remain. The flush is tested in ``egress_flush_express``, ``egress_flush_closed`` and
-``egress_flush_nopreempt``, where the MAC model would report any beat of a flushed frame.
+overwritten before it leaves, that a flush crosses only after the commit of every launched frame of its
+channel, that no beat is dropped before the frame on the wire has left the FIFO, and that nothing launches
+while flushed frames remain. The flush is tested in ``egress_flush_express``, ``egress_flush_closed``,
+``egress_flush_nopreempt`` and ``egress_flush_busy``, where the MAC model would report any beat of a flushed
+frame.

@@ -7,9 +7,10 @@ channels (express and preemptable) and in which MAC cycle it starts. The gate co
 (``alk_tsel_walker``) runs in the core domain and sends gate events, each with its absolute schedule time
 and time epoch, through an asynchronous FIFO into the MAC domain. There ``alk_tsel_gate`` keeps the events
 still ahead in a window of registers and applies each one against the port's time replica, and
-``alk_tsel_launch`` holds one launcher per channel. A launcher picks frames by gate state, credit, strict
-priority and the length-aware guard band, fetches them ahead from ``alk_obuf`` into the channel's queue in
-``alk_port_tx``, and starts each one in the first MAC cycle in which every check holds. The walker is
+``alk_tsel_launch`` holds one launcher per channel, with each channel's fetched frames and the frame on the
+wire in ``alk_tsel_queue``. A launcher picks frames by gate state, credit, strict priority and the
+length-aware guard band, fetches them ahead from ``alk_obuf`` into the channel's queue in ``alk_port_tx``,
+and starts each one in the first MAC cycle in which every check holds. The walker is
 described in its own section of this specification. ``alk_tsel_egress`` contains everything but the walker
 and is the unit the egress testbench runs.
 
@@ -104,6 +105,11 @@ Ports
      - 32
      - MAC
      - MAC-domain configuration (``ALK_MACCFG_*``).
+   * - ``mac_pfc_req``
+     - in
+     - 8
+     - MAC
+     - The port's ``pfc_req`` as the MAC sees it, for the control frames it inserts.
    * - ``launch``, ``launch_len``
      - out
      - 2, 22
@@ -524,13 +530,22 @@ either channel, so frames of one class never overtake each other.
 Duration and guard band
 =======================
 
-A frame of L bytes occupies D = ceil((L + 20) / 8) + 1 MAC cycles: the frame with its 8-byte preamble and
-12-byte gap, eight bytes per 6.4 ns cycle, and one cycle for the MAC's worst alignment. A 64-byte frame
-takes 12 cycles.
+A frame of L bytes occupies D = ceil(L / 8) + 4 MAC cycles from its deciding cycle. This is the worst case
+of the transmit pacing of the interface specification: the first beat is offered two cycles after the
+decision and is accepted up to two cycles later when the frame before it left the longest gap, the frame
+takes ceil(L / 8) cycles, and after it a first beat is accepted within three cycles, two when the gap
+before it was the long one. A 64-byte frame takes 12 cycles and a 1518-byte frame 194.
 
 For each class the window gives the time C of the next event of the epoch that closes it. The time from
-the current replica time to each window entry is computed in every cycle and saturates at 16,383 ns. A
-frame of class ``c`` fits when it can start in the deciding cycle and end before that close:
+the replica time to each window entry saturates at 16,383 ns. ``alk_tsel_gate`` computes it for the
+window as it will be in the next cycle, after that cycle's pop and push, from the replica time of the cycle
+before, which it has registered, and registers the result per class together with the next opening and the
+hold after the close. The launcher then takes off the ns the replica advanced over those two cycles
+(``elapsed``), so the subtraction from the replica time and the search of the window stay out of the launch
+decision. The result is the same as computing everything in the deciding cycle. In the two cycles after
+the epoch changed, in a cycle in which the replica moved by 32 ns or more over those two cycles, and right
+after a reset (``time_jump``), the registered times are not valid and the launcher decides nothing. A frame
+of class ``c`` fits when it can start in the deciding cycle and end before that close:
 
     5 * (C - R) > 32 * D + 55, that is C - R > 6.4 D + 11 ns.
 
@@ -559,8 +574,14 @@ A channel fetches when, in addition:
 * its backlog is at most 32 MAC cycles,
 * no flush is pending, the fetch FIFO has room and the status window allows it.
 
+The fit at the fetch is judged after at least 16 MAC cycles (102.4 ns), even when the channel is idle,
+because the first beats of a fetched frame reach the channel 8 to 10 cycles after the fetch. A frame
+fetched with less margin would no longer fit when its beats arrive. It would be flushed, and the beats still
+coming from ``alk_obuf`` would hold back the next frame of the channel while they are dropped.
+
 The backlog is the predicted time until the channel is free: what remains of the frame on the wire, counted
-in D, plus D of each fetched frame not yet launched. The backlog limit keeps a blocked fetch from holding
+in D, plus D of each fetched frame not yet launched, and on the express channel the MAC control frames still
+ahead (see below). The backlog limit keeps a blocked fetch from holding
 back the other channel's, and still fetches the next frame 32 cycles before a long frame ends. When both
 channels can fetch in the same cycle they take turns.
 
@@ -581,14 +602,33 @@ cycle in which:
 * the frame's gate is open and the frame fits (final check),
 * its class's credit is at least zero.
 
-The MAC sends express frames first. A preemptable frame therefore must also fit after the express channel's
-backlog (the frame on the wire and the fetched express frames), it waits while the express channel is busy
+The final check of an express frame counts the MAC control frames still ahead of it. The MAC sends express
+frames first. A preemptable frame therefore must also fit after the express channel's backlog (the frame on
+the wire, the fetched express frames and the control frames), it waits while the express channel is busy
 beyond its duration, and it waits while ``tx_hold`` is high and preemption is enabled.
 
 The launch is registered, and the first beat leaves ``alk_port_tx`` in the cycle after the launch. Back to
 back 64-byte frames take nine MAC cycles each with a MAC that is always ready. A frame waiting for its gate
 is decided in the cycle in which the opening event is applied, so its first beat is offered in the MAC cycle
 nearest the opening time.
+
+MAC control frames
+==================
+
+Each change of ``mac_pfc_req`` makes the MAC send a 64-byte control frame ahead of every frame whose first
+beat it has not accepted, once no frame is in progress on the line (Transmit pacing, interface
+specification). From the cycle after the change, the launcher counts 12 cycles (D of a 64-byte frame) per
+control frame in the express backlog, at most 127 cycles. The next frame that starts on either channel goes
+after the control frames counted so far, so they are added to that frame's time on the line (the express
+frame takes them when both start in one cycle) and the count clears. With no frame started, the count goes
+down by one in each cycle in which neither channel has a frame on the line by its prediction and the
+preemptable channel is not busy, which is never earlier than the MAC sends them. The time a frame of a
+shaped class counts as sending does not include the control frames.
+
+A frame decided before the change whose first beat the MAC has not yet taken is delayed by the control
+frame, up to 70.4 ns, as the interface specification states. A change after a frame was fetched and before
+it is decided can make it fail its final check. It is then flushed, and its beats in the channel delay the
+next frame of the channel (see Channel flush).
 
 Channel flush
 =============
@@ -597,7 +637,16 @@ The final check of the head frame fails when the channel is free and its gate is
 within 256 ns, or its gate is open and it no longer fits. On the preemptable channel it also fails when the
 frame would not end before its close after the express channel's backlog. Such a frame is flushed at once,
 while the express channel is still busy, because a frame of another class queued behind it may have a window
-that opens before the express frames end. A final check fails when an express frame, a stall of the MAC or a
+that opens before the express frames end.
+
+The head frame is also flushed while its channel is still busy, when it could not end before its close even
+if it started right after what is ahead of it on the line: the rest of the frame on the wire, and the
+express backlog (express frames and control frames) for the preemptable channel or the control frames for
+the express channel. This covers a preemptable frame fetched behind a frame that an express frame then
+preempts. The class behind it can then be fetched for its own window without waiting for the preempted
+frame to end. Such a flush waits until ``chan_head_ready`` shows the frame's first beats in the channel,
+and it is not taken when the frame behind is of the same class, which the flush on a free channel then
+handles, because ``alk_obuf`` must have started to read every frame it gets back. A final check fails when an express frame, a stall of the MAC or a
 MAC control frame held the channel longer than predicted, when a new schedule keeps the class closed, or when
 preemption is switched off after a frame was fetched under GUARD_SKIP. The head frame is then flushed,
 together with the frame behind it if that is of the same class, because a class queue can take back only its
@@ -666,11 +715,13 @@ Readiness). ``rst_core`` resets the walker, and the core domain reaches the rest
 Limits
 ======
 
-* A MAC control frame inserted after a launch delays that frame's first beat. A launched frame cannot be
-  withdrawn (AXI4-Stream), so the guard band does not cover that delay.
+* A MAC control frame for a change of ``pfc_req`` in the cycles from a frame's decision to its first
+  accepted beat delays that frame by up to 70.4 ns. A launched frame cannot be withdrawn (AXI4-Stream), so
+  the guard band does not cover that delay.
 * An express frame that is fetched after a preemptable frame has started preempts it, so that frame can end
-  after its close. A frame fetched behind it on the preemptable channel is checked, and flushed if it no
-  longer fits, only once it has ended, so the flushed beats can still delay the next frame of the channel.
+  after its close. A frame fetched behind it is flushed at once, but beats of it that had already entered
+  the channel FIFO are dropped only after the preempted frame ends, one per MAC cycle, and the next frame of
+  the channel waits for them.
 * The guard band relies on the replica drifting less than 0.4 ns over a frame against the nominal 6.4 ns per
   cycle.
 
@@ -755,9 +806,44 @@ closed, reset to zero with nothing waiting, within hiCredit and loCredit).
      - four steps of 5 to 35 us forward and 7 to 37 us backward with traffic, events of the next epoch
        sent ahead, an event of another epoch
      - gate states equal to the model in every cycle, no frame crosses a step into a closed gate
+   * - ``egress_pacing``
+     - paced line, class 7 alone in 40 windows with classes 0 to 2 back to back up to the close, half of
+       the lengths 1 to 4 bytes past a beat boundary; then 12 trials of two 64-byte frames and one of 65
+       to 68 bytes back to back, the close placed where the last one would fit the duration used before
+     - worst start error 4 ns, 741 frame ends within their duration, none of the 12 frames started, class 7
+       within 2 ns
+   * - ``egress_fetch_lead``
+     - 40 windows, each with a 900 to 1100-byte frame that arrives up to 117 ns before the last instant
+       at which it fits before class 7 opens
+     - worst start error 3 ns, no flush
+   * - ``egress_flush_busy``
+     - paced line with preemption, a class 1 frame of 300 to 360 bytes preempted by a 1518-byte express
+       frame and a second class 1 frame queued behind it, class 0 waiting for the next window, 16 rounds,
+       ``alk_obuf`` taking fetches while it still reads the frame before
+     - 16 flushes, 15 of them behind the preempted frame on the wire, every class 0 frame decided in its
+       window
+   * - ``egress_control``
+     - paced line, 228 changes of ``pfc_req`` while frames run up to 60 class 7 openings: for the first 30
+       inside express frames and not in the microsecond before an opening, for the last 30 at any time and
+       at most one per microsecond
+     - worst start error 3 ns, and 111 ns with changes at any time (a control frame and a returned frame,
+       limit 6.4 + 70.4 ns + 6.4 ns per 8 bytes of the longest frame, 800 bytes)
 
 Every test also checks the gate states against the model and the occupancy of every launched frame. The
 ``alk_obuf`` flush is tested with the real buffer in ``obuf_flush``.
+
+The last four tests run the MAC as one line shared by both channels, paced by the transmit pacing of the
+interface specification, with preemption and a control frame for each change of ``pfc_req``. After every
+express frame it checks that the next first beat is possible no later than two cycles after the frame's
+duration from its deciding cycle. Each of these tests fails on a copy of the unit with its fix taken out:
+``egress_pacing`` with the duration ceil((L + 20) / 8) + 1 (a class 7 frame 8 ns late),
+``egress_fetch_lead`` without the 16-cycle lead (19 flushes, class 7 up to 38 ns late),
+``egress_control`` without counting the control frames (class 7 up to 30 ns late) and ``egress_flush_busy``
+without the flush behind a busy channel (no flush behind the preempted frame).
+The gate timing registered ahead was checked by running every ``tb_egress`` test with and without it and
+comparing the launch log (frame, channel and cycle of every launch). Of 7,504 launches in 24 tests, two
+differ, both in ``egress_epoch``: a frame due in the cycle after a step is decided one cycle later, because
+decisions wait two cycles at a step, and the frame behind it follows one cycle later too.
 
 ``dv/egress/tb_tsel.sv`` runs the whole unit, walker included, with a calculator model and a replica that
 reads the same ideal time as the master. A list of 6 to 12 entries of 200 to 900 ns is written through
@@ -778,10 +864,16 @@ too. Steps, holds and frames are not part of this test.
 
 The unit inside the switch is not covered by these tests.
 
-Synthesis of ``alk_tsel_egress`` alone (without the walker) at the ASAP7 slow corner, with a 1.875 ns core
-clock and a 6.4 ns MAC clock, gives about 22,000 cells, 3,400 of them registers, and estimates both clocks
-met. Most of the area is the event window and the subtraction of the replica time from each of its 17
-entries.
+Synthesis of ``alk_tsel`` alone (``make synth-units``) at the ASAP7 slow corner, with a 1.875 ns core
+clock and a 6.4 ns MAC clock, gives 49,604 cells, 11,493 of them registers. With the times to the next
+close and opening registered ahead, the worst static slack of the MAC clock is +555 ps, on the hold advance
+of the window, the ``flush`` outputs have +430 ps within their port budget, and the launch decisions from
+the replica time through the guard band to the launcher's registers have at least +928 ps. Two runs gave the
+same figures. Before, the guard band path itself was the worst MAC path and moved between -68 and +274 ps
+from run to run. The subtraction of the replica time from each window entry works on the low 36 bits,
+because an event of the current epoch is at most 2 us ahead and at most a cycle time and its extension old.
+The core clock is met with +125 ps, on the walker's running sum of intervals, which moved between -69 and
++125 ps across the runs made while the MAC paths were changed.
 
 The egress testbench also runs under Verilator with assertions on. Its line coverage over the seventeen
 ``tb_egress`` tests reaches every line with coverage points of ``alk_tsel_launch``, ``alk_tsel_cbs``,
