@@ -28,8 +28,10 @@ Structure
      - Init sweep, table answers, instances
    * - ``alk_psfp_head``
      - Header phase with the stream identification and filter RAMs
+   * - ``alk_psfp_join``
+     - Port queues and the join of tails with queued results
    * - ``alk_psfp_tail``
-     - Port queues, join, blocking, SDU, octet budgets, verdicts, statistics and learn requests
+     - Blocking, SDU, octet budgets, verdicts, statistics and learn requests
    * - ``alk_psfp_tbl``, ``alk_psfp_hash``
      - Access to tables 2 and 3, set hash
    * - ``alk_psfp_meter``
@@ -173,8 +175,9 @@ two phases acts on that frame with its old fields. The blocked flag is the excep
 Tail phase
 ==========
 
-A round-robin arbiter picks one port among those whose tail report and queued result are both present,
-takes both in the same cycle, and the verdict, statistics record and learn request leave twelve cycles
+A round-robin arbiter picks one port among those whose tail report and queued result were both present in
+the cycle before, takes both, and the verdict, statistics record and learn request leave twelve cycles
+later. The requests are formed a cycle ahead, so a port whose frame was taken asks again two cycles
 later. The join takes one frame per cycle in total. A frame whose filter names a meter is joined only in
 every second cycle and only while no earlier frame of the same meter is still in the meter pipeline, so
 metered frames are taken at up to 266 Mpps in total and one frame of a given meter every 14 cycles. Each port's results and tails arrive in frame order and the queue keeps
@@ -413,9 +416,9 @@ write at index ``j`` leaves the sums up to ``j`` valid, and a background walk re
 cycles per entry, at most 7.7 us. The search waits until the walk has ended, and table 4 writes are
 refused while a step is pending.
 
-The calculator is asked once per running gate, and the search of one gate runs while the calculator
-answers the next. The sequencer needs the calculator's latency plus about 10 cycles per running gate,
-and at most about 35 cycles per gate for the search.
+The calculator is asked once per gate with a list, and the search of one gate runs while the calculator
+answers the next. The sequencer needs the calculator's latency plus about 10 cycles per gate with a list,
+and at most about 46 cycles per gate for the search, which reads the sums every three cycles.
 
 Every gate then takes its stepped walk at one visit and writes the state in force at ``L`` as an event at
 that time, in the new epoch. A gate whose result came from its admin list and that is still pending is

@@ -68,6 +68,11 @@ module alk_psfp #(
   reg               init_done_reg;
   reg               gate_sweep_reg;
 
+  // the head and the meter take copies of the sweep flag of their own, each driving the RAM
+  // selects of one unit only
+  (* keep *) reg head_sweep_reg;
+  (* keep *) reg meter_sweep_reg;
+
   // The gate engine takes its own copy of the sweep flag because the flag selects the address
   // and data of every gate RAM, a load that would slow the flag of the other units.
   always @(posedge clk) begin
@@ -75,11 +80,15 @@ module alk_psfp #(
       sweep_reg      <= {SWEEP_W{1'b0}};
       init_done_reg  <= 1'b0;
       gate_sweep_reg <= 1'b1;
+      head_sweep_reg <= 1'b1;
+      meter_sweep_reg <= 1'b1;
     end else if (!init_done_reg) begin
       sweep_reg <= sweep_reg + 1'b1;
       if (sweep_reg == {SWEEP_W{1'b1}}) begin
         init_done_reg  <= 1'b1;
         gate_sweep_reg <= 1'b0;
+        head_sweep_reg <= 1'b0;
+        meter_sweep_reg <= 1'b0;
       end
     end
   end
@@ -118,7 +127,7 @@ module alk_psfp #(
   ) u_head (
       .clk             (clk),
       .rst             (rst),
-      .sweep_active    (!init_done_reg),
+      .sweep_active    (head_sweep_reg),
       .sweep_index     (sweep_reg[HEAD_SWEEP_W-1:0]),
       .s_res_valid     (s_res_valid),
       .s_res_data      (s_res_data),
@@ -249,7 +258,7 @@ module alk_psfp #(
   alk_psfp_meter u_meter (
       .clk              (clk),
       .rst              (rst),
-      .sweep_active     (!init_done_reg),
+      .sweep_active     (meter_sweep_reg),
       .sweep_index      (sweep_reg[MW-1:0]),
       .sched_now_lo     (sched_now[15:0]),
       .step_apply       (step_apply),
@@ -285,9 +294,17 @@ module alk_psfp #(
   wire [ `ALK_TBL_DATA_W-1:0] gate_tbl_rdata;
   wire                        unused_mask = &{1'b0, commit_mask};
 
+  // The gate unit takes the reset a cycle late, through a register, to keep the reset input
+  // off the data pins of its per-gate flags.
+  reg gate_rst_reg;
+
+  always @(posedge clk) begin
+    gate_rst_reg <= rst;
+  end
+
   alk_psfp_gate u_gate (
       .clk             (clk),
-      .rst             (rst),
+      .rst             (gate_rst_reg),
       .sweep_active    (gate_sweep_reg),
       .sweep_index     (sweep_reg),
       .sched_now       (sched_now),

@@ -67,7 +67,8 @@ module alk_psfp_gate_commit (
   reg [31:0] cycle_reg;
   reg [63:0] start_reg;
   reg future_reg;
-  reg [32:0] sum_lo_reg;
+  reg [16:0] sum_part_reg[0:2];
+  wire [16:0] sum_middle = sum_part_reg[0][16] ? sum_part_reg[2] : sum_part_reg[1];
   reg [31:0] start_hi_inc_reg;
   reg same_reg;
   reg [63:0] change_reg;
@@ -208,14 +209,18 @@ module alk_psfp_gate_commit (
     end
     if (state_reg == C_START) begin
       same_reg         <= start_reg == commit_time_reg;
-      sum_lo_reg       <= {1'b0, start_reg[31:0]} + {1'b0, cycle_reg};
+      sum_part_reg[0]  <= {1'b0, start_reg[15:0]} + {1'b0, cycle_reg[15:0]};
+      sum_part_reg[1]  <= {1'b0, start_reg[31:16]} + {1'b0, cycle_reg[31:16]};
+      sum_part_reg[2]  <= {1'b0, start_reg[31:16]} + {1'b0, cycle_reg[31:16]} + 17'd1;
       start_hi_inc_reg <= start_reg[63:32] + 32'd1;
     end
     if (state_reg == C_SUM) begin
       if (future_reg || same_reg) begin
         change_reg <= start_reg;
       end else begin
-        change_reg <= {sum_lo_reg[32] ? start_hi_inc_reg : start_reg[63:32], sum_lo_reg[31:0]};
+        change_reg <= {
+          sum_middle[16] ? start_hi_inc_reg : start_reg[63:32], sum_middle[15:0], sum_part_reg[0][15:0]
+        };
       end
     end
   end

@@ -128,11 +128,10 @@ module alk_psfp_gate_step (
   localparam [3:0] B_FOUND = 4'd6;
   localparam [3:0] B_POOL = 4'd7;
   localparam [3:0] B_OFFSET = 4'd8;
-  localparam [3:0] B_NEXT_LO = 4'd9;
-  localparam [3:0] B_NEXT_HI = 4'd10;
-  localparam [3:0] B_SAVE = 4'd11;
-  localparam [3:0] B_BASE_WAIT = 4'd12;
-  localparam [3:0] B_PROBE_WAIT = 4'd13;
+  localparam [3:0] B_SAVE = 4'd9;
+  localparam [3:0] B_BASE_WAIT = 4'd10;
+  localparam [3:0] B_PROBE_WAIT = 4'd11;
+  localparam [3:0] B_LIMIT_HIGH = 4'd12;
 
   reg [3:0] b_state_reg;
   reg b_last_reg;
@@ -336,15 +335,41 @@ module alk_psfp_gate_step (
   reg [UW-1:0] cmp_sum_reg;
   reg [36:0] entry_reg;
   reg [31:0] interval_reg;
+  reg [2:0] part_reg;
+  reg borrow_reg;
+  reg offset_carry_reg;
+  reg next_carry_reg;
+  reg end_carry_reg;
+  reg [31:0] entry_start_reg;
   reg [32:0] offset_next_reg;
-  reg [32:0] next_lo_reg;
-  reg [16:0] end_part_reg[0:2];
-  reg [32:0] end_lo_reg;
   reg [63:0] next_reg;
   reg [63:0] end_reg;
   reg [LW-1:0] index_reg;
 
   wire cmp_le = cmp_reg[2] || (cmp_reg[1] && cmp_reg[0]);
+  reg [15:0] next_addend;
+  reg [15:0] end_addend;
+
+  always @(*) begin
+    case (part_reg[1:0])
+      2'd0: begin
+        next_addend = offset_next_reg[15:0];
+        end_addend  = b_cycle_reg[15:0];
+      end
+      2'd1: begin
+        next_addend = offset_next_reg[31:16];
+        end_addend  = b_cycle_reg[31:16];
+      end
+      2'd2: begin
+        next_addend = {15'd0, offset_next_reg[32]};
+        end_addend  = 16'd0;
+      end
+      default: begin
+        next_addend = 16'd0;
+        end_addend  = 16'd0;
+      end
+    endcase
+  end
   wire take_cand = cmp_ready_reg && cmp_le;
   wire [LW-1:0] k_now = take_cand ? cand_reg : k_reg;
   wire [UW-1:0] k_sum_now = take_cand ? cmp_sum_reg : k_sum_reg;
@@ -362,9 +387,9 @@ module alk_psfp_gate_step (
   wire [PW-1:0] probe_addr = take_cand ? probe_take_addr : probe_keep_addr;
 
   // limit add and compare in 16-bit halves
-  wire [16:0] limit_low_sum = {1'b0, sum_rdata[15:0]} + {1'b0, b_offset_reg[15:0]};
-  wire [16:0] limit_high_sum = {1'b0, sum_rdata[31:16]} + {1'b0, b_offset_reg[31:16]};
-  wire [16:0] limit_high_carry = {1'b0, sum_rdata[31:16]} + {1'b0, b_offset_reg[31:16]} + 17'd1;
+  wire [16:0] limit_low_sum = {1'b0, b_base_reg[15:0]} + {1'b0, b_offset_reg[15:0]};
+  wire [16:0] limit_high_sum = {1'b0, b_base_reg[31:16]} + {1'b0, b_offset_reg[31:16]};
+  wire [16:0] limit_high_carry = {1'b0, b_base_reg[31:16]} + {1'b0, b_offset_reg[31:16]} + 17'd1;
   wire low_le = sum_rdata[15:0] <= limit_lo_reg[15:0];
   wire middle_lt = sum_rdata[31:16] < limit_lo_reg[31:16];
   wire middle_eq = sum_rdata[31:16] == limit_lo_reg[31:16];
@@ -397,6 +422,9 @@ module alk_psfp_gate_step (
           b_state_reg <= B_LIMIT;
         end
         B_LIMIT: begin
+          b_state_reg <= B_LIMIT_HIGH;
+        end
+        B_LIMIT_HIGH: begin
           cmp_ready_reg <= 1'b0;
           b_state_reg   <= B_PROBE;
         end
@@ -425,13 +453,9 @@ module alk_psfp_gate_step (
           end
         end
         B_OFFSET: begin
-          b_state_reg <= B_NEXT_LO;
-        end
-        B_NEXT_LO: begin
-          b_state_reg <= B_NEXT_HI;
-        end
-        B_NEXT_HI: begin
-          b_state_reg <= B_SAVE;
+          if (part_reg == 3'd7) begin
+            b_state_reg <= B_SAVE;
+          end
         end
         default: begin
           if (save_grant) begin
@@ -474,12 +498,14 @@ module alk_psfp_gate_step (
 
     // sum at the list start and the limit of the search, in halves
     if (b_state_reg == B_BASE_DATA) begin
-      b_base_reg   <= sum_rdata;
+      b_base_reg <= sum_rdata;
+    end
+    if (b_state_reg == B_LIMIT) begin
       limit_lo_reg <= {
         limit_low_sum[16] ? limit_high_carry : limit_high_sum, limit_low_sum[15:0]
       };
     end
-    if (b_state_reg == B_LIMIT) begin
+    if (b_state_reg == B_LIMIT_HIGH) begin
       limit_hi_reg <= b_base_reg[UW-1:32] + {{(UH - 1) {1'b0}}, limit_lo_reg[32]};
       k_reg        <= {LW{1'b0}};
       k_sum_reg    <= b_base_reg;
@@ -517,22 +543,27 @@ module alk_psfp_gate_step (
       interval_reg <= pool_interval;
       index_reg    <= k_reg + 1'b1;
     end
+    // The start of the entry into its cycle, its end and the absolute next event and cycle end
+    // are formed 16 bits a cycle, with the carries registered between the parts.
     if (b_state_reg == B_OFFSET) begin
-      end_part_reg[0] <= {1'b0, b_cstart_reg[15:0]} + {1'b0, b_cycle_reg[15:0]};
-      end_part_reg[1] <= {1'b0, b_cstart_reg[31:16]} + {1'b0, b_cycle_reg[31:16]};
-      end_part_reg[2] <= {1'b0, b_cstart_reg[31:16]} + {1'b0, b_cycle_reg[31:16]} + 17'd1;
-      offset_next_reg <= {1'b0, k_sum_reg[31:0] - b_base_reg[31:0]} + {1'b0, interval_reg};
-    end
-    if (b_state_reg == B_NEXT_LO) begin
-      next_lo_reg <= {1'b0, b_cstart_reg[31:0]} + {1'b0, offset_next_reg[31:0]};
-      end_lo_reg  <= {end_part_reg[0][16] ? end_part_reg[2] : end_part_reg[1], end_part_reg[0][15:0]};
-    end
-    if (b_state_reg == B_NEXT_HI) begin
-      next_reg <= {
-        b_cstart_reg[63:32] + {31'd0, offset_next_reg[32]} + {31'd0, next_lo_reg[32]},
-        next_lo_reg[31:0]
-      };
-      end_reg <= {b_cstart_reg[63:32] + {31'd0, end_lo_reg[32]}, end_lo_reg[31:0]};
+      part_reg <= part_reg + 1'b1;
+      case (part_reg)
+        3'd0: {borrow_reg, entry_start_reg[15:0]} <= {1'b0, k_sum_reg[15:0]} - {1'b0, b_base_reg[15:0]};
+        3'd1: entry_start_reg[31:16] <= k_sum_reg[31:16] - b_base_reg[31:16] - {15'd0, borrow_reg};
+        3'd2: {offset_carry_reg, offset_next_reg[15:0]} <= {1'b0, entry_start_reg[15:0]} + {1'b0, interval_reg[15:0]};
+        3'd3: offset_next_reg[32:16] <= {1'b0, entry_start_reg[31:16]} + {1'b0, interval_reg[31:16]} +
+            {16'd0, offset_carry_reg};
+        default: begin
+          {next_carry_reg, next_reg[part_reg[1:0]*16+:16]} <= {1'b0, b_cstart_reg[part_reg[1:0]*16+:16]} +
+              {1'b0, next_addend} + {16'd0, next_carry_reg};
+          {end_carry_reg, end_reg[part_reg[1:0]*16+:16]} <= {1'b0, b_cstart_reg[part_reg[1:0]*16+:16]} +
+              {1'b0, end_addend} + {16'd0, end_carry_reg};
+        end
+      endcase
+    end else begin
+      part_reg       <= 3'd0;
+      next_carry_reg <= 1'b0;
+      end_carry_reg  <= 1'b0;
     end
 
     // before the first cycle start the initial state holds and the list starts at the base

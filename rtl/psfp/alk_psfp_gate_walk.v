@@ -116,7 +116,14 @@ module alk_psfp_gate_walk (
   wire [63:0] w1_next = w1[K_NEXT+:64];
   wire [63:0] w1_end = w1[K_END+:64];
   wire [63:0] chg1 = chg_rdata;
-  wire switched1 = switched[v_gate_reg[1]];
+  reg switched1;
+
+  // the flag of the visited gate is taken in the visit cycle, so the horizon select in stage 1
+  // starts from a register
+  always @(posedge clk) begin
+    switched1 <= switched[visit_gate];
+  end
+
   wire [63:0] hor1 = switched1 ? horizon_new : horizon;
 
   reg [WALK_W-1:0] w2_reg;

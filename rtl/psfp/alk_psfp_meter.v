@@ -45,6 +45,8 @@ module alk_psfp_meter (
   localparam W_E = CFG_W + 32;
   localparam W_LAST = CFG_W + 64;
 
+  `include "alk_psfp_add.vh"
+
   // meter time
   // The time follows sched_now cycle by cycle but leaves out the jump of a step, so a step
   // neither mints nor destroys tokens. Only the low 16 bits are needed for one cycle's advance.
@@ -225,39 +227,26 @@ module alk_psfp_meter (
     s1_dei_reg <= frame_dei;
   end
 
-  wire [31:0] s1_last_lo = ram_rdata[W_LAST+:32];
-  wire [31:0] s1_last_hi = ram_rdata[W_LAST+32+:32];
-
-  // The RAM data arrive late in the cycle, so the difference is taken in 16-bit halves and the
-  // upper half is formed for both borrows of the lower one.
-  wire [16:0] s1_diff_low = {1'b0, s1_now[15:0]} - {1'b0, s1_last_lo[15:0]};
-  wire [16:0] s1_diff_high = {1'b0, s1_now[31:16]} - {1'b0, s1_last_lo[31:16]};
-  wire [16:0] s1_diff_high_borrow = {1'b0, s1_now[31:16]} - {1'b0, s1_last_lo[31:16]} - 17'd1;
-  wire [32:0] s1_diff_lo = {
-    s1_diff_low[16] ? s1_diff_high_borrow : s1_diff_high, s1_diff_low[15:0]
-  };
-  wire [31:0] s1_last_hi_next = s1_last_hi + 1'b1;
-
   reg [WORD_W-1:0] s2_word_reg;
   reg [63:0] s2_now_reg;
   reg [LW-1:0] s2_len_reg;
   reg s2_dei_reg;
-  reg s2_borrow_reg;
-  reg s2_hi_same_reg;
-  reg s2_hi_next_reg;
 
   always @(posedge clk) begin
-    s2_word_reg    <= ram_rdata;
-    s2_now_reg     <= s1_now;
-    s2_len_reg     <= s1_len_reg;
-    s2_dei_reg     <= s1_dei_reg;
-    s2_borrow_reg  <= s1_diff_lo[32];
-    s2_hi_same_reg <= s1_now[63:32] == s1_last_hi;
-    s2_hi_next_reg <= s1_now[63:32] == s1_last_hi_next;
+    s2_word_reg <= ram_rdata;
+    s2_now_reg  <= s1_now;
+    s2_len_reg  <= s1_len_reg;
+    s2_dei_reg  <= s1_dei_reg;
   end
 
   // stage 2, elapsed time clamped to 32 bits, and the first parts of the products
-  wire s2_small = s2_borrow_reg ? s2_hi_next_reg : s2_hi_same_reg;
+  // The RAM data are registered first, and every product forms its own time since the last
+  // update below. The time is small when its upper half equals that of the last update, plus one
+  // when the lower half borrows.
+  wire [31:0] s2_last_lo = s2_word_reg[W_LAST+:32];
+  wire [31:0] s2_last_hi = s2_word_reg[W_LAST+32+:32];
+  wire s2_borrow = s2_now_reg[31:0] < s2_last_lo;
+  wire s2_small = s2_borrow ? (s2_now_reg[63:32] == s2_last_hi + 1'b1) : (s2_now_reg[63:32] == s2_last_hi);
 
   reg [WORD_W-1:0] s3_word_reg;
   reg [63:0] s3_now_reg;
@@ -269,38 +258,93 @@ module alk_psfp_meter (
   // over stages 2 and 3
   // The parts are taken from the unclamped difference, and stage 3 puts the product of a
   // clamped time, half * 0xffff, in their place, so the clamp costs no cycle. Every product
-  // has its own copy of both halves, so no bit drives the rows of more than one product, and
-  // the keep attribute stops synthesis from joining the copies again.
+  // has its own copy of the rate half, the time and the last update time, from which it forms its own
+  // time half, so no bit drives the rows of more than one product, and the keep attribute
+  // stops synthesis from joining the copies again. Each part is left as a sum and a carry
+  // word, which stage 3 adds.
+  genvar q;
   wire [31:0] s1_cir = ram_rdata[`ALK_MTE_CIR];
   wire [31:0] s1_eir = ram_rdata[`ALK_MTE_EIR];
-  reg [23:0] s3_cpart_lo_reg[0:3];
-  reg [23:0] s3_cpart_hi_reg[0:3];
-  reg [23:0] s3_epart_lo_reg[0:3];
-  reg [23:0] s3_epart_hi_reg[0:3];
-  wire [15:0] s2_crate[0:3];
-  wire [15:0] s2_ctime[0:3];
-  wire [15:0] s2_erate[0:3];
-  wire [15:0] s2_etime[0:3];
+  wire [47:0] s3_cpart_lo[0:3];
+  wire [47:0] s3_cpart_hi[0:3];
+  wire [47:0] s3_epart_lo[0:3];
+  wire [47:0] s3_epart_hi[0:3];
 
-  genvar q;
+  // carry-save adder: sum in the low half, carry moved up one bit in the high half
+  function [47:0] csa24;
+    input [23:0] a;
+    input [23:0] b;
+    input [23:0] c;
+    begin
+      csa24[47:24] = {(a[22:0] & b[22:0]) | (a[22:0] & c[22:0]) | (b[22:0] & c[22:0]), 1'b0};
+      csa24[23:0]  = a ^ b ^ c;
+    end
+  endfunction
+
+  // 8 by 16 bit product left as a sum and a carry word, reduced by four levels of carry-save adders
+  function [47:0] product_cs;
+    input [7:0] rate;
+    input [15:0] time_part;
+    reg [23:0] row[0:7];
+    reg [47:0] level1a;
+    reg [47:0] level1b;
+    reg [47:0] level2a;
+    reg [47:0] level2b;
+    reg [47:0] level3;
+    integer r;
+    begin
+      for (r = 0; r < 8; r = r + 1) begin
+        row[r] = {8'd0, time_part & {16{rate[r]}}} << r;
+      end
+      level1a = csa24(row[0], row[1], row[2]);
+      level1b = csa24(row[3], row[4], row[5]);
+      level2a = csa24(level1a[23:0], level1a[47:24], level1b[23:0]);
+      level2b = csa24(level1b[47:24], row[6], row[7]);
+      level3 = csa24(level2a[23:0], level2a[47:24], level2b[23:0]);
+      product_cs = csa24(level3[23:0], level3[47:24], level2b[47:24]);
+    end
+  endfunction
+
   generate
     for (q = 0; q < 4; q = q + 1) begin : g_operand
       (* keep *)reg [15:0] crate_reg;
-      (* keep *)reg [15:0] ctime_reg;
+      (* keep *)reg [31:0] clast_reg;
+      (* keep *)reg [31:0] cnow_reg;
       (* keep *)reg [15:0] erate_reg;
-      (* keep *)reg [15:0] etime_reg;
+      (* keep *)reg [31:0] elast_reg;
+      (* keep *)reg [31:0] enow_reg;
 
       always @(posedge clk) begin
         crate_reg <= s1_cir[(q/2)*16+:16];
-        ctime_reg <= s1_diff_lo[(q%2)*16+:16];
+        clast_reg <= ram_rdata[W_LAST+:32];
+        cnow_reg  <= s1_now[31:0];
         erate_reg <= s1_eir[(q/2)*16+:16];
-        etime_reg <= s1_diff_lo[(q%2)*16+:16];
+        elast_reg <= ram_rdata[W_LAST+:32];
+        enow_reg  <= s1_now[31:0];
       end
 
-      assign s2_crate[q] = crate_reg;
-      assign s2_ctime[q] = ctime_reg;
-      assign s2_erate[q] = erate_reg;
-      assign s2_etime[q] = etime_reg;
+      wire [40:0] cdiff = add_select({8'd0, cnow_reg}, {8'd0, ~clast_reg}, 1'b1);
+      wire [40:0] ediff = add_select({8'd0, enow_reg}, {8'd0, ~elast_reg}, 1'b1);
+      wire [15:0] ctime_part = cdiff[(q%2)*16+:16];
+      wire [15:0] etime_part = ediff[(q%2)*16+:16];
+      wire unused_diff = &{1'b0, cdiff, ediff};
+
+      reg [47:0] cpart_lo_reg;
+      reg [47:0] cpart_hi_reg;
+      reg [47:0] epart_lo_reg;
+      reg [47:0] epart_hi_reg;
+
+      always @(posedge clk) begin
+        cpart_lo_reg <= product_cs(crate_reg[7:0], ctime_part);
+        cpart_hi_reg <= product_cs(crate_reg[15:8], ctime_part);
+        epart_lo_reg <= product_cs(erate_reg[7:0], etime_part);
+        epart_hi_reg <= product_cs(erate_reg[15:8], etime_part);
+      end
+
+      assign s3_cpart_lo[q] = cpart_lo_reg;
+      assign s3_cpart_hi[q] = cpart_hi_reg;
+      assign s3_epart_lo[q] = epart_lo_reg;
+      assign s3_epart_hi[q] = epart_hi_reg;
     end
   endgenerate
 
@@ -310,15 +354,52 @@ module alk_psfp_meter (
     s3_len_reg   <= s2_len_reg;
     s3_dei_reg   <= s2_dei_reg;
     s3_small_reg <= s2_small;
-    for (k = 0; k < 4; k = k + 1) begin
-      s3_cpart_lo_reg[k] <= s2_crate[k][7:0] * s2_ctime[k];
-      s3_cpart_hi_reg[k] <= s2_crate[k][15:8] * s2_ctime[k];
-      s3_epart_lo_reg[k] <= s2_erate[k][7:0] * s2_etime[k];
-      s3_epart_hi_reg[k] <= s2_erate[k][15:8] * s2_etime[k];
-    end
   end
 
   // stage 3, products joined, or those of the clamped time
+  // The low part's words and the high part's words, moved up by 8, are reduced to two words by
+  // two levels of carry-save adders, so one 32-bit add follows them.
+  function [63:0] csa32;
+    input [31:0] a;
+    input [31:0] b;
+    input [31:0] c;
+    begin
+      csa32[63:32] = {(a[30:0] & b[30:0]) | (a[30:0] & c[30:0]) | (b[30:0] & c[30:0]), 1'b0};
+      csa32[31:0]  = a ^ b ^ c;
+    end
+  endfunction
+
+  function [63:0] join_cs;
+    input [47:0] low;
+    input [47:0] high;
+    reg [63:0] level1;
+    begin
+      level1  = csa32({8'd0, low[23:0]}, {8'd0, low[47:24]}, {high[23:0], 8'd0});
+      join_cs = csa32(level1[31:0], level1[63:32], {high[47:24], 8'd0});
+    end
+  endfunction
+
+  wire [63:0] s3_cjoin[0:3];
+  wire [63:0] s3_ejoin[0:3];
+
+  wire [31:0] s3_cproduct[0:3];
+  wire [31:0] s3_eproduct[0:3];
+
+  generate
+    for (q = 0; q < 4; q = q + 1) begin : g_join
+      wire [40:0] csum;
+      wire [40:0] esum;
+
+      assign s3_cjoin[q] = join_cs(s3_cpart_lo[q], s3_cpart_hi[q]);
+      assign s3_ejoin[q] = join_cs(s3_epart_lo[q], s3_epart_hi[q]);
+      assign csum = add_select({8'd0, s3_cjoin[q][31:0]}, {8'd0, s3_cjoin[q][63:32]}, 1'b0);
+      assign esum = add_select({8'd0, s3_ejoin[q][31:0]}, {8'd0, s3_ejoin[q][63:32]}, 1'b0);
+      assign s3_cproduct[q] = csum[31:0];
+      assign s3_eproduct[q] = esum[31:0];
+
+      wire unused_sum = &{1'b0, csum[40:32], esum[40:32]};
+    end
+  endgenerate
   wire [31:0] s3_cir = s3_word_reg[`ALK_MTE_CIR];
   wire [31:0] s3_eir = s3_word_reg[`ALK_MTE_EIR];
 
@@ -336,8 +417,8 @@ module alk_psfp_meter (
     s4_dei_reg  <= s3_dei_reg;
     for (k = 0; k < 4; k = k + 1) begin
       if (s3_small_reg) begin
-        s4_cpp_reg[k] <= {8'd0, s3_cpart_lo_reg[k]} + {s3_cpart_hi_reg[k], 8'd0};
-        s4_epp_reg[k] <= {8'd0, s3_epart_lo_reg[k]} + {s3_epart_hi_reg[k], 8'd0};
+        s4_cpp_reg[k] <= s3_cproduct[k];
+        s4_epp_reg[k] <= s3_eproduct[k];
       end else begin
         s4_cpp_reg[k] <= {s3_cir[k[1]*16+:16], 16'd0} - {16'd0, s3_cir[k[1]*16+:16]};
         s4_epp_reg[k] <= {s3_eir[k[1]*16+:16], 16'd0} - {16'd0, s3_eir[k[1]*16+:16]};
@@ -345,7 +426,24 @@ module alk_psfp_meter (
     end
   end
 
-  // stage 4, middle sum of the products shifted down by 16
+  // stage 4, middle sum of the products shifted down by 16, one level of carry-save adders and a
+  // carry-select add
+  function [40:0] mid_sum;
+    input [31:0] a;
+    input [31:0] b;
+    input [15:0] c;
+    reg [33:0] sum_word;
+    reg [33:0] carry_word;
+    begin
+      sum_word = {2'd0, a ^ b ^ {16'd0, c}};
+      carry_word = {1'b0, (a & b) | (a & {16'd0, c}) | (b & {16'd0, c}), 1'b0};
+      mid_sum = add_select({6'd0, sum_word}, {6'd0, carry_word}, 1'b0);
+    end
+  endfunction
+
+  wire [40:0] s4_cmid = mid_sum(s4_cpp_reg[1], s4_cpp_reg[2], s4_cpp_reg[0][31:16]);
+  wire [40:0] s4_emid = mid_sum(s4_epp_reg[1], s4_epp_reg[2], s4_epp_reg[0][31:16]);
+  wire unused_mid = &{1'b0, s4_cmid[40:34], s4_emid[40:34]};
   reg [WORD_W-1:0] s5_word_reg;
   reg [63:0] s5_now_reg;
   reg [LW-1:0] s5_len_reg;
@@ -360,8 +458,8 @@ module alk_psfp_meter (
     s5_now_reg   <= s4_now_reg;
     s5_len_reg   <= s4_len_reg;
     s5_dei_reg   <= s4_dei_reg;
-    s5_cmid_reg  <= {2'd0, s4_cpp_reg[1]} + {2'd0, s4_cpp_reg[2]} + {18'd0, s4_cpp_reg[0][31:16]};
-    s5_emid_reg  <= {2'd0, s4_epp_reg[1]} + {2'd0, s4_epp_reg[2]} + {18'd0, s4_epp_reg[0][31:16]};
+    s5_cmid_reg  <= s4_cmid[33:0];
+    s5_emid_reg  <= s4_emid[33:0];
     s5_chigh_reg <= s4_cpp_reg[3];
     s5_ehigh_reg <= s4_epp_reg[3];
   end
@@ -386,15 +484,10 @@ module alk_psfp_meter (
     s6_eearn_reg <= (s5_esum[32:16] != 17'd0) ? 32'hffff_ffff : {s5_esum[15:0], s5_emid_reg[15:0]};
   end
 
-  // stage 6, buckets plus tokens earned, the upper halves formed for both carries
-  wire [16:0] s6_cfull_low = {1'b0, s6_word_reg[W_C+:16]} + {1'b0, s6_cearn_reg[15:0]};
-  wire [16:0] s6_cfull_high = {1'b0, s6_word_reg[W_C+16+:16]} + {1'b0, s6_cearn_reg[31:16]};
-  wire [16:0] s6_cfull_high_carry = {1'b0, s6_word_reg[W_C+16+:16]} + {1'b0, s6_cearn_reg[31:16]} + 17'd1;
-  wire s6_cfull_carry = s6_cfull_low[16];
-  wire [16:0] s6_efull_low = {1'b0, s6_word_reg[W_E+:16]} + {1'b0, s6_eearn_reg[15:0]};
-  wire [16:0] s6_efull_high = {1'b0, s6_word_reg[W_E+16+:16]} + {1'b0, s6_eearn_reg[31:16]};
-  wire [16:0] s6_efull_high_carry = {1'b0, s6_word_reg[W_E+16+:16]} + {1'b0, s6_eearn_reg[31:16]} + 17'd1;
-  wire s6_efull_carry = s6_efull_low[16];
+  // stage 6, buckets plus tokens earned
+  wire [40:0] s6_cfull = add_select({8'd0, s6_word_reg[W_C+:32]}, {8'd0, s6_cearn_reg}, 1'b0);
+  wire [40:0] s6_efull = add_select({8'd0, s6_word_reg[W_E+:32]}, {8'd0, s6_eearn_reg}, 1'b0);
+  wire unused_full = &{1'b0, s6_cfull[40:33], s6_efull[40:33]};
 
   reg [WORD_W-1:0] s7_word_reg;
   reg [63:0] s7_now_reg;
@@ -408,14 +501,28 @@ module alk_psfp_meter (
     s7_now_reg   <= s6_now_reg;
     s7_len_reg   <= s6_len_reg;
     s7_dei_reg   <= s6_dei_reg;
-    s7_cfull_reg <= {s6_cfull_carry ? s6_cfull_high_carry : s6_cfull_high, s6_cfull_low[15:0]};
-    s7_efull_reg <= {s6_efull_carry ? s6_efull_high_carry : s6_efull_high, s6_efull_low[15:0]};
+    s7_cfull_reg <= s6_cfull[32:0];
+    s7_efull_reg <= s6_efull[32:0];
   end
 
   // stage 7, committed bucket capped, overflow for coupling
   wire [32:0] s7_cbs = {1'b0, s7_word_reg[`ALK_MTE_CBS], 8'd0};
   wire s7_over = s7_cfull_reg > s7_cbs;
-  wire [32:0] s7_overflow = s7_cfull_reg - s7_cbs;
+
+  // the excess bucket with the overflow coupled in, E + ee + C + ec - CBS, from one level of
+  // carry-save adders and one add beside the compare
+  wire [33:0] s7_couple_a = {1'b0, s7_efull_reg};
+  wire [33:0] s7_couple_b = {1'b0, s7_cfull_reg};
+  wire [33:0] s7_couple_c = ~{1'b0, s7_cbs};
+  wire [33:0] s7_couple_sum = s7_couple_a ^ s7_couple_b ^ s7_couple_c;
+  wire [33:0] s7_couple_carry = {
+    (s7_couple_a[32:0] & s7_couple_b[32:0]) | (s7_couple_a[32:0] & s7_couple_c[32:0]) |
+        (s7_couple_b[32:0] & s7_couple_c[32:0]),
+    1'b0
+  };
+  wire [40:0] s7_coupled_total = add_select({6'd0, s7_couple_sum}, {6'd0, s7_couple_carry}, 1'b1);
+  wire [33:0] s7_coupled = s7_coupled_total[33:0];
+  wire unused_coupled = &{1'b0, s7_coupled_total[40:34]};
 
   reg [WORD_W-1:0] s8_word_reg;
   reg [63:0] s8_now_reg;
@@ -423,7 +530,8 @@ module alk_psfp_meter (
   reg s8_dei_reg;
   reg [31:0] s8_c_reg;
   reg [32:0] s8_efull_reg;
-  reg [32:0] s8_couple_reg;
+  reg [33:0] s8_coupled_reg;
+  reg s8_couple_reg;
 
   always @(posedge clk) begin
     s8_word_reg   <= s7_word_reg;
@@ -432,15 +540,11 @@ module alk_psfp_meter (
     s8_dei_reg    <= s7_dei_reg;
     s8_c_reg      <= s7_over ? s7_cbs[31:0] : s7_cfull_reg[31:0];
     s8_efull_reg  <= s7_efull_reg;
-    s8_couple_reg <= (s7_over && s7_word_reg[`ALK_MTE_CF]) ? s7_overflow : 33'd0;
+    s8_coupled_reg <= s7_coupled;
+    s8_couple_reg <= s7_over && s7_word_reg[`ALK_MTE_CF];
   end
 
-  // stage 8, excess bucket with the coupled overflow, the upper part formed for both carries
-  wire [16:0] s8_elow = {1'b0, s8_efull_reg[15:0]} + {1'b0, s8_couple_reg[15:0]};
-  wire [17:0] s8_ehigh = {1'b0, s8_efull_reg[32:16]} + {1'b0, s8_couple_reg[32:16]};
-  wire [17:0] s8_ehigh_carry = {1'b0, s8_efull_reg[32:16]} + {1'b0, s8_couple_reg[32:16]} + 18'd1;
-  wire s8_carry = s8_elow[16];
-
+  // stage 8, excess bucket with the coupled overflow
   reg [WORD_W-1:0] s9_word_reg;
   reg [63:0] s9_now_reg;
   reg [LW-1:0] s9_len_reg;
@@ -454,7 +558,7 @@ module alk_psfp_meter (
     s9_len_reg   <= s8_len_reg;
     s9_dei_reg   <= s8_dei_reg;
     s9_c_reg     <= s8_c_reg;
-    s9_efull_reg <= {s8_carry ? s8_ehigh_carry : s8_ehigh, s8_elow[15:0]};
+    s9_efull_reg <= s8_couple_reg ? s8_coupled_reg : {1'b0, s8_efull_reg};
   end
 
   // stage 9, excess bucket capped
@@ -462,7 +566,8 @@ module alk_psfp_meter (
 
   reg [WORD_W-1:0] s10_word_reg;
   reg [63:0] s10_now_reg;
-  reg [LW-1:0] s10_len_reg;
+  // kept apart from the equal length field of the tail, whose fan-out it would otherwise share
+  (* keep *) reg [LW-1:0] s10_len_reg;
   reg s10_dei_reg;
   reg [31:0] s10_c_reg;
   reg [31:0] s10_e_reg;

@@ -254,6 +254,22 @@ module alk_psfp_tail #(
       .wdata(budget_left11_reg)
   );
 
+  // The flags and enables of the frame's gate are picked a stage early, with a flag on its way
+  // from the gate stage taken in, so the gate stage only sees the frame in front of it.
+  reg g10_closed_reg;
+  reg g10_inv_rx_en_reg;
+  reg g10_octets_en_reg;
+  reg set_inv_rx_reg;
+  reg set_octets_reg;
+  reg [GW-1:0] set_gate_reg;
+
+  always @(posedge clk) begin
+    g10_closed_reg    <= inv_rx_flag[gate9] || octets_flag[gate9] ||
+        ((set_inv_rx_reg || set_octets_reg) && (set_gate_reg == gate9));
+    g10_inv_rx_en_reg <= inv_rx_en[gate9];
+    g10_octets_en_reg <= octets_en[gate9];
+  end
+
   always @(posedge clk) begin
     g10_valid_reg    <= budget_valid_reg[gate9];
     g10_seq_reg      <= budget_seq_reg[gate9];
@@ -282,9 +298,18 @@ module alk_psfp_tail #(
 
   // each source of the octets left is tested and reduced by the length before the forward
   // select, so the select follows the adders instead of leading into them
-  wire [32:0] rest11 = {1'b0, budget_left11_reg} - {22'd0, len10};
-  wire [32:0] rest12 = {1'b0, budget_left12_reg} - {22'd0, len10};
-  wire [32:0] rest_ram = {1'b0, g10_left} - {22'd0, len10};
+  // Bit 32 of a rest is set when the octets left are short of the length.
+  `include "alk_psfp_add.vh"
+
+  wire [39:0] minus_len10 = ~{{(40 - LW) {1'b0}}, len10};
+
+  wire [40:0] rest11_sum = add_select({8'd0, budget_left11_reg}, minus_len10, 1'b1);
+  wire [40:0] rest12_sum = add_select({8'd0, budget_left12_reg}, minus_len10, 1'b1);
+  wire [40:0] rest_ram_sum = add_select({8'd0, g10_left}, minus_len10, 1'b1);
+  wire [32:0] rest11 = {!rest11_sum[40], rest11_sum[31:0]};
+  wire [32:0] rest12 = {!rest12_sum[40], rest12_sum[31:0]};
+  wire [32:0] rest_ram = {!rest_ram_sum[40], rest_ram_sum[31:0]};
+  wire unused_rest = &{1'b0, rest11_sum[39:32], rest12_sum[39:32], rest_ram_sum[39:32]};
   reg [32:0] rest10;
 
   always @(*) begin
@@ -300,11 +325,8 @@ module alk_psfp_tail #(
   wire budget_pass10 = !limited10 || (same_interval10 ? !rest10[32] : g10_new_pass_reg);
   wire [31:0] budget_left10 = same_interval10 ? rest10[31:0] : g10_new_left_reg;
   wire reach_gate10 = tail_valid_reg[GATE_STAGE] && (f10[F_REASON+:RW] == `ALK_DROP_NONE) && f10[F_GATE_EN];
-  reg set_inv_rx_reg;
-  reg set_octets_reg;
-  reg [GW-1:0] set_gate_reg;
   wire flag_pending10 = (set_inv_rx_reg || set_octets_reg) && (set_gate_reg == gate10);
-  wire flag_closed10 = inv_rx_flag[gate10] || octets_flag[gate10] || flag_pending10;
+  wire flag_closed10 = g10_closed_reg || flag_pending10;
   wire open10 = state10[`ALK_SGS_OPEN] && !flag_closed10;
   wire gate_drop10 = reach_gate10 && (!open10 || !budget_pass10);
   wire budget_we10 = reach_gate10 && open10 && limited10 && budget_pass10;
@@ -317,8 +339,8 @@ module alk_psfp_tail #(
       set_inv_rx_reg <= 1'b0;
       set_octets_reg <= 1'b0;
     end else begin
-      set_inv_rx_reg <= reach_gate10 && !open10 && inv_rx_en[gate10];
-      set_octets_reg <= reach_gate10 && open10 && !budget_pass10 && octets_en[gate10];
+      set_inv_rx_reg <= reach_gate10 && !open10 && g10_inv_rx_en_reg;
+      set_octets_reg <= reach_gate10 && open10 && !budget_pass10 && g10_octets_en_reg;
     end
   end
 
