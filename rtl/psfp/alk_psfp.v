@@ -70,24 +70,24 @@ module alk_psfp #(
 
   // the head and the meter take copies of the sweep flag of their own, each driving the RAM
   // selects of one unit only
-  (* keep *) reg head_sweep_reg;
-  (* keep *) reg meter_sweep_reg;
+  (* keep *)reg               head_sweep_reg;
+  (* keep *)reg               meter_sweep_reg;
 
   // The gate engine takes its own copy of the sweep flag because the flag selects the address
   // and data of every gate RAM, a load that would slow the flag of the other units.
   always @(posedge clk) begin
     if (rst) begin
-      sweep_reg      <= {SWEEP_W{1'b0}};
-      init_done_reg  <= 1'b0;
-      gate_sweep_reg <= 1'b1;
-      head_sweep_reg <= 1'b1;
+      sweep_reg       <= {SWEEP_W{1'b0}};
+      init_done_reg   <= 1'b0;
+      gate_sweep_reg  <= 1'b1;
+      head_sweep_reg  <= 1'b1;
       meter_sweep_reg <= 1'b1;
     end else if (!init_done_reg) begin
       sweep_reg <= sweep_reg + 1'b1;
       if (sweep_reg == {SWEEP_W{1'b1}}) begin
-        init_done_reg  <= 1'b1;
-        gate_sweep_reg <= 1'b0;
-        head_sweep_reg <= 1'b0;
+        init_done_reg   <= 1'b1;
+        gate_sweep_reg  <= 1'b0;
+        head_sweep_reg  <= 1'b0;
         meter_sweep_reg <= 1'b0;
       end
     end
@@ -296,7 +296,7 @@ module alk_psfp #(
 
   // The gate unit takes the reset a cycle late, through a register, to keep the reset input
   // off the data pins of its per-gate flags.
-  reg gate_rst_reg;
+  reg                         gate_rst_reg;
 
   always @(posedge clk) begin
     gate_rst_reg <= rst;

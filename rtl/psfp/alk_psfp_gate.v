@@ -63,7 +63,6 @@ module alk_psfp_gate (
   localparam OPER_W = `ALK_SGO_W;
   localparam STEP_W = `ALK_SG_STEP_W;
   localparam [63:0] LOOKAHEAD = `ALK_SG_LOOKAHEAD_NS;
-  localparam [ENTRY_W-1:0] CLEARED_ENTRY = {32'd0, 32'd`ALK_SG_MIN_NS, 5'd1};
 
   // visit slot: gate g is read in an even cycle and written back seven cycles later
   reg phase_reg;
@@ -118,25 +117,25 @@ module alk_psfp_gate (
 
   // horizons: events up to the time plus the lookahead are written; gates on their stepped walk
   // see the new time, which until the step is the time plus the offset
-  reg [63:0] new_addend_reg;
-  reg [32:0] horizon_lo_reg;
-  reg [31:0] horizon_hi_reg;
-  reg [63:0] horizon_reg;
-  reg [16:0] horizon_new_part_reg[0:3];
-  reg [16:0] horizon_new_carry_reg[1:3];
-  reg [63:0] horizon_new_reg;
-  reg [32:0] addend_lo_reg;
-  reg [31:0] offset_hi_reg;
-  reg [63:0] now_reg;
-  reg        applied_reg;
-  reg        applied_late_reg;
-  integer    q;
+  reg     [63:0] new_addend_reg;
+  reg     [32:0] horizon_lo_reg;
+  reg     [31:0] horizon_hi_reg;
+  reg     [63:0] horizon_reg;
+  reg     [16:0] horizon_new_part_reg [0:3];
+  reg     [16:0] horizon_new_carry_reg[1:3];
+  reg     [63:0] horizon_new_reg;
+  reg     [32:0] addend_lo_reg;
+  reg     [31:0] offset_hi_reg;
+  reg     [63:0] now_reg;
+  reg            applied_reg;
+  reg            applied_late_reg;
+  integer        q;
 
   // The time is taken through a register before its adds, so both horizons run a cycle later,
   // and the flag of the applied step is delayed alike. The stepped sum is formed beside the
   // plain one, in 16-bit parts with and without a carry in, and the flag picks one of them, to
   // keep its fan-out out of the adders.
-  wire [3:1] horizon_new_carry;
+  wire    [ 3:1] horizon_new_carry;
 
   assign horizon_new_carry[1] = horizon_new_part_reg[0][16];
   assign horizon_new_carry[2] = horizon_new_carry[1] ? horizon_new_carry_reg[1][16] :
@@ -537,174 +536,49 @@ module alk_psfp_gate (
   assign inv_rx_flag = inv_rx_flag_reg;
   assign octets_flag = octets_flag_reg;
 
-  // ram port selection
-  reg adm_en;
-  reg adm0_we;
-  reg adm1_we;
-  reg [GW-1:0] adm_addr;
-  reg chg_en;
-  reg chg_we;
-  reg [GW-1:0] chg_addr;
-  reg walk_en;
-  reg walk_we;
-  reg [GW-1:0] walk_addr;
-  reg oper_en;
-  reg oper_we;
-  reg [GW-1:0] oper_addr;
-  reg pool_en;
-  reg pool_we;
-  reg [PW-1:0] pool_addr;
-
-  always @(*) begin
-    adm_en = sweep_active || visit || commit_adm_read || step_adm_grant || tbl_adm_grant;
-    adm0_we = sweep_active || (tbl_adm_grant && tbl_write && !tbl_word1);
-    adm1_we = sweep_active || (tbl_adm_grant && tbl_write && tbl_word1);
-    adm_addr = visit_gate_reg;
-    chg_en = sweep_active || visit || commit_chg_write || step_adm_grant || (tbl_adm_grant && !tbl_write);
-    chg_we = sweep_active || commit_chg_write;
-    chg_addr = visit_gate_reg;
-    walk_en = sweep_active || visit || walk_write;
-    walk_we = sweep_active || walk_write;
-    walk_addr = walk_write ? out_gate : visit_gate_reg;
-    oper_en = sweep_active || out_switch || step_oper_grant || tbl_oper_grant;
-    oper_we = sweep_active || out_switch;
-    oper_addr = out_gate;
-    pool_en   = sweep_active || engine_pool_read || step_pool_grant || tbl_pool_grant || sum_pool_grant;
-    pool_we = sweep_active || (tbl_pool_grant && tbl_write);
-    pool_addr = engine_pool_addr;
-    if (sweep_active) begin
-      adm_addr  = sweep_index[GW-1:0];
-      chg_addr  = sweep_index[GW-1:0];
-      walk_addr = sweep_index[GW-1:0];
-      oper_addr = sweep_index[GW-1:0];
-      pool_addr = sweep_index;
-    end else begin
-      if (commit_adm_read || commit_chg_write) begin
-        adm_addr = commit_gate;
-        chg_addr = commit_gate;
-      end
-      if (step_adm_grant) begin
-        adm_addr = step_oper_gate;
-        chg_addr = step_oper_gate;
-      end
-      if (tbl_adm_grant) begin
-        adm_addr = tbl_gate;
-        chg_addr = tbl_gate;
-      end
-      if (step_oper_grant) begin
-        oper_addr = step_oper_gate;
-      end
-      if (tbl_oper_grant) begin
-        oper_addr = tbl_gate;
-      end
-      if (step_pool_grant) begin
-        pool_addr = step_pool_addr;
-      end
-      if (tbl_pool_grant) begin
-        pool_addr = tbl_pool_index;
-      end
-      if (sum_pool_grant) begin
-        pool_addr = sum_pool_addr;
-      end
-    end
-  end
-
-  wire [CTRL_W-1:0] adm1_wdata = sweep_active ? ({{(CTRL_W - 1) {1'b0}}, 1'b1} << `ALK_SGP_INIT_OPEN) :
-      tbl_data[CTRL_W-1:0];
-  wire [ENTRY_W-1:0] pool_wdata = sweep_active ? CLEARED_ENTRY :
-      {tbl_data[`ALK_SGE_OCTET_MAX], tbl_data[`ALK_SGE_INTERVAL], tbl_data[4:0]};
-
-  alk_ram_sp #(
-      .DEPTH (GN),
-      .WIDTH (128),
-      .ADDR_W(GW)
-  ) u_adm0 (
-      .clk  (clk),
-      .en   (adm_en),
-      .we   (adm0_we),
-      .addr (adm_addr),
-      .wdata(sweep_active ? 128'd0 : tbl_data),
-      .rdata(adm0_rdata)
-  );
-
-  alk_ram_sp #(
-      .DEPTH (GN),
-      .WIDTH (CTRL_W),
-      .ADDR_W(GW)
-  ) u_adm1 (
-      .clk  (clk),
-      .en   (adm_en),
-      .we   (adm1_we),
-      .addr (adm_addr),
-      .wdata(adm1_wdata),
-      .rdata(adm1_rdata)
-  );
-
-  alk_ram_sp #(
-      .DEPTH (GN),
-      .WIDTH (64),
-      .ADDR_W(GW)
-  ) u_chg (
-      .clk  (clk),
-      .en   (chg_en),
-      .we   (chg_we),
-      .addr (chg_addr),
-      .wdata(sweep_active ? 64'd0 : commit_change),
-      .rdata(chg_rdata)
-  );
-
-  alk_ram_sp #(
-      .DEPTH (GN),
-      .WIDTH (WALK_W),
-      .ADDR_W(GW)
-  ) u_walk_ram (
-      .clk  (clk),
-      .en   (walk_en),
-      .we   (walk_we),
-      .addr (walk_addr),
-      .wdata(sweep_active ? {WALK_W{1'b0}} : walk_wdata),
-      .rdata(walk_rdata)
-  );
-
-  alk_ram_sp #(
-      .DEPTH (GN),
-      .WIDTH (OPER_W),
-      .ADDR_W(GW)
-  ) u_oper (
-      .clk  (clk),
-      .en   (oper_en),
-      .we   (oper_we),
-      .addr (oper_addr),
-      .wdata(sweep_active ? {OPER_W{1'b0}} : out_oper),
-      .rdata(oper_rdata)
-  );
-
-  // the pool registers its requests, so its data arrive two cycles after them
-  alk_ram_sp #(
-      .DEPTH    (`ALK_SG_POOL),
-      .WIDTH    (ENTRY_W),
-      .ADDR_W   (PW),
-      .INPUT_REG(1)
-  ) u_pool (
-      .clk  (clk),
-      .en   (pool_en),
-      .we   (pool_we),
-      .addr (pool_addr),
-      .wdata(pool_wdata),
-      .rdata(pool_rdata)
-  );
-
-  alk_ram_sp #(
-      .DEPTH (GN),
-      .WIDTH (STEP_W),
-      .ADDR_W(GW)
-  ) u_stepped (
-      .clk  (clk),
-      .en   (sweep_active || visit || step_save_grant),
-      .we   (sweep_active || step_save_grant),
-      .addr (sweep_active ? sweep_index[GW-1:0] : (visit ? visit_gate_reg : step_save_gate)),
-      .wdata(sweep_active ? {STEP_W{1'b0}} : step_save_data),
-      .rdata(step_rdata)
+  // stream gate RAMs and the sharing of their ports
+  alk_psfp_gate_ram u_ram (
+      .clk             (clk),
+      .sweep_active    (sweep_active),
+      .sweep_index     (sweep_index),
+      .visit           (visit),
+      .visit_gate      (visit_gate_reg),
+      .commit_adm_read (commit_adm_read),
+      .commit_chg_write(commit_chg_write),
+      .commit_gate     (commit_gate),
+      .commit_change   (commit_change),
+      .step_adm_grant  (step_adm_grant),
+      .step_oper_grant (step_oper_grant),
+      .step_oper_gate  (step_oper_gate),
+      .step_pool_grant (step_pool_grant),
+      .step_pool_addr  (step_pool_addr),
+      .step_save_grant (step_save_grant),
+      .step_save_gate  (step_save_gate),
+      .step_save_data  (step_save_data),
+      .tbl_adm_grant   (tbl_adm_grant),
+      .tbl_oper_grant  (tbl_oper_grant),
+      .tbl_pool_grant  (tbl_pool_grant),
+      .tbl_write       (tbl_write),
+      .tbl_word1       (tbl_word1),
+      .tbl_gate        (tbl_gate),
+      .tbl_pool_index  (tbl_pool_index),
+      .tbl_data        (tbl_data),
+      .sum_pool_grant  (sum_pool_grant),
+      .sum_pool_addr   (sum_pool_addr),
+      .engine_pool_read(engine_pool_read),
+      .engine_pool_addr(engine_pool_addr),
+      .walk_write      (walk_write),
+      .walk_wdata      (walk_wdata),
+      .out_gate        (out_gate),
+      .out_switch      (out_switch),
+      .out_oper        (out_oper),
+      .adm0_rdata      (adm0_rdata),
+      .adm1_rdata      (adm1_rdata),
+      .chg_rdata       (chg_rdata),
+      .walk_rdata      (walk_rdata),
+      .oper_rdata      (oper_rdata),
+      .pool_rdata      (pool_rdata),
+      .step_rdata      (step_rdata)
   );
 
 endmodule

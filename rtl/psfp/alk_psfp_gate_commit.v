@@ -219,7 +219,9 @@ module alk_psfp_gate_commit (
         change_reg <= start_reg;
       end else begin
         change_reg <= {
-          sum_middle[16] ? start_hi_inc_reg : start_reg[63:32], sum_middle[15:0], sum_part_reg[0][15:0]
+          sum_middle[16] ? start_hi_inc_reg : start_reg[63:32],
+          sum_middle[15:0],
+          sum_part_reg[0][15:0]
         };
       end
     end

@@ -61,10 +61,10 @@ module alk_psfp_gate_look (
   end
 
   // slots, one RAM each; the sweep opens every gate in every slot
-  wire [SLOT_W-1:0] slot_rdata[0:SN-1];
-  reg  [    SN-1:0] slot_wen_reg;
-  reg  [SLOT_W-1:0] slot_wdata_reg;
-  integer           s;
+  wire    [SLOT_W-1:0] slot_rdata     [0:SN-1];
+  reg     [    SN-1:0] slot_wen_reg;
+  reg     [SLOT_W-1:0] slot_wdata_reg;
+  integer              s;
 
   always @(posedge clk) begin
     if (rst) begin

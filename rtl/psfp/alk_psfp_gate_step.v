@@ -501,9 +501,7 @@ module alk_psfp_gate_step (
       b_base_reg <= sum_rdata;
     end
     if (b_state_reg == B_LIMIT) begin
-      limit_lo_reg <= {
-        limit_low_sum[16] ? limit_high_carry : limit_high_sum, limit_low_sum[15:0]
-      };
+      limit_lo_reg <= {limit_low_sum[16] ? limit_high_carry : limit_high_sum, limit_low_sum[15:0]};
     end
     if (b_state_reg == B_LIMIT_HIGH) begin
       limit_hi_reg <= b_base_reg[UW-1:32] + {{(UH - 1) {1'b0}}, limit_lo_reg[32]};
@@ -548,10 +546,13 @@ module alk_psfp_gate_step (
     if (b_state_reg == B_OFFSET) begin
       part_reg <= part_reg + 1'b1;
       case (part_reg)
-        3'd0: {borrow_reg, entry_start_reg[15:0]} <= {1'b0, k_sum_reg[15:0]} - {1'b0, b_base_reg[15:0]};
+        3'd0:
+        {borrow_reg, entry_start_reg[15:0]} <= {1'b0, k_sum_reg[15:0]} - {1'b0, b_base_reg[15:0]};
         3'd1: entry_start_reg[31:16] <= k_sum_reg[31:16] - b_base_reg[31:16] - {15'd0, borrow_reg};
-        3'd2: {offset_carry_reg, offset_next_reg[15:0]} <= {1'b0, entry_start_reg[15:0]} + {1'b0, interval_reg[15:0]};
-        3'd3: offset_next_reg[32:16] <= {1'b0, entry_start_reg[31:16]} + {1'b0, interval_reg[31:16]} +
+        3'd2:
+        {offset_carry_reg, offset_next_reg[15:0]} <= {1'b0, entry_start_reg[15:0]} + {1'b0, interval_reg[15:0]};
+        3'd3:
+        offset_next_reg[32:16] <= {1'b0, entry_start_reg[31:16]} + {1'b0, interval_reg[31:16]} +
             {16'd0, offset_carry_reg};
         default: begin
           {next_carry_reg, next_reg[part_reg[1:0]*16+:16]} <= {1'b0, b_cstart_reg[part_reg[1:0]*16+:16]} +

@@ -67,8 +67,8 @@ module alk_psfp_gate_sum (
       add_reg       <= 1'b0;
     end else begin
       asked_reg <= pool_grant;
-      data_reg <= asked_reg;
-      add_reg  <= data_reg;
+      data_reg  <= asked_reg;
+      add_reg   <= data_reg;
       case (state_reg)
         S_LOAD: begin
           state_reg <= S_LOAD_WAIT;

@@ -150,28 +150,28 @@ module alk_psfp_gate_walk (
   reg [2:0] h_target_ct_reg;
 
   always @(posedge clk) begin
-    st2_reg        <= step_rdata;
-    switched2_reg  <= switched1;
-    h_hor_at_reg   <= half_cmp(horizon, step_at);
-    h_next_at_reg  <= half_cmp(w1_next, step_at);
-    h_end_at_reg   <= half_cmp(w1_end, step_at);
-    h_chg_at_reg   <= half_cmp(chg1, step_at);
-    h_ct_at_reg    <= half_cmp(commit_time, step_at);
+    st2_reg         <= step_rdata;
+    switched2_reg   <= switched1;
+    h_hor_at_reg    <= half_cmp(horizon, step_at);
+    h_next_at_reg   <= half_cmp(w1_next, step_at);
+    h_end_at_reg    <= half_cmp(w1_end, step_at);
+    h_chg_at_reg    <= half_cmp(chg1, step_at);
+    h_ct_at_reg     <= half_cmp(commit_time, step_at);
     h_target_ct_reg <= half_cmp(step_target, commit_time);
-    w2_reg         <= w1;
-    a0_2_reg       <= adm0_rdata;
-    a1_2_reg       <= adm1_rdata;
-    chg2_reg       <= chg1;
-    pend2_reg      <= pend[v_gate_reg[1]];
-    h_next_end_reg <= half_cmp(w1_next, w1_end);
-    h_next_chg_reg <= half_cmp(w1_next, chg1);
-    h_end_chg_reg  <= half_cmp(w1_end, chg1);
-    h_ct_chg_reg   <= half_cmp(commit_time, chg1);
-    h_hor_next_reg <= half_cmp(hor1, w1_next);
-    h_hor_end_reg  <= half_cmp(hor1, w1_end);
-    h_hor_chg_reg  <= half_cmp(hor1, chg1);
-    h_hor_ct_reg   <= half_cmp(hor1, commit_time);
-    h_end_ct_reg   <= half_cmp(w1_end, commit_time);
+    w2_reg          <= w1;
+    a0_2_reg        <= adm0_rdata;
+    a1_2_reg        <= adm1_rdata;
+    chg2_reg        <= chg1;
+    pend2_reg       <= pend[v_gate_reg[1]];
+    h_next_end_reg  <= half_cmp(w1_next, w1_end);
+    h_next_chg_reg  <= half_cmp(w1_next, chg1);
+    h_end_chg_reg   <= half_cmp(w1_end, chg1);
+    h_ct_chg_reg    <= half_cmp(commit_time, chg1);
+    h_hor_next_reg  <= half_cmp(hor1, w1_next);
+    h_hor_end_reg   <= half_cmp(hor1, w1_end);
+    h_hor_chg_reg   <= half_cmp(hor1, chg1);
+    h_hor_ct_reg    <= half_cmp(hor1, commit_time);
+    h_end_ct_reg    <= half_cmp(w1_end, commit_time);
   end
 
   // stage 2, choice of the next event
@@ -256,16 +256,16 @@ module alk_psfp_gate_walk (
   reg [STEP_W-1:0] st3_reg;
 
   always @(posedge clk) begin
-    st3_reg           <= st2_reg;
-    pend3_reg         <= pend2_reg;
-    new3_reg          <= switched2_reg || step_due2;
-    step_switch3_reg  <= step_switch2;
-    step_init3_reg    <= step_init2;
-    w3_reg            <= w2_reg;
-    a0_3_reg          <= a0_2_reg;
-    a1_3_reg          <= a1_2_reg;
-    chg3_reg          <= chg2_reg;
-    kind3_reg         <= due2 ? kind2 : EV_NONE;
+    st3_reg <= st2_reg;
+    pend3_reg <= pend2_reg;
+    new3_reg <= switched2_reg || step_due2;
+    step_switch3_reg <= step_switch2;
+    step_init3_reg <= step_init2;
+    w3_reg <= w2_reg;
+    a0_3_reg <= a0_2_reg;
+    a1_3_reg <= a1_2_reg;
+    chg3_reg <= chg2_reg;
+    kind3_reg <= due2 ? kind2 : EV_NONE;
     end_after_ct3_reg <= !less(h_end_ct_reg);
     end_c_part3_reg[0] <= {1'b0, w2_reg[K_END+:16]} + {1'b0, w2_reg[K_CYCLE+:16]};
     end_c_part3_reg[1] <= {1'b0, w2_reg[K_END+16+:16]} + {1'b0, w2_reg[K_CYCLE+16+:16]};
@@ -316,7 +316,9 @@ module alk_psfp_gate_walk (
   wire [16:0] adm_ce_middle3 = adm_ce_part3_reg[0][16] ? adm_ce_part3_reg[2] : adm_ce_part3_reg[1];
 
   always @(*) begin
-    case ({end_ce_middle3[16], ce_top3_reg})
+    case ({
+      end_ce_middle3[16], ce_top3_reg
+    })
       2'b00:   end_ce_hi3 = w3_reg[K_END+32+:32];
       2'b11:   end_ce_hi3 = end_hi_inc3_reg[2];
       default: end_ce_hi3 = end_hi_inc3_reg[1];
@@ -370,25 +372,25 @@ module alk_psfp_gate_walk (
   reg [STEP_W-1:0] st5_reg;
 
   always @(posedge clk) begin
-    st5_reg           <= st4_reg;
-    pend5_reg         <= pend4_reg;
-    new5_reg          <= new4_reg;
-    step_switch5_reg  <= step_switch4_reg;
-    step_init5_reg    <= step_init4_reg;
-    w5_reg            <= w4_reg;
-    a0_5_reg          <= a0_4_reg;
-    a1_5_reg          <= a1_4_reg;
-    chg5_reg          <= chg4_reg;
-    kind5_reg         <= kind4_reg;
-    time5_reg         <= time4_reg;
-    end_c5_reg        <= end_c4_reg;
-    h_chg_ce5_reg     <= h_chg_ce4;
-    end_after_ct5_reg <= end_after_ct4_reg;
+    st5_reg                <= st4_reg;
+    pend5_reg              <= pend4_reg;
+    new5_reg               <= new4_reg;
+    step_switch5_reg       <= step_switch4_reg;
+    step_init5_reg         <= step_init4_reg;
+    w5_reg                 <= w4_reg;
+    a0_5_reg               <= a0_4_reg;
+    a1_5_reg               <= a1_4_reg;
+    chg5_reg               <= chg4_reg;
+    kind5_reg              <= kind4_reg;
+    time5_reg              <= time4_reg;
+    end_c5_reg             <= end_c4_reg;
+    h_chg_ce5_reg          <= h_chg_ce4;
+    end_after_ct5_reg      <= end_after_ct4_reg;
     chg_cycle_part5_reg[0] <= {1'b0, chg4_reg[15:0]} + {1'b0, a0_4_reg[ADM_CYCLE+:16]};
     chg_cycle_part5_reg[1] <= {1'b0, chg4_reg[31:16]} + {1'b0, a0_4_reg[ADM_CYCLE+16+:16]};
     chg_cycle_part5_reg[2] <= {1'b0, chg4_reg[31:16]} + {1'b0, a0_4_reg[ADM_CYCLE+16+:16]} + 17'd1;
-    chg_hi_inc5_reg <= chg4_reg[63:32] + 32'd1;
-    adm_ce5_reg       <= adm_ce4_reg;
+    chg_hi_inc5_reg        <= chg4_reg[63:32] + 32'd1;
+    adm_ce5_reg            <= adm_ce4_reg;
   end
 
   // stage 5, pool entry; event time plus interval, low half; change plus cycle joined
@@ -433,7 +435,7 @@ module alk_psfp_gate_walk (
     end_c6_reg        <= end_c5_reg;
     h_chg_ce6_reg     <= h_chg_ce5_reg;
     end_after_ct6_reg <= end_after_ct5_reg;
-    chg_cycle6_reg <= {chg_cycle_hi5, chg_cycle_middle5[15:0], chg_cycle_part5_reg[0][15:0]};
+    chg_cycle6_reg    <= {chg_cycle_hi5, chg_cycle_middle5[15:0], chg_cycle_part5_reg[0][15:0]};
     adm_ce6_reg       <= adm_ce5_reg;
   end
 

@@ -4,22 +4,22 @@
 module alk_psfp_join #(
     parameter NUM_PORTS = 16
 ) (
-    input  wire                                  clk,
-    input  wire                                  rst,
-    input  wire [                 NUM_PORTS-1:0] s_queue_valid,
-    input  wire [                `ALK_PSQ_W-1:0] s_queue_data,
-    input  wire [                 NUM_PORTS-1:0] s_tail_valid,
-    output wire [                 NUM_PORTS-1:0] s_tail_ready,
-    input  wire [     NUM_PORTS*`ALK_TAIL_W-1:0] s_tail_data,
-    input  wire                                  meter_grant_ok,
-    input  wire                                  meter_grant_ok_next,
-    input  wire [           `ALK_MTR_METERS-1:0] meter_busy,
-    input  wire [            `ALK_MTR_DEPTH-1:0] meter_stage_metered,
-    input  wire [ `ALK_MTR_DEPTH*`ALK_MTR_W-1:0] meter_stage_meters,
-    output wire                                  decide_valid,
-    output wire [               `ALK_PORT_W-1:0] decide_port,
-    output wire [               `ALK_TAIL_W-1:0] decide_tail,
-    output wire [                `ALK_PSQ_W-1:0] decide_queue
+    input  wire                                 clk,
+    input  wire                                 rst,
+    input  wire [                NUM_PORTS-1:0] s_queue_valid,
+    input  wire [               `ALK_PSQ_W-1:0] s_queue_data,
+    input  wire [                NUM_PORTS-1:0] s_tail_valid,
+    output wire [                NUM_PORTS-1:0] s_tail_ready,
+    input  wire [    NUM_PORTS*`ALK_TAIL_W-1:0] s_tail_data,
+    input  wire                                 meter_grant_ok,
+    input  wire                                 meter_grant_ok_next,
+    input  wire [          `ALK_MTR_METERS-1:0] meter_busy,
+    input  wire [           `ALK_MTR_DEPTH-1:0] meter_stage_metered,
+    input  wire [`ALK_MTR_DEPTH*`ALK_MTR_W-1:0] meter_stage_meters,
+    output wire                                 decide_valid,
+    output wire [              `ALK_PORT_W-1:0] decide_port,
+    output wire [              `ALK_TAIL_W-1:0] decide_tail,
+    output wire [               `ALK_PSQ_W-1:0] decide_queue
 );
 
   localparam N = NUM_PORTS;
@@ -60,10 +60,10 @@ module alk_psfp_join #(
   // checker only
   wire unused_queue = &{1'b0, queue_wr_ready, queue_count, meter_busy, meter_grant_ok};
 
-  reg                   decide_valid_reg;
-  reg [         PW-1:0] decide_port_reg;
+  reg decide_valid_reg;
+  reg [PW-1:0] decide_port_reg;
   reg [`ALK_TAIL_W-1:0] decide_tail_reg;
-  reg [    QUEUE_W-1:0] decide_queue_reg;
+  reg [QUEUE_W-1:0] decide_queue_reg;
 
   // Requests are formed a cycle ahead, for the grant slot and the meter pipeline of the next
   // cycle, so the arbiter starts from registers. A head frame's meter is busy in the next cycle

@@ -2,6 +2,7 @@
 +incdir+rtl/psfp
 rtl/psfp/alk_psfp_hash.v
 rtl/psfp/alk_psfp_tbl.v
+rtl/psfp/alk_psfp_meter_calc.v
 rtl/psfp/alk_psfp_meter.v
 rtl/psfp/alk_psfp_head.v
 rtl/psfp/alk_psfp_join.v
@@ -12,5 +13,6 @@ rtl/psfp/alk_psfp_gate_commit.v
 rtl/psfp/alk_psfp_gate_tbl.v
 rtl/psfp/alk_psfp_gate_sum.v
 rtl/psfp/alk_psfp_gate_step.v
+rtl/psfp/alk_psfp_gate_ram.v
 rtl/psfp/alk_psfp_gate.v
 rtl/psfp/alk_psfp.v
