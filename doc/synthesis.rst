@@ -124,7 +124,7 @@ are named there as well. The policer's run before already kept its octet budgets
 does not synthesize.
 
 The runs before took the RTL before the changes below, and the runs after took the RTL of this revision,
-with those paths pipelined or restructured. All ran with four threads on a shared machine. Slacks are the
+with those paths pipelined or restructured. All ran with four threads on a shared machine, except the policer's run after, with two. Slacks are the
 worst static slack of the netlist, in ps, with the number of failing endpoints.
 
 .. list-table::
@@ -166,12 +166,12 @@ worst static slack of the netlist, in ps, with the number of failing endpoints.
      - none
      - met, 62 ps to spare
    * - ``alk_psfp``
-     - 175,835, 44,898, 65,300
+     - 183,629, 47,021, 66,394
      - -423 (734)
-     - -344 (531)
+     - +18 (0)
      - none
      - none
-     - missed by 11 ps, in the meter time difference
+     - met, 24 ps to spare
    * - ``alk_tsel``
      - 52,019, 11,045, 8,494
      - -163 (6)
@@ -304,9 +304,10 @@ slacks of later runs differ from the first.
      - met
    * - ``alk_psfp`` meter products
      - 16 by 16 bit products from registers that feed eight products
-     - 8 by 16 bit parts from a copy of the operands per product, joined with the clamp a stage later
+     - 8 by 16 bit parts from a copy of the operands per product, joined with the clamp a stage later,
+       each part left as a sum and a carry word by four levels of carry-save adders
      - -204
-     - -73
+     - met
    * - ``alk_psfp`` step instant from ``step_at`` and ``step_offset``
      - 33-bit add of two inputs
      - inputs registered, 16-bit parts added apart, their carries taken in during the scan
@@ -321,7 +322,7 @@ slacks of later runs differ from the first.
      - input added behind the select of the applied step
      - time registered, both sums formed, the select delayed alike
      - -208
-     - -111
+     - met
    * - ``alk_psfp`` header lookup of the slot head
      - 256-way read of the heads by the gate that also drives the slot RAM addresses
      - read in two steps of 16, from four kept copies of the gate
@@ -331,7 +332,7 @@ slacks of later runs differ from the first.
      - head meter looked up among the 256 busy flags, then the arbiter
      - head meter compared with the 12 meters in the meter pipeline
      - -47, sixth run
-     - -157
+     - met
    * - ``alk_psfp`` step search limit and compare
      - one ripple chain of 33 bits behind the state decode, shared by the limit add and the compare
      - limit added in 16-bit halves with the upper half formed for both carries, compare in halves
@@ -341,17 +342,75 @@ slacks of later runs differ from the first.
      - compare result, candidate add and start add in series before the address net of 24 macros
      - candidate, its range check and its address formed for both compare results, picked last
      - -315
-     - not among the 200 latest endpoints
+     - met
    * - ``alk_psfp`` init sweep flag to the walk RAM address
      - one sweep flag for the whole unit, selecting the address and data of every RAM
      - the gate engine takes its own copy of the flag
      - -339
-     - not among the 200 latest endpoints
+     - met
    * - ``alk_psfp`` meter time difference
      - 33-bit difference straight behind the meter RAM data
      - difference in 16-bit halves, the upper half formed for both borrows
      - -32 by the estimate, with the three changes above
-     - -11 by the estimate
+     - met
+   * - ``alk_psfp`` init sweep flag to the address of the gate list pool
+     - sweep select in front of the address nets of 36 macros, shared with the walk, the step search,
+       the table access and the interval sums
+     - RAM wrapper's input registers, the walk reading its entry a stage later in place of its delay
+       stage before the write back, every other user waiting a cycle more
+     - -344
+     - met
+   * - ``alk_psfp`` init sweep flag to the write address of the header-side slots
+     - sweep select in front of the write address nets of 32 register files
+     - writes and the head update registered together, with an address copy per slot RAM
+     - -201
+     - met
+   * - ``alk_psfp`` step search to the address of the interval sums, second round
+     - candidate select in front of the address nets of 24 macros
+     - RAM wrapper's input registers, a probe every three cycles
+     - -146
+     - met
+   * - ``alk_psfp`` init sweep flag to the stream identification RAM
+     - one flag for the selects of the head, the meter and the tail
+     - a kept copy of the flag for the head and one for the meter
+     - -303
+     - met
+   * - ``alk_psfp`` walk cycle end candidates
+     - cycle plus extension added behind the walk RAM, then 33-bit adds in stage 2
+     - cycle plus extension kept in the walk word, candidates joined from 16-bit parts a stage later
+     - -70
+     - met
+   * - ``alk_psfp`` join requests
+     - queue head, compare with the meter pipeline and the arbiter in one cycle
+     - requests registered for the grant slot and meter pipeline of the next cycle
+     - -97
+     - met
+   * - ``alk_psfp`` stream gate stage of the tail
+     - 256-way select of the gate's flags and enables in the gate stage
+     - flags and enables picked a stage earlier, the flag on its way taken in
+     - -104
+     - met
+   * - ``alk_psfp`` meter buckets, coupling and middle sums
+     - 33-bit adds built as ripple chains, the coupled overflow added after the compare
+     - carry-select adds of 8-bit blocks, the coupled overflow formed beside the compare by one level of
+       carry-save adders
+     - -95
+     - met
+   * - ``alk_psfp`` meter time difference, second round
+     - 32-bit difference behind the meter RAM data
+     - RAM word registered, each product forming its own difference from kept copies
+     - -70
+     - met
+   * - ``alk_psfp`` step search limit, entry times, commit change time, stepped horizon, walk flag
+     - 32-bit adds in one state each, a 256-way select of the stepped flag before the horizon select
+     - 16-bit parts over more states, the flag taken in the visit cycle
+     - -61
+     - met
+   * - ``alk_psfp`` gate flags from ``rst``
+     - reset input on the data pins of about 1,500 flag flops
+     - reset of the gate unit taken through a register
+     - -18
+     - met
 
 The misses left in the scheduler build are in the list timer of the library, which the scheduler
 instantiates: the view time from ``step_offset`` (-265 static, -4 by the estimate), the admin span of the
@@ -369,24 +428,14 @@ guard band, from the replica time through the distance to the next close to the 
 unit, with a fifth of the 6,400 ps period taken on each side. The credit-based shapers are not among the
 200 latest MAC paths, which end at +533 ps.
 
-The policer does not meet the core clock by static timing. Its worst misses are the address nets of the
-gate engine's list pool (36 macros) from the init sweep flag, at -344 ps, and the 200 latest endpoints of
-the last run are all on that net, so the slack of the other paths is known only to be above -332 ps. A
-second flag register for the pool alone was tried and was merged with the gate engine's copy by synthesis,
-and placing the sweep select last on the pool port made the static slack worse (-887 ps), so neither was
-kept. The change that removes these misses is the input stage of the RAM wrapper, which delays every read
-of the gate walk by a cycle and moves its write back onto the cycles of the visits, and it was not made.
-
-The other misses of the runs before were 32-bit adds of the gate walk, the step search and the horizons, the
-meter products and sums, and the join. Synthesis builds many of them as ripple chains of full adders, and
-shared one such chain between the limit and the compare of the step search until these were split into
-halves. Whether the horizons, the meter products, the join and the adds of the gate walk still miss is not
-known from the last run, whose 200 latest endpoints are all on the pool address net. Their slack moves by up
-to 150 ps between runs whose RTL differs elsewhere (the join, unchanged over its last four runs, was met
-twice and missed by 157 ps at worst), so the figures of the last run above are one sample. By the estimate
-the policer missed by 154 ps before, on the meter time from ``step_offset``, and by 17 to 114 ps in four
-later runs, each time on a 32-bit add of the gate engine. After the changes to the step search, the sweep
-flag and the meter time difference it misses by 11 ps, on the meter time difference behind the RAM data.
+The policer meets the core clock alone, with 18 ps of static slack and 24 ps by the layout estimate,
+in ``make synth-units`` with two threads. Synthesis builds every add as a ripple chain of full adders,
+about 57 ps a bit at the slow corner, so a 32-bit add takes about 1.8 ns. The policer's adds that share a
+cycle with other logic are therefore carry-select adds of 8-bit blocks or are spread over cycles in
+16-bit parts. The slack of a single path moved by up to 100 ps between runs whose RTL differed elsewhere,
+because a path that misses by far makes synthesis relax the whole clock, so every change above was checked
+in a run of the whole unit. The latest paths by the estimate run from the gate list pool into the
+interval sums and the walk's next event time.
 
 Continuous integration
 ======================

@@ -35,9 +35,13 @@ Structure
    * - ``alk_psfp_tbl``, ``alk_psfp_hash``
      - Access to tables 2 and 3, set hash
    * - ``alk_psfp_meter``
-     - Meter RAM, table 5
+     - Meter RAM, meter time, table 5
+   * - ``alk_psfp_meter_calc``
+     - Meter arithmetic from the RAM word to the new buckets and the color
    * - ``alk_psfp_gate``
-     - Stream gate RAMs, per-gate flags, visit slot and the sharing of RAM ports
+     - Per-gate flags, visit slot, horizons, calculator access
+   * - ``alk_psfp_gate_ram``
+     - Stream gate RAMs and the sharing of their ports
    * - ``alk_psfp_gate_walk``
      - Gate engine pipeline
    * - ``alk_psfp_gate_look``
@@ -377,7 +381,9 @@ not exceed the maximum. A frame that finds the gate closed is dropped and, with 
 flag is set every frame that reaches the gate is dropped. A flag is written in the cycle after the frame
 that sets it, and the next frame of the gate already finds the gate closed. Software clears a flag by
 writing word 1 with the flag's bit set. A clearing write in the cycle of the frame or in the next one loses
-to the frame. The enables act from their write, not from a commit. The interval is recognized by an 8-bit
+to the frame. The enables act from their write, not from a commit. A frame takes the flags and enables of
+its gate one cycle before its gate stage, so a write of word 1 in that cycle acts from the next frame of
+the gate on. The interval is recognized by an 8-bit
 event count kept with the budget. Each event of a gate retires the gate's stored budget when the stored
 count equals the event's own, so an interval 256 events later always starts with a full budget.
 
@@ -705,8 +711,18 @@ frame that arrives later than 1 us fails the test.
      - All 2,048 pool entries written, 256 running gates with lists of 312 to 2,048 entries (a quarter
        with a cycle shorter than the list), steps of +3.3 ms, -2.1 ms, -1,230 ns and +4,567 ns with the
        slowest calculator, frames stamped before and after every step
-     - 640 frames, 327 gate drops, all as predicted, every gate ready 13,514 cycles (25.3 us) after the
-       announcement, 7.4 us before the step
+     - 640 frames, 327 gate drops, all as predicted, every gate ready at most 13,828 cycles (25.9 us)
+       after the announcement, 6.9 us before the step
    * - ``psfp_budget_wrap``
      - A gate of two 2,000 ns intervals with a 300-octet budget, frames 256 events apart
      - 12 frames, 3 gate drops, all as predicted
+   * - ``psfp_step_change``
+     - A step requested after a commit's lead jumps over the change times of two gates and lands 43 us
+       and 38.3 us after them, frames stamped before the step, in its first microsecond and around the
+       events of the new lists after it
+     - 150 frames, 66 gate drops, all as predicted
+   * - ``psfp_step_init``
+     - A gate enabled with a closed initial state and a step back, requested after the commit's lead, that
+       lands 6 us before its CurrentTime, then a commit taken while a step back is pending, frames around
+       both CurrentTimes and change times
+     - 84 frames, 47 gate drops, all as predicted
