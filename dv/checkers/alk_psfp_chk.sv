@@ -102,10 +102,24 @@ module alk_psfp_tail_chk #(
     input logic                 rst,
     input logic [NUM_PORTS-1:0] queue_wr_valid,
     input logic [NUM_PORTS-1:0] queue_wr_ready,
+    input logic [NUM_PORTS-1:0] tail_valid,
+    input logic [NUM_PORTS-1:0] tail_ready,
+    input logic [NUM_PORTS-1:0] queue_valid,
+    input logic [NUM_PORTS-1:0] request,
     input logic                 meter_read,
     input logic                 meter_grant_ok,
     input logic                 meter_busy_hit
 );
+
+  // a tail report is held until taken, so a request formed a cycle ahead still finds its tail
+  // and its queued result
+  a_tail_held :
+  assert property (@(posedge clk) disable iff (rst) ($past(
+      tail_valid & ~tail_ready
+  ) & ~tail_valid) == '0);
+
+  a_request_current :
+  assert property (@(posedge clk) disable iff (rst) (request & ~(tail_valid & queue_valid)) == '0);
 
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (rst) (queue_wr_valid & ~queue_wr_ready) == '0);
@@ -117,6 +131,21 @@ module alk_psfp_tail_chk #(
   ) && !$past(
       meter_busy_hit
   ));
+
+endmodule
+
+module alk_psfp_gate_step_chk (
+    input logic       clk,
+    input logic       rst,
+    input logic       scan,
+    input logic [7:0] scan_gate,
+    input logic       commit_busy,
+    input logic [7:0] commit_gate
+);
+
+  // the step sequencer works on no gate that the commit sequencer has yet to reach
+  a_step_behind_commit :
+  assert property (@(posedge clk) disable iff (rst) scan && commit_busy && (commit_gate <= scan_gate) |=> scan);
 
 endmodule
 
@@ -186,6 +215,10 @@ bind alk_psfp_join alk_psfp_tail_chk #(
     .rst(rst),
     .queue_wr_valid(s_queue_valid),
     .queue_wr_ready(queue_wr_ready),
+    .tail_valid(s_tail_valid),
+    .tail_ready(s_tail_ready),
+    .queue_valid(queue_rd_valid),
+    .request(request_reg),
     .meter_read(decide_valid_reg && decide_queue_reg[`ALK_PSQ_METER_EN]),
     .meter_grant_ok(meter_grant_ok),
     .meter_busy_hit(join_grant_any && join_queue[`ALK_PSQ_METER_EN] && meter_busy[join_queue[`ALK_PSQ_METER+:MW]])
@@ -203,4 +236,13 @@ bind alk_psfp_gate alk_psfp_gate_chk u_gate_chk (
     .sum_clean(sum_clean),
     .sum_read(sum_read),
     .tbl_pool_write(tbl_pool_grant && tbl_write)
+);
+
+bind alk_psfp_gate_step alk_psfp_gate_step_chk u_step_chk (
+    .clk(clk),
+    .rst(rst),
+    .scan(a_state_reg == A_SCAN),
+    .scan_gate(a_gate_reg),
+    .commit_busy(commit_busy),
+    .commit_gate(commit_gate)
 );
