@@ -28,14 +28,20 @@ Structure
      - Init sweep, table answers, instances
    * - ``alk_psfp_head``
      - Header phase with the stream identification and filter RAMs
+   * - ``alk_psfp_join``
+     - Port queues and the join of tails with queued results
    * - ``alk_psfp_tail``
-     - Port queues, join, blocking, SDU, octet budgets, verdicts, statistics and learn requests
+     - Blocking, SDU, octet budgets, verdicts, statistics and learn requests
    * - ``alk_psfp_tbl``, ``alk_psfp_hash``
      - Access to tables 2 and 3, set hash
    * - ``alk_psfp_meter``
-     - Meter RAM, table 5
+     - Meter RAM, meter time, table 5
+   * - ``alk_psfp_meter_calc``
+     - Meter arithmetic from the RAM word to the new buckets and the color
    * - ``alk_psfp_gate``
-     - Stream gate RAMs, per-gate flags, visit slot and the sharing of RAM ports
+     - Per-gate flags, visit slot, horizons, calculator access
+   * - ``alk_psfp_gate_ram``
+     - Stream gate RAMs and the sharing of their ports
    * - ``alk_psfp_gate_walk``
      - Gate engine pipeline
    * - ``alk_psfp_gate_look``
@@ -173,8 +179,9 @@ two phases acts on that frame with its old fields. The blocked flag is the excep
 Tail phase
 ==========
 
-A round-robin arbiter picks one port among those whose tail report and queued result are both present,
-takes both in the same cycle, and the verdict, statistics record and learn request leave twelve cycles
+A round-robin arbiter picks one port among those whose tail report and queued result were both present in
+the cycle before, takes both, and the verdict, statistics record and learn request leave twelve cycles
+later. The requests are formed a cycle ahead, so a port whose frame was taken asks again two cycles
 later. The join takes one frame per cycle in total. A frame whose filter names a meter is joined only in
 every second cycle and only while no earlier frame of the same meter is still in the meter pipeline, so
 metered frames are taken at up to 266 Mpps in total and one frame of a given meter every 14 cycles. Each port's results and tails arrive in frame order and the queue keeps
@@ -374,7 +381,9 @@ not exceed the maximum. A frame that finds the gate closed is dropped and, with 
 flag is set every frame that reaches the gate is dropped. A flag is written in the cycle after the frame
 that sets it, and the next frame of the gate already finds the gate closed. Software clears a flag by
 writing word 1 with the flag's bit set. A clearing write in the cycle of the frame or in the next one loses
-to the frame. The enables act from their write, not from a commit. The interval is recognized by an 8-bit
+to the frame. The enables act from their write, not from a commit. A frame takes the flags and enables of
+its gate one cycle before its gate stage, so a write of word 1 in that cycle acts from the next frame of
+the gate on. The interval is recognized by an 8-bit
 event count kept with the budget. Each event of a gate retires the gate's stored budget when the stored
 count equals the event's own, so an interval 256 events later always starts with a full budget.
 
@@ -413,9 +422,9 @@ write at index ``j`` leaves the sums up to ``j`` valid, and a background walk re
 cycles per entry, at most 7.7 us. The search waits until the walk has ended, and table 4 writes are
 refused while a step is pending.
 
-The calculator is asked once per running gate, and the search of one gate runs while the calculator
-answers the next. The sequencer needs the calculator's latency plus about 10 cycles per running gate,
-and at most about 35 cycles per gate for the search.
+The calculator is asked once per gate with a list, and the search of one gate runs while the calculator
+answers the next. The sequencer needs the calculator's latency plus about 10 cycles per gate with a list,
+and at most about 46 cycles per gate for the search, which reads the sums every three cycles.
 
 Every gate then takes its stepped walk at one visit and writes the state in force at ``L`` as an event at
 that time, in the new epoch. A gate whose result came from its admin list and that is still pending is
@@ -702,8 +711,18 @@ frame that arrives later than 1 us fails the test.
      - All 2,048 pool entries written, 256 running gates with lists of 312 to 2,048 entries (a quarter
        with a cycle shorter than the list), steps of +3.3 ms, -2.1 ms, -1,230 ns and +4,567 ns with the
        slowest calculator, frames stamped before and after every step
-     - 640 frames, 327 gate drops, all as predicted, every gate ready 13,514 cycles (25.3 us) after the
-       announcement, 7.4 us before the step
+     - 640 frames, 327 gate drops, all as predicted, every gate ready at most 13,828 cycles (25.9 us)
+       after the announcement, 6.9 us before the step
    * - ``psfp_budget_wrap``
      - A gate of two 2,000 ns intervals with a 300-octet budget, frames 256 events apart
      - 12 frames, 3 gate drops, all as predicted
+   * - ``psfp_step_change``
+     - A step requested after a commit's lead jumps over the change times of two gates and lands 43 us
+       and 38.3 us after them, frames stamped before the step, in its first microsecond and around the
+       events of the new lists after it
+     - 150 frames, 66 gate drops, all as predicted
+   * - ``psfp_step_init``
+     - A gate enabled with a closed initial state and a step back, requested after the commit's lead, that
+       lands 6 us before its CurrentTime, then a commit taken while a step back is pending, frames around
+       both CurrentTimes and change times
+     - 84 frames, 47 gate drops, all as predicted

@@ -225,304 +225,39 @@ module alk_psfp_meter (
     s1_dei_reg <= frame_dei;
   end
 
-  wire [31:0] s1_last_lo = ram_rdata[W_LAST+:32];
-  wire [31:0] s1_last_hi = ram_rdata[W_LAST+32+:32];
+  wire [WORD_W-1:0] s11_word;
+  wire [63:0] s11_now;
+  wire [31:0] s11_c;
+  wire [31:0] s11_e;
+  wire [1:0] s11_color;
 
-  // The RAM data arrive late in the cycle, so the difference is taken in 16-bit halves and the
-  // upper half is formed for both borrows of the lower one.
-  wire [16:0] s1_diff_low = {1'b0, s1_now[15:0]} - {1'b0, s1_last_lo[15:0]};
-  wire [16:0] s1_diff_high = {1'b0, s1_now[31:16]} - {1'b0, s1_last_lo[31:16]};
-  wire [16:0] s1_diff_high_borrow = {1'b0, s1_now[31:16]} - {1'b0, s1_last_lo[31:16]} - 17'd1;
-  wire [32:0] s1_diff_lo = {
-    s1_diff_low[16] ? s1_diff_high_borrow : s1_diff_high, s1_diff_low[15:0]
-  };
-  wire [31:0] s1_last_hi_next = s1_last_hi + 1'b1;
+  // stages 2 to 11, tokens earned, buckets and color
+  alk_psfp_meter_calc u_calc (
+      .clk         (clk),
+      .read_word   (ram_rdata),
+      .read_now    (s1_now),
+      .read_len    (s1_len_reg),
+      .read_dei    (s1_dei_reg),
+      .result_word (s11_word),
+      .result_now  (s11_now),
+      .result_c    (s11_c),
+      .result_e    (s11_e),
+      .result_color(s11_color)
+  );
 
-  reg [WORD_W-1:0] s2_word_reg;
-  reg [63:0] s2_now_reg;
-  reg [LW-1:0] s2_len_reg;
-  reg s2_dei_reg;
-  reg s2_borrow_reg;
-  reg s2_hi_same_reg;
-  reg s2_hi_next_reg;
-
-  always @(posedge clk) begin
-    s2_word_reg    <= ram_rdata;
-    s2_now_reg     <= s1_now;
-    s2_len_reg     <= s1_len_reg;
-    s2_dei_reg     <= s1_dei_reg;
-    s2_borrow_reg  <= s1_diff_lo[32];
-    s2_hi_same_reg <= s1_now[63:32] == s1_last_hi;
-    s2_hi_next_reg <= s1_now[63:32] == s1_last_hi_next;
-  end
-
-  // stage 2, elapsed time clamped to 32 bits, and the first parts of the products
-  wire s2_small = s2_borrow_reg ? s2_hi_next_reg : s2_hi_same_reg;
-
-  reg [WORD_W-1:0] s3_word_reg;
-  reg [63:0] s3_now_reg;
-  reg [LW-1:0] s3_len_reg;
-  reg s3_dei_reg;
-  reg s3_small_reg;
-
-  // products of rate and elapsed time in 16-bit halves, each formed from two 8 by 16 bit parts
-  // over stages 2 and 3
-  // The parts are taken from the unclamped difference, and stage 3 puts the product of a
-  // clamped time, half * 0xffff, in their place, so the clamp costs no cycle. Every product
-  // has its own copy of both halves, so no bit drives the rows of more than one product, and
-  // the keep attribute stops synthesis from joining the copies again.
-  wire [31:0] s1_cir = ram_rdata[`ALK_MTE_CIR];
-  wire [31:0] s1_eir = ram_rdata[`ALK_MTE_EIR];
-  reg [23:0] s3_cpart_lo_reg[0:3];
-  reg [23:0] s3_cpart_hi_reg[0:3];
-  reg [23:0] s3_epart_lo_reg[0:3];
-  reg [23:0] s3_epart_hi_reg[0:3];
-  wire [15:0] s2_crate[0:3];
-  wire [15:0] s2_ctime[0:3];
-  wire [15:0] s2_erate[0:3];
-  wire [15:0] s2_etime[0:3];
-
-  genvar q;
-  generate
-    for (q = 0; q < 4; q = q + 1) begin : g_operand
-      (* keep *)reg [15:0] crate_reg;
-      (* keep *)reg [15:0] ctime_reg;
-      (* keep *)reg [15:0] erate_reg;
-      (* keep *)reg [15:0] etime_reg;
-
-      always @(posedge clk) begin
-        crate_reg <= s1_cir[(q/2)*16+:16];
-        ctime_reg <= s1_diff_lo[(q%2)*16+:16];
-        erate_reg <= s1_eir[(q/2)*16+:16];
-        etime_reg <= s1_diff_lo[(q%2)*16+:16];
-      end
-
-      assign s2_crate[q] = crate_reg;
-      assign s2_ctime[q] = ctime_reg;
-      assign s2_erate[q] = erate_reg;
-      assign s2_etime[q] = etime_reg;
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    s3_word_reg  <= s2_word_reg;
-    s3_now_reg   <= s2_now_reg;
-    s3_len_reg   <= s2_len_reg;
-    s3_dei_reg   <= s2_dei_reg;
-    s3_small_reg <= s2_small;
-    for (k = 0; k < 4; k = k + 1) begin
-      s3_cpart_lo_reg[k] <= s2_crate[k][7:0] * s2_ctime[k];
-      s3_cpart_hi_reg[k] <= s2_crate[k][15:8] * s2_ctime[k];
-      s3_epart_lo_reg[k] <= s2_erate[k][7:0] * s2_etime[k];
-      s3_epart_hi_reg[k] <= s2_erate[k][15:8] * s2_etime[k];
-    end
-  end
-
-  // stage 3, products joined, or those of the clamped time
-  wire [31:0] s3_cir = s3_word_reg[`ALK_MTE_CIR];
-  wire [31:0] s3_eir = s3_word_reg[`ALK_MTE_EIR];
-
-  reg [WORD_W-1:0] s4_word_reg;
-  reg [63:0] s4_now_reg;
-  reg [LW-1:0] s4_len_reg;
-  reg s4_dei_reg;
-  reg [31:0] s4_cpp_reg[0:3];
-  reg [31:0] s4_epp_reg[0:3];
-
-  always @(posedge clk) begin
-    s4_word_reg <= s3_word_reg;
-    s4_now_reg  <= s3_now_reg;
-    s4_len_reg  <= s3_len_reg;
-    s4_dei_reg  <= s3_dei_reg;
-    for (k = 0; k < 4; k = k + 1) begin
-      if (s3_small_reg) begin
-        s4_cpp_reg[k] <= {8'd0, s3_cpart_lo_reg[k]} + {s3_cpart_hi_reg[k], 8'd0};
-        s4_epp_reg[k] <= {8'd0, s3_epart_lo_reg[k]} + {s3_epart_hi_reg[k], 8'd0};
-      end else begin
-        s4_cpp_reg[k] <= {s3_cir[k[1]*16+:16], 16'd0} - {16'd0, s3_cir[k[1]*16+:16]};
-        s4_epp_reg[k] <= {s3_eir[k[1]*16+:16], 16'd0} - {16'd0, s3_eir[k[1]*16+:16]};
-      end
-    end
-  end
-
-  // stage 4, middle sum of the products shifted down by 16
-  reg [WORD_W-1:0] s5_word_reg;
-  reg [63:0] s5_now_reg;
-  reg [LW-1:0] s5_len_reg;
-  reg s5_dei_reg;
-  reg [33:0] s5_cmid_reg;
-  reg [33:0] s5_emid_reg;
-  reg [31:0] s5_chigh_reg;
-  reg [31:0] s5_ehigh_reg;
-
-  always @(posedge clk) begin
-    s5_word_reg  <= s4_word_reg;
-    s5_now_reg   <= s4_now_reg;
-    s5_len_reg   <= s4_len_reg;
-    s5_dei_reg   <= s4_dei_reg;
-    s5_cmid_reg  <= {2'd0, s4_cpp_reg[1]} + {2'd0, s4_cpp_reg[2]} + {18'd0, s4_cpp_reg[0][31:16]};
-    s5_emid_reg  <= {2'd0, s4_epp_reg[1]} + {2'd0, s4_epp_reg[2]} + {18'd0, s4_epp_reg[0][31:16]};
-    s5_chigh_reg <= s4_cpp_reg[3];
-    s5_ehigh_reg <= s4_epp_reg[3];
-  end
-
-  // stage 5, tokens earned in 1/256 bytes, saturated at 32 bits
-  wire [32:0] s5_csum = {1'b0, s5_chigh_reg} + {15'd0, s5_cmid_reg[33:16]};
-  wire [32:0] s5_esum = {1'b0, s5_ehigh_reg} + {15'd0, s5_emid_reg[33:16]};
-
-  reg [WORD_W-1:0] s6_word_reg;
-  reg [63:0] s6_now_reg;
-  reg [LW-1:0] s6_len_reg;
-  reg s6_dei_reg;
-  reg [31:0] s6_cearn_reg;
-  reg [31:0] s6_eearn_reg;
-
-  always @(posedge clk) begin
-    s6_word_reg  <= s5_word_reg;
-    s6_now_reg   <= s5_now_reg;
-    s6_len_reg   <= s5_len_reg;
-    s6_dei_reg   <= s5_dei_reg;
-    s6_cearn_reg <= (s5_csum[32:16] != 17'd0) ? 32'hffff_ffff : {s5_csum[15:0], s5_cmid_reg[15:0]};
-    s6_eearn_reg <= (s5_esum[32:16] != 17'd0) ? 32'hffff_ffff : {s5_esum[15:0], s5_emid_reg[15:0]};
-  end
-
-  // stage 6, buckets plus tokens earned, the upper halves formed for both carries
-  wire [16:0] s6_cfull_low = {1'b0, s6_word_reg[W_C+:16]} + {1'b0, s6_cearn_reg[15:0]};
-  wire [16:0] s6_cfull_high = {1'b0, s6_word_reg[W_C+16+:16]} + {1'b0, s6_cearn_reg[31:16]};
-  wire [16:0] s6_cfull_high_carry = {1'b0, s6_word_reg[W_C+16+:16]} + {1'b0, s6_cearn_reg[31:16]} + 17'd1;
-  wire s6_cfull_carry = s6_cfull_low[16];
-  wire [16:0] s6_efull_low = {1'b0, s6_word_reg[W_E+:16]} + {1'b0, s6_eearn_reg[15:0]};
-  wire [16:0] s6_efull_high = {1'b0, s6_word_reg[W_E+16+:16]} + {1'b0, s6_eearn_reg[31:16]};
-  wire [16:0] s6_efull_high_carry = {1'b0, s6_word_reg[W_E+16+:16]} + {1'b0, s6_eearn_reg[31:16]} + 17'd1;
-  wire s6_efull_carry = s6_efull_low[16];
-
-  reg [WORD_W-1:0] s7_word_reg;
-  reg [63:0] s7_now_reg;
-  reg [LW-1:0] s7_len_reg;
-  reg s7_dei_reg;
-  reg [32:0] s7_cfull_reg;
-  reg [32:0] s7_efull_reg;
-
-  always @(posedge clk) begin
-    s7_word_reg  <= s6_word_reg;
-    s7_now_reg   <= s6_now_reg;
-    s7_len_reg   <= s6_len_reg;
-    s7_dei_reg   <= s6_dei_reg;
-    s7_cfull_reg <= {s6_cfull_carry ? s6_cfull_high_carry : s6_cfull_high, s6_cfull_low[15:0]};
-    s7_efull_reg <= {s6_efull_carry ? s6_efull_high_carry : s6_efull_high, s6_efull_low[15:0]};
-  end
-
-  // stage 7, committed bucket capped, overflow for coupling
-  wire [32:0] s7_cbs = {1'b0, s7_word_reg[`ALK_MTE_CBS], 8'd0};
-  wire s7_over = s7_cfull_reg > s7_cbs;
-  wire [32:0] s7_overflow = s7_cfull_reg - s7_cbs;
-
-  reg [WORD_W-1:0] s8_word_reg;
-  reg [63:0] s8_now_reg;
-  reg [LW-1:0] s8_len_reg;
-  reg s8_dei_reg;
-  reg [31:0] s8_c_reg;
-  reg [32:0] s8_efull_reg;
-  reg [32:0] s8_couple_reg;
-
-  always @(posedge clk) begin
-    s8_word_reg   <= s7_word_reg;
-    s8_now_reg    <= s7_now_reg;
-    s8_len_reg    <= s7_len_reg;
-    s8_dei_reg    <= s7_dei_reg;
-    s8_c_reg      <= s7_over ? s7_cbs[31:0] : s7_cfull_reg[31:0];
-    s8_efull_reg  <= s7_efull_reg;
-    s8_couple_reg <= (s7_over && s7_word_reg[`ALK_MTE_CF]) ? s7_overflow : 33'd0;
-  end
-
-  // stage 8, excess bucket with the coupled overflow, the upper part formed for both carries
-  wire [16:0] s8_elow = {1'b0, s8_efull_reg[15:0]} + {1'b0, s8_couple_reg[15:0]};
-  wire [17:0] s8_ehigh = {1'b0, s8_efull_reg[32:16]} + {1'b0, s8_couple_reg[32:16]};
-  wire [17:0] s8_ehigh_carry = {1'b0, s8_efull_reg[32:16]} + {1'b0, s8_couple_reg[32:16]} + 18'd1;
-  wire s8_carry = s8_elow[16];
-
-  reg [WORD_W-1:0] s9_word_reg;
-  reg [63:0] s9_now_reg;
-  reg [LW-1:0] s9_len_reg;
-  reg s9_dei_reg;
-  reg [31:0] s9_c_reg;
-  reg [33:0] s9_efull_reg;
-
-  always @(posedge clk) begin
-    s9_word_reg  <= s8_word_reg;
-    s9_now_reg   <= s8_now_reg;
-    s9_len_reg   <= s8_len_reg;
-    s9_dei_reg   <= s8_dei_reg;
-    s9_c_reg     <= s8_c_reg;
-    s9_efull_reg <= {s8_carry ? s8_ehigh_carry : s8_ehigh, s8_elow[15:0]};
-  end
-
-  // stage 9, excess bucket capped
-  wire [33:0] s9_ebs = {2'd0, s9_word_reg[`ALK_MTE_EBS], 8'd0};
-
-  reg [WORD_W-1:0] s10_word_reg;
-  reg [63:0] s10_now_reg;
-  reg [LW-1:0] s10_len_reg;
-  reg s10_dei_reg;
-  reg [31:0] s10_c_reg;
-  reg [31:0] s10_e_reg;
-
-  always @(posedge clk) begin
-    s10_word_reg <= s9_word_reg;
-    s10_now_reg  <= s9_now_reg;
-    s10_len_reg  <= s9_len_reg;
-    s10_dei_reg  <= s9_dei_reg;
-    s10_c_reg    <= s9_c_reg;
-    s10_e_reg    <= (s9_efull_reg > s9_ebs) ? s9_ebs[31:0] : s9_efull_reg[31:0];
-  end
-
-  // stage 10, color
-  wire [31:0] s10_need = {13'd0, s10_len_reg, 8'd0};
-  wire s10_valid = s10_word_reg[`ALK_MTE_VALID];
-  wire s10_in_yellow = s10_word_reg[`ALK_MTE_COLOR_AWARE] && s10_dei_reg;
-  reg [1:0] s10_color;
-
-  always @(*) begin
-    if (!s10_valid) begin
-      s10_color = `ALK_COLOR_GREEN;
-    end else if (s10_word_reg[`ALK_MTE_MAFR]) begin
-      s10_color = `ALK_COLOR_RED;
-    end else if (!s10_in_yellow && (s10_c_reg >= s10_need)) begin
-      s10_color = `ALK_COLOR_GREEN;
-    end else if (s10_e_reg >= s10_need) begin
-      s10_color = `ALK_COLOR_YELLOW;
-    end else begin
-      s10_color = `ALK_COLOR_RED;
-    end
-  end
-
-  reg [WORD_W-1:0] s11_word_reg;
-  reg [63:0] s11_now_reg;
-  reg [31:0] s11_c_reg;
-  reg [31:0] s11_e_reg;
-  reg [1:0] s11_color_reg;
-
-  always @(posedge clk) begin
-    s11_word_reg  <= s10_word_reg;
-    s11_now_reg   <= s10_now_reg;
-    s11_c_reg     <= (s10_color == `ALK_COLOR_GREEN) ? s10_c_reg - s10_need : s10_c_reg;
-    s11_e_reg     <= (s10_color == `ALK_COLOR_YELLOW) ? s10_e_reg - s10_need : s10_e_reg;
-    s11_color_reg <= s10_color;
-  end
-
-  assign frame_color = s11_color_reg;
-  assign frame_drop_yellow = s11_word_reg[`ALK_MTE_DROP_YELLOW];
+  assign frame_color = s11_color;
+  assign frame_drop_yellow = s11_word[`ALK_MTE_DROP_YELLOW];
 
   // stage 11, write back of a frame that reached the meter, in an odd cycle
-  assign wb_valid = stage_metered_reg[DEPTH-2] && frame_reach && s11_word_reg[`ALK_MTE_VALID];
+  assign wb_valid = stage_metered_reg[DEPTH-2] && frame_reach && s11_word[`ALK_MTE_VALID];
   assign wb_meter = stage_meter_reg[DEPTH-2];
 
   always @(*) begin
-    wb_word             = s11_word_reg;
-    wb_word[W_C+:32]    = s11_c_reg;
-    wb_word[W_E+:32]    = s11_e_reg;
-    wb_word[W_LAST+:64] = s11_now_reg;
-    if ((s11_color_reg == `ALK_COLOR_RED) && s11_word_reg[`ALK_MTE_MAFR_EN]) begin
+    wb_word             = s11_word;
+    wb_word[W_C+:32]    = s11_c;
+    wb_word[W_E+:32]    = s11_e;
+    wb_word[W_LAST+:64] = s11_now;
+    if ((s11_color == `ALK_COLOR_RED) && s11_word[`ALK_MTE_MAFR_EN]) begin
       wb_word[`ALK_MTE_MAFR] = 1'b1;
     end
   end
