@@ -406,7 +406,7 @@ def main():
     parser.add_argument("manifest")
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--known", default="dv/known_failures.txt")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--compile-timeout", type=int, default=3600)
     parser.add_argument("--only", default="")
