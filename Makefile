@@ -79,7 +79,7 @@ test/verilator-top_unicast:
 test-long:
 	@$(MAKE) --no-print-directory test LONG=1
 
-CI_TARGETS := test formal mutants lint elab
+CI_TARGETS := formal test mutants lint elab
 
 ci:
 	@bash dv/ci_checks.sh $(CI_TARGETS)

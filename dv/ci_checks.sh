@@ -6,8 +6,13 @@ mkdir -p build/ci
 # one target, its output kept until it ends
 if [ "${1:-}" = --one ]; then
   target=$2
-  # the tests take their cores first, because their largest group is the longest single job
-  [ "$target" = test ] || sleep 10
+  # The proofs start first, because their longest tasks run on one core each for many minutes,
+  # then the tests, whose largest group wants many cores at once.
+  case "$target" in
+    formal) ;;
+    test) sleep 2 ;;
+    *) sleep 10 ;;
+  esac
   start=$(date +%s)
   make --no-print-directory "$target" FORMAL_JOBS= > "build/ci/$target.log" 2>&1
   status=$?

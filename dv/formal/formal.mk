@@ -14,15 +14,18 @@ tsel_gate_TASKS  := base model cover
 
 FORMAL_CHECKS := $(addprefix formal/,$(FORMAL_PROOFS))
 
-# every task of every proof is a job of its own, longest first where known
-FORMAL_JOBS ?= $(shell nproc)
+# Every task of every proof is a job of its own. The proofs with the longest tasks start first,
+# so that they do not end the run alone.
+FORMAL_JOBS  ?= $(shell nproc)
+FORMAL_FIRST := tsel_gate sched
+FORMAL_ORDER  = $(foreach proof,$(FORMAL_FIRST),$(filter $(proof),$(FORMAL_PROOFS))) $(filter-out $(FORMAL_FIRST),$(FORMAL_PROOFS))
 
 .PHONY: formal $(FORMAL_CHECKS)
 
 formal:
 	@mkdir -p $(FORMAL_DIR)
 	@rm -f $(FORMAL_DIR)/failed
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(if $(FORMAL_JOBS),-j$(FORMAL_JOBS)) $(FORMAL_CHECKS)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(if $(FORMAL_JOBS),-j$(FORMAL_JOBS)) $(addprefix formal/,$(FORMAL_ORDER))
 	@if [ -s $(FORMAL_DIR)/failed ]; then \
 	  echo "failed: $$(tr '\n' ' ' < $(FORMAL_DIR)/failed)"; rm -f $(FORMAL_DIR)/failed; exit 1; \
 	fi
