@@ -513,3 +513,53 @@ The same testbench, bound checkers included, builds under Verilator for line and
 The build takes about 23 minutes on 8 cores, nearly all of it in the C++ compiler, so it belongs in the
 coverage target rather than in every test run. ``top_unicast`` alone reaches 84% of the RTL lines of the
 4-port build.
+
+Run time
+========
+
+``make test`` compiles each testbench once and runs all of its tests from that compile, one process per
+test forked from the compiled design. A test of the 4-port top-level testbench then costs about 20 s of CPU
+(``top_unicast``) instead of about 56 s as a run of its own, compile included. The compile of the 4-port
+testbench itself takes about 3 s of CPU with one build thread.
+
+The time of a top-level test after the compile splits as follows. The figures are the CPU seconds of the
+test's own process, read at the boundaries of each phase, for one run of each test on the 4-port build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Phase
+     - ``top_unicast``
+     - ``top_line_rate``
+     - ``top_sched_time``
+   * - Reset and power-up, until every port is ready after the initialization sweep (7.8 us)
+     - 7.1 s
+     - 6.9 s
+     - 8.0 s
+   * - Learning, one frame from every station until every port has transmitted
+     - 2.7 s (16.3 us)
+     - 1.7 s (9.6 us)
+     - 2.5 s (12.8 us)
+   * - Traffic and the test's own checks, table loads and waits for PTP time included
+     - 8.9 s (60.8 us)
+     - 4.5 s (25.6 us)
+     - 37.3 s (616.8 us)
+   * - Quiet time at the end (40 us)
+     - 1.4 s
+     - 9.9 s
+     - 0.8 s
+   * - Total
+     - 20.2 s (125.9 us)
+     - 23.0 s (83.9 us)
+     - 48.7 s (678.4 us)
+
+The CPU does not follow the simulated activity closely. Each run spends a burst of 2 to 6 s within its
+first few microseconds of simulated time, at a point that moves between runs of the same test, and one such
+burst fell into the quiet time of ``top_line_rate``. With the bound checkers left out, in a build made only
+for this comparison, ``top_unicast`` took 10.2 s, of which 0.7 s for its traffic, so the concurrent
+assertions carry most of the cost of the traffic.
+
+The learning phase cannot end before the time replica of every port has locked, which takes 7.5 to 10.8 us
+after a reset, and the quiet time is what the final check needs to see a late or duplicated frame, so
+neither was shortened.
