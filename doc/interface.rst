@@ -147,6 +147,27 @@ data zero). The registers are listed under Registers below. ``irq`` is a level, 
 interrupt status bit is set. ``pps`` is high while the nanoseconds field of the PTP clock is below
 500,000,000, so its rising edge marks each second.
 
+A 64-bit counter is read through ``CNT_LO`` (after ``CNT_SEL``) or a per-port counter window, and its high
+word is then read from ``CNT_HI``. The read latency of a counter, counted in core cycles from the rising
+edge that completes the read address handshake to the first rising edge at which ``rvalid`` is high, is
+fixed and does not depend on traffic. A register read takes 3 cycles counted this way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter read
+     - ``rvalid`` after the address handshake
+   * - Port and class counters (``CNT_LO``, per-port counter windows)
+     - 11 cycles
+   * - Stream filter and meter counters (``CNT_LO``)
+     - 10 cycles
+   * - MAC table counters
+     - 6 cycles
+
+These latencies hold with every counter group updated in every cycle, including a statistics record of the
+policer in every cycle. Events that are still in a counter's update pipeline when it is read are not in the
+value returned.
+
 Schedules
 =========
 
@@ -177,7 +198,16 @@ schedules with different base times and cycle times change at the boundaries the
        transmission selection registers.
    * - Stream gates
      - A frame gets the state of its stream gate in force at its receive time stamp, in the time epoch of that
-       stamp.
+       stamp. Across a time step every gate follows its schedule in the stepped time: a frame stamped after
+       the step gets the state that the gate's commits give at the schedule time of its stamp, counted from
+       their own base, change and current times. In particular, a change whose change time lies after the
+       step's instant (``step_at``, old time) and at or before its landing (``step_at`` plus the offset) is
+       made at the step, and from the landing the new list runs at the entry and cycle in force there. A
+       change still pending after the step is made at its change time in the new time, and until the
+       commit's CurrentTime a gate without a running list shows the state it held before that commit, also
+       when a backward step lands before a CurrentTime that the old time had already reached. The one
+       exception is a change made before a backward step: it is kept, as in the windows, and a landing
+       before its change time gives the gate's new initial state up to the change time.
 
 A time step (``STEP_CTRL``) takes effect at the master time at the write plus 32,768 ns, in the master, every
 replica and every schedule at once, and starts a new time epoch. Windows and gate events after the step fall
@@ -209,9 +239,13 @@ Concurrent requests
      - Refused with status REFUSED. The list that will become operational is not disturbed.
    * - A step request while a step is pending, or in the cycle after a request
      - Refused (``STEP_STATUS.REFUSED``, ``IRQ_STATUS.STEP_REFUSED``). The pending step applies unchanged.
-   * - A commit and a step whose leads overlap
-     - Both take effect. A commit made while a step is pending has its current time moved by the step, and
-       a change time that the step jumps over takes effect at the step.
+   * - A step request while a commit is in its lead (``COMMIT_STATUS.LEAD``, from the accepted commit
+       until the schedule time reaches ``COMMIT_TIME``)
+     - Refused (``STEP_STATUS.REFUSED``, ``IRQ_STATUS.STEP_REFUSED``). The commit goes ahead unchanged.
+   * - A commit while a step is pending (``STEP_STATUS.PENDING``)
+     - Refused (``COMMIT_STATUS.REFUSED``, ``IRQ_STATUS.COMMIT_REFUSED``). The step applies unchanged.
+   * - A step requested after a commit's lead, while a changed schedule waits for its change time
+     - Both take effect. A change time that the step jumps over takes effect at the step.
    * - A counter event and ``COUNTER_CTRL.CLEAR`` on the same counter
      - The counter is cleared when the sweep reaches it. An event before that instant is lost with the clear,
        and an event after it is counted.

@@ -349,7 +349,9 @@ A client waits at most for one request of every other client, 18 times 37 cycles
 counting the cycle in which each is taken. The
 worst queue, every client at once while the stream gate engine asks for all 256 gates, is (256 + 16 + 1)
 requests of at most 40 cycles, 20.5 us, which is below the step lead and the commit lead of 32,768 ns, so
-every engine knows its position after a step or a commit before it is needed.
+every engine knows its position after a step or a commit before it is needed. Two such queues in turn would
+not fit in one lead, so the register block refuses a step request during a commit's lead and a commit while
+a step is pending.
 
 Time stamp queues
 =================
@@ -392,8 +394,10 @@ Timing
 Every core stage holds at most one carry chain of 34 bits, a 24-bit increment beside a 9-bit add, or a
 48-bit increment split in two 24-bit halves with a registered carry. The master ns wrap is found from a
 block compare instead of a subtraction (see Master clock), and ``step_apply`` comes from registers and the
-fraction carry. Each loop holds its own copy of the quasi-static offset terms and adds them in stage 2, so no
-register is shared by the loops of all ports. ``step_at`` is formed in the request cycle from a 32-bit add
+fraction carry. Each loop holds its own copies of the quasi-static terms (the core and MAC increments and the
+detection offset) and adds the offset in stage 2. The copies hold their value in the loop's own mark
+detection cycles, so the copies of two loops are never the same register and synthesis cannot merge them
+into one register that would reach every port. ``step_at`` is formed in the request cycle from a 32-bit add
 of the low half, with the high half plus one formed beside it. The replica add, a 64-bit add with a wrap at
 10^9, runs in the 6.4 ns MAC cycle. The shadow count has the same depth. The cycle that adds the offset to the
 shadow adds its ns with two wrap candidates and registers the wrap count, and the seconds of the offset are

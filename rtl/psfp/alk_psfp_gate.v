@@ -122,18 +122,28 @@ module alk_psfp_gate (
   reg [32:0] horizon_lo_reg;
   reg [31:0] horizon_hi_reg;
   reg [63:0] horizon_reg;
-  reg [32:0] horizon_new_lo_reg;
-  reg [31:0] horizon_new_hi_reg;
+  reg [16:0] horizon_new_part_reg[0:3];
+  reg [16:0] horizon_new_carry_reg[1:3];
   reg [63:0] horizon_new_reg;
   reg [32:0] addend_lo_reg;
   reg [31:0] offset_hi_reg;
   reg [63:0] now_reg;
   reg        applied_reg;
   reg        applied_late_reg;
+  integer    q;
 
   // The time is taken through a register before its adds, so both horizons run a cycle later,
   // and the flag of the applied step is delayed alike. The stepped sum is formed beside the
-  // plain one and the flag picks one of them, to keep its fan-out out of the adders.
+  // plain one, in 16-bit parts with and without a carry in, and the flag picks one of them, to
+  // keep its fan-out out of the adders.
+  wire [3:1] horizon_new_carry;
+
+  assign horizon_new_carry[1] = horizon_new_part_reg[0][16];
+  assign horizon_new_carry[2] = horizon_new_carry[1] ? horizon_new_carry_reg[1][16] :
+      horizon_new_part_reg[1][16];
+  assign horizon_new_carry[3] = horizon_new_carry[2] ? horizon_new_carry_reg[2][16] :
+      horizon_new_part_reg[2][16];
+
   always @(posedge clk) begin
     now_reg <= sched_now;
     addend_lo_reg <= {1'b0, step_offset[31:0]} + {1'b0, LOOKAHEAD[31:0]};
@@ -142,15 +152,22 @@ module alk_psfp_gate (
     horizon_lo_reg <= {1'b0, now_reg[31:0]} + {1'b0, LOOKAHEAD[31:0]};
     horizon_hi_reg <= now_reg[63:32];
     horizon_reg <= {horizon_hi_reg + {31'd0, horizon_lo_reg[32]}, horizon_lo_reg[31:0]};
-    horizon_new_lo_reg <= {1'b0, now_reg[31:0]} + {1'b0, new_addend_reg[31:0]};
-    horizon_new_hi_reg <= now_reg[63:32] + new_addend_reg[63:32];
+    for (q = 0; q < 4; q = q + 1) begin
+      horizon_new_part_reg[q] <= {1'b0, now_reg[q*16+:16]} + {1'b0, new_addend_reg[q*16+:16]};
+    end
+    for (q = 1; q < 4; q = q + 1) begin
+      horizon_new_carry_reg[q] <= {1'b0, now_reg[q*16+:16]} + {1'b0, new_addend_reg[q*16+:16]} + 17'd1;
+    end
     applied_reg <= step_applied_reg;
     applied_late_reg <= applied_reg;
     if (applied_late_reg) begin
       horizon_new_reg <= {horizon_hi_reg + {31'd0, horizon_lo_reg[32]}, horizon_lo_reg[31:0]};
     end else begin
       horizon_new_reg <= {
-        horizon_new_hi_reg + {31'd0, horizon_new_lo_reg[32]}, horizon_new_lo_reg[31:0]
+        horizon_new_carry[3] ? horizon_new_carry_reg[3][15:0] : horizon_new_part_reg[3][15:0],
+        horizon_new_carry[2] ? horizon_new_carry_reg[2][15:0] : horizon_new_part_reg[2][15:0],
+        horizon_new_carry[1] ? horizon_new_carry_reg[1][15:0] : horizon_new_part_reg[1][15:0],
+        horizon_new_part_reg[0][15:0]
       };
     end
   end
@@ -175,6 +192,7 @@ module alk_psfp_gate (
   reg [GN-1:0] octets_flag_reg;
   wire commit_busy;
   wire [63:0] commit_current;
+  wire commit_moved;
   wire engine_pool_read;
   wire [PW-1:0] engine_pool_addr;
   wire walk_write;
@@ -197,6 +215,7 @@ module alk_psfp_gate (
       .horizon     (horizon_reg),
       .horizon_new (horizon_new_reg),
       .commit_time (commit_current),
+      .commit_moved(commit_moved),
       .step_pending(step_pending),
       .step_at     (step_at),
       .step_target (step_target),
@@ -291,6 +310,9 @@ module alk_psfp_gate (
       .phase       (phase_reg),
       .commit_valid(commit_valid),
       .commit_time (commit_time),
+      .step_pending(step_pending),
+      .step_at     (step_at),
+      .step_offset (step_offset),
       .pending     (sch_pending),
       .dirty       (dirty_reg),
       .adm0_rdata  (adm0_rdata),
@@ -309,6 +331,7 @@ module alk_psfp_gate (
       .gate        (commit_gate),
       .change_time (commit_change),
       .current_time(commit_current),
+      .moved       (commit_moved),
       .change_error(evt_change_error)
   );
 
@@ -395,6 +418,9 @@ module alk_psfp_gate (
       .step_offset   (step_offset),
       .finish        (step_finish_reg),
       .run           (run_reg),
+      .pend          (pend_reg),
+      .commit_busy   (commit_busy),
+      .commit_gate   (commit_gate),
       .armed         (step_armed),
       .target        (step_target),
       .calc_want     (step_calc_want),
@@ -414,6 +440,11 @@ module alk_psfp_gate (
       .adm_want      (step_adm_want),
       .adm_grant     (step_adm_grant),
       .adm_init      (adm1_rdata[`ALK_SGP_INIT_IPV_EN:`ALK_SGP_INIT_OPEN]),
+      .adm_cycle     (adm0_rdata[`ALK_SGP_CYCLE]),
+      .adm_start     (adm1_rdata[`ALK_SGP_START]),
+      .adm_len       (adm1_rdata[`ALK_SGP_LEN]),
+      .adm_enable    (adm1_rdata[`ALK_SGP_ENABLE]),
+      .adm_change    (chg_rdata),
       .pool_want     (step_pool_want),
       .pool_grant    (step_pool_grant),
       .pool_addr     (step_pool_addr),
@@ -529,7 +560,7 @@ module alk_psfp_gate (
     adm0_we = sweep_active || (tbl_adm_grant && tbl_write && !tbl_word1);
     adm1_we = sweep_active || (tbl_adm_grant && tbl_write && tbl_word1);
     adm_addr = visit_gate_reg;
-    chg_en = sweep_active || visit || commit_chg_write || (tbl_adm_grant && !tbl_write);
+    chg_en = sweep_active || visit || commit_chg_write || step_adm_grant || (tbl_adm_grant && !tbl_write);
     chg_we = sweep_active || commit_chg_write;
     chg_addr = visit_gate_reg;
     walk_en = sweep_active || visit || walk_write;
@@ -554,6 +585,7 @@ module alk_psfp_gate (
       end
       if (step_adm_grant) begin
         adm_addr = step_oper_gate;
+        chg_addr = step_oper_gate;
       end
       if (tbl_adm_grant) begin
         adm_addr = tbl_gate;
@@ -647,10 +679,12 @@ module alk_psfp_gate (
       .rdata(oper_rdata)
   );
 
+  // the pool registers its requests, so its data arrive two cycles after them
   alk_ram_sp #(
-      .DEPTH (`ALK_SG_POOL),
-      .WIDTH (ENTRY_W),
-      .ADDR_W(PW)
+      .DEPTH    (`ALK_SG_POOL),
+      .WIDTH    (ENTRY_W),
+      .ADDR_W   (PW),
+      .INPUT_REG(1)
   ) u_pool (
       .clk  (clk),
       .en   (pool_en),

@@ -9,6 +9,9 @@ module alk_psfp_gate_step (
     input  wire [              63:0] step_offset,
     input  wire                      finish,
     input  wire [ `ALK_SG_GATES-1:0] run,
+    input  wire [ `ALK_SG_GATES-1:0] pend,
+    input  wire                      commit_busy,
+    input  wire [`ALK_SG_GATE_W-1:0] commit_gate,
     output wire                      armed,
     output wire [              63:0] target,
     output wire                      calc_want,
@@ -28,6 +31,11 @@ module alk_psfp_gate_step (
     output wire                      adm_want,
     input  wire                      adm_grant,
     input  wire [               4:0] adm_init,
+    input  wire [              31:0] adm_cycle,
+    input  wire [`ALK_SG_POOL_W-1:0] adm_start,
+    input  wire [ `ALK_SG_LEN_W-1:0] adm_len,
+    input  wire                      adm_enable,
+    input  wire [              63:0] adm_change,
     output wire                      pool_want,
     input  wire                      pool_grant,
     output wire [`ALK_SG_POOL_W-1:0] pool_addr,
@@ -52,6 +60,8 @@ module alk_psfp_gate_step (
   localparam BW = 4;
   localparam [BW-1:0] TOP_BIT = LW - 2;
 
+  `include "alk_psfp_cmp.vh"
+
   // fetch side: operational word, initial state and cycle start of every running gate
   localparam [3:0] A_IDLE = 4'd0;
   localparam [3:0] A_TARGET = 4'd1;
@@ -62,6 +72,8 @@ module alk_psfp_gate_step (
   localparam [3:0] A_RESP = 4'd6;
   localparam [3:0] A_HAND = 4'd7;
   localparam [3:0] A_DONE = 4'd8;
+  localparam [3:0] A_PICK = 4'd9;
+  localparam [3:0] A_DECIDE = 4'd10;
 
   reg [3:0] a_state_reg;
   reg [GW-1:0] a_gate_reg;
@@ -80,6 +92,16 @@ module alk_psfp_gate_step (
   reg [LW-1:0] a_len_reg;
   reg [4:0] a_init_reg;
   reg a_running_reg;
+  reg a_pend_reg;
+  reg a_admin_reg;
+  reg [63:0] a_change_reg;
+  reg [31:0] a_adm_cycle_reg;
+  reg [PW-1:0] a_adm_start_reg;
+  reg [LW-1:0] a_adm_len_reg;
+  reg a_adm_enable_reg;
+  reg [2:0] a_at_change_reg;
+  reg [2:0] a_target_change_reg;
+  wire a_use_admin = !less(a_at_change_reg) || !less(a_target_change_reg);
   reg a_future_reg;
   reg [63:0] a_cstart_reg;
 
@@ -88,6 +110,7 @@ module alk_psfp_gate_step (
   reg hand_last_reg;
   reg [GW-1:0] hand_gate_reg;
   reg hand_running_reg;
+  reg hand_admin_reg;
   reg hand_future_reg;
   reg [63:0] hand_cstart_reg;
   reg [31:0] hand_cycle_reg;
@@ -108,11 +131,14 @@ module alk_psfp_gate_step (
   localparam [3:0] B_NEXT_LO = 4'd9;
   localparam [3:0] B_NEXT_HI = 4'd10;
   localparam [3:0] B_SAVE = 4'd11;
+  localparam [3:0] B_BASE_WAIT = 4'd12;
+  localparam [3:0] B_PROBE_WAIT = 4'd13;
 
   reg [3:0] b_state_reg;
   reg b_last_reg;
   reg armed_reg;
   reg pool_wait_reg;
+  reg pool_data_reg;
 
   wire take_hand = hand_valid_reg && (b_state_reg == B_IDLE);
 
@@ -136,16 +162,32 @@ module alk_psfp_gate_step (
           a_state_reg <= A_SCAN;
         end
         A_SCAN: begin
-          a_state_reg <= run[a_gate_reg] ? A_OPER : A_HAND;
+          if (!commit_busy || (commit_gate > a_gate_reg)) begin
+            if (pend[a_gate_reg]) begin
+              a_state_reg <= A_ADM;
+            end else begin
+              a_state_reg <= run[a_gate_reg] ? A_OPER : A_HAND;
+            end
+          end
         end
         A_OPER: begin
           if (oper_wait_reg) begin
-            a_state_reg <= A_ADM;
+            a_state_reg <= a_pend_reg ? A_REQ : A_ADM;
           end
         end
         A_ADM: begin
           if (adm_wait_reg) begin
-            a_state_reg <= A_REQ;
+            a_state_reg <= a_pend_reg ? A_PICK : A_REQ;
+          end
+        end
+        A_PICK: begin
+          a_state_reg <= A_DECIDE;
+        end
+        A_DECIDE: begin
+          if (a_use_admin) begin
+            a_state_reg <= a_adm_enable_reg ? A_REQ : A_HAND;
+          end else begin
+            a_state_reg <= a_running_reg ? A_OPER : A_HAND;
           end
         end
         A_REQ: begin
@@ -206,6 +248,8 @@ module alk_psfp_gate_step (
     a_last_reg <= a_gate_reg == {GW{1'b1}};
     if (a_state_reg == A_SCAN) begin
       a_running_reg <= run[a_gate_reg];
+      a_pend_reg    <= pend[a_gate_reg];
+      a_admin_reg   <= 1'b0;
       a_future_reg  <= 1'b0;
     end
     if (a_state_reg == A_OPER && oper_wait_reg) begin
@@ -215,7 +259,27 @@ module alk_psfp_gate_step (
       a_len_reg   <= oper_len;
     end
     if (a_state_reg == A_ADM && adm_wait_reg) begin
-      a_init_reg <= adm_init;
+      a_init_reg       <= adm_init;
+      a_change_reg     <= adm_change;
+      a_adm_cycle_reg  <= adm_cycle;
+      a_adm_start_reg  <= adm_start;
+      a_adm_len_reg    <= adm_len;
+      a_adm_enable_reg <= adm_enable;
+    end
+
+    // a pending change at or before the instant is made before the step, and one at or before
+    // the landing at the step, so the admin list is the one in force at the landing
+    if (a_state_reg == A_PICK) begin
+      a_at_change_reg     <= half_cmp(step_at_in_reg, a_change_reg);
+      a_target_change_reg <= half_cmp(target_reg, a_change_reg);
+    end
+    if (a_state_reg == A_DECIDE && a_use_admin) begin
+      a_admin_reg   <= 1'b1;
+      a_running_reg <= a_adm_enable_reg;
+      a_base_reg    <= a_change_reg;
+      a_cycle_reg   <= a_adm_cycle_reg;
+      a_start_reg   <= a_adm_start_reg;
+      a_len_reg     <= a_adm_len_reg;
     end
     if (a_state_reg == A_RESP && calc_resp) begin
       a_cstart_reg <= calc_start;
@@ -238,6 +302,7 @@ module alk_psfp_gate_step (
       hand_last_reg    <= a_last_reg;
       hand_gate_reg    <= a_gate_reg;
       hand_running_reg <= a_running_reg;
+      hand_admin_reg   <= a_admin_reg;
       hand_future_reg  <= a_future_reg;
       hand_cstart_reg  <= a_cstart_reg;
       hand_cycle_reg   <= a_cycle_reg;
@@ -252,11 +317,13 @@ module alk_psfp_gate_step (
   // k finds it in at most 11 reads of the sums.
   reg [GW-1:0] b_gate_reg;
   reg b_running_reg;
+  reg b_admin_reg;
   reg [63:0] b_cstart_reg;
   reg [31:0] b_cycle_reg;
   reg [PW-1:0] b_start_reg;
   reg [LW-1:0] b_len_reg;
   reg [31:0] b_offset_reg;
+  reg [16:0] offset_low_reg;
   reg [UW-1:0] b_base_reg;
   reg [32:0] limit_lo_reg;
   reg [UH-1:0] limit_hi_reg;
@@ -271,6 +338,7 @@ module alk_psfp_gate_step (
   reg [31:0] interval_reg;
   reg [32:0] offset_next_reg;
   reg [32:0] next_lo_reg;
+  reg [16:0] end_part_reg[0:2];
   reg [32:0] end_lo_reg;
   reg [63:0] next_reg;
   reg [63:0] end_reg;
@@ -306,9 +374,11 @@ module alk_psfp_gate_step (
       b_state_reg   <= B_IDLE;
       armed_reg     <= 1'b0;
       pool_wait_reg <= 1'b0;
+      pool_data_reg <= 1'b0;
       cmp_ready_reg <= 1'b0;
     end else begin
       pool_wait_reg <= pool_grant;
+      pool_data_reg <= pool_wait_reg;
       case (b_state_reg)
         B_IDLE: begin
           if (take_hand) begin
@@ -317,8 +387,11 @@ module alk_psfp_gate_step (
         end
         B_BASE: begin
           if (sum_clean) begin
-            b_state_reg <= B_BASE_DATA;
+            b_state_reg <= B_BASE_WAIT;
           end
+        end
+        B_BASE_WAIT: begin
+          b_state_reg <= B_BASE_DATA;
         end
         B_BASE_DATA: begin
           b_state_reg <= B_LIMIT;
@@ -330,10 +403,13 @@ module alk_psfp_gate_step (
         B_PROBE: begin
           cmp_ready_reg <= 1'b0;
           if (cand_ok) begin
-            b_state_reg <= B_COMPARE;
+            b_state_reg <= B_PROBE_WAIT;
           end else if (bit_reg == {BW{1'b0}}) begin
             b_state_reg <= B_FOUND;
           end
+        end
+        B_PROBE_WAIT: begin
+          b_state_reg <= B_COMPARE;
         end
         B_COMPARE: begin
           cmp_ready_reg <= 1'b1;
@@ -344,7 +420,7 @@ module alk_psfp_gate_step (
           b_state_reg   <= B_POOL;
         end
         B_POOL: begin
-          if (pool_wait_reg) begin
+          if (pool_data_reg) begin
             b_state_reg <= B_OFFSET;
           end
         end
@@ -379,11 +455,21 @@ module alk_psfp_gate_step (
       b_last_reg    <= hand_last_reg;
       b_gate_reg    <= hand_gate_reg;
       b_running_reg <= hand_running_reg;
+      b_admin_reg   <= hand_admin_reg;
       b_cstart_reg  <= hand_cstart_reg;
       b_cycle_reg   <= hand_cycle_reg;
       b_start_reg   <= hand_start_reg;
       b_len_reg     <= hand_len_reg;
-      b_offset_reg  <= target_reg[31:0] - hand_cstart_reg[31:0];
+    end
+
+    // offset of the instant into its cycle, in halves over the two cycles before the base arrives
+    if (b_state_reg == B_BASE) begin
+      offset_low_reg <= {1'b0, target_reg[15:0]} - {1'b0, b_cstart_reg[15:0]};
+    end
+    if (b_state_reg == B_BASE_WAIT) begin
+      b_offset_reg <= {
+        target_reg[31:16] - b_cstart_reg[31:16] - {15'd0, offset_low_reg[16]}, offset_low_reg[15:0]
+      };
     end
 
     // sum at the list start and the limit of the search, in halves
@@ -400,7 +486,7 @@ module alk_psfp_gate_step (
       bit_reg      <= TOP_BIT;
     end
 
-    // one probe every two cycles, the comparison in halves
+    // one probe every three cycles, the comparison in halves
     if (b_state_reg == B_PROBE) begin
       k_reg     <= k_now;
       k_sum_reg <= k_sum_now;
@@ -426,17 +512,20 @@ module alk_psfp_gate_step (
     end
 
     // the entry in force, its end and the cycle end
-    if (b_state_reg == B_POOL && pool_wait_reg) begin
+    if (b_state_reg == B_POOL && pool_data_reg) begin
       entry_reg    <= {pool_octet_max, pool_state};
       interval_reg <= pool_interval;
       index_reg    <= k_reg + 1'b1;
     end
     if (b_state_reg == B_OFFSET) begin
+      end_part_reg[0] <= {1'b0, b_cstart_reg[15:0]} + {1'b0, b_cycle_reg[15:0]};
+      end_part_reg[1] <= {1'b0, b_cstart_reg[31:16]} + {1'b0, b_cycle_reg[31:16]};
+      end_part_reg[2] <= {1'b0, b_cstart_reg[31:16]} + {1'b0, b_cycle_reg[31:16]} + 17'd1;
       offset_next_reg <= {1'b0, k_sum_reg[31:0] - b_base_reg[31:0]} + {1'b0, interval_reg};
     end
     if (b_state_reg == B_NEXT_LO) begin
       next_lo_reg <= {1'b0, b_cstart_reg[31:0]} + {1'b0, offset_next_reg[31:0]};
-      end_lo_reg  <= {1'b0, b_cstart_reg[31:0]} + {1'b0, b_cycle_reg};
+      end_lo_reg  <= {end_part_reg[0][16] ? end_part_reg[2] : end_part_reg[1], end_part_reg[0][15:0]};
     end
     if (b_state_reg == B_NEXT_HI) begin
       next_reg <= {
@@ -463,12 +552,12 @@ module alk_psfp_gate_step (
   assign oper_want = (a_state_reg == A_OPER) && !oper_wait_reg;
   assign oper_gate = a_gate_reg;
   assign adm_want = (a_state_reg == A_ADM) && !adm_wait_reg;
-  assign pool_want = (b_state_reg == B_POOL) && !pool_wait_reg;
+  assign pool_want = (b_state_reg == B_POOL) && !pool_wait_reg && !pool_data_reg;
   assign pool_addr = b_start_reg + k_reg[PW-1:0];
   assign sum_read = ((b_state_reg == B_BASE) && sum_clean) || ((b_state_reg == B_PROBE) && cand_ok);
   assign sum_addr = (b_state_reg == B_BASE) ? b_start_reg : probe_addr;
   assign save_want = b_state_reg == B_SAVE;
   assign save_gate = b_gate_reg;
-  assign save_data = {b_running_reg, index_reg, next_reg, end_reg, entry_reg};
+  assign save_data = {b_admin_reg, b_running_reg, index_reg, next_reg, end_reg, entry_reg};
 
 endmodule
