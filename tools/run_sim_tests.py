@@ -195,9 +195,9 @@ def read(path):
         return handle.read()
 
 
-def run_group(cmd, log, timeout):
+def run_group(cmd, log, timeout, env=None):
     """Exit status of a command, or "timeout" after its whole process group was killed."""
-    proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+    proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, start_new_session=True, env=env)
     try:
         return proc.wait(timeout=timeout)
     except subprocess.TimeoutExpired:
@@ -343,13 +343,13 @@ class VerilatorBuild:
         self.compile_timeout = compile_timeout
         self.built = None
 
-    def make(self):
+    def make(self, cores):
         os.makedirs(self.dir, exist_ok=True)
         os.makedirs(self.coverage, exist_ok=True)
         log_path = os.path.join(self.dir, "build.log")
         cmd = ["bash", self.script, str(self.ports), self.dir]
         with open(log_path, "w") as log:
-            code = run_group(cmd, log, self.compile_timeout)
+            code = run_group(cmd, log, self.compile_timeout, dict(os.environ, VERILATOR_JOBS=str(cores)))
         self.built = code == 0 and os.access(os.path.join(self.dir, "tb_top"), os.X_OK)
         self.build_log = log_path
 
@@ -482,9 +482,10 @@ def main():
         finish(batch.tests)
 
     def run_verilator(build):
-        count = cores.take(min(2, opts.jobs))
+        # a build is one long step, so it takes half the budget where it can
+        count = cores.take(max(1, opts.jobs // 2), patience=30.0)
         try:
-            build.make()
+            build.make(count)
         finally:
             cores.give(count)
         runners = []
