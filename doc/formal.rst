@@ -78,11 +78,39 @@ Proofs
        of the event in force by the launcher's rule, the last event whose time T has R + 16 >= T.
      - Bounded, 26 cycles from reset for the invariant, 20 for the gate states.
 
-``make formal`` runs two proofs at a time and needs about 16 minutes of processor time, about 8 minutes on
-two cores. The base case and the induction of ``sched`` take about 4 minutes each, the bounded runs of
-``async_fifo`` 1 to 2 minutes each, ``obuf_space`` 1 minute and the rest seconds. ``tsel_gate`` adds
-about 27 minutes of processor time: its three tasks side by side on two cores took 13 minutes (``base``),
-15 minutes (``cover``) and 1 minute (``model``). A task that reaches its time limit fails.
+Run time
+--------
+
+``make formal`` runs every task of every proof as a job of its own, as many at a time as it has cores
+(``FORMAL_JOBS``, by default all that ``nproc`` reports). Under ``make ci`` the tasks share one job budget
+with the tests and mutants instead. The proofs listed in ``FORMAL_FIRST`` start first, because their tasks
+are the longest and each runs on one core. A task that reaches its time limit fails.
+
+The processor time of each task, run one at a time on a machine shared with other jobs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Proof
+     - Tasks and their processor time
+   * - ``tsel_gate``
+     - ``base`` 13 minutes and ``cover`` 15 minutes (side by side on two cores), ``model`` 23 s
+   * - ``sched``
+     - ``base`` 125 s, ``step`` 170 s, ``cover`` 93 s
+   * - ``port_reset``
+     - ``prove`` 3 s, ``cover`` 52 s
+   * - ``async_fifo``
+     - ``rx_bmc`` 30 s, ``tx_bmc`` 13 s, ``rx_cover`` 19 s
+   * - ``obuf_space``
+     - ``base`` 26 s, ``cover`` 7 s
+   * - ``xbar``
+     - ``prove`` 3 s, ``cover`` 1 s
+   * - ``fifo``
+     - ``prove`` 1 s, ``cover`` 1 s
+
+All tasks together need about 40 minutes of processor time, of which ``tsel_gate`` takes about 28, so its
+``base`` and ``cover`` tasks set the shortest possible time of ``make formal`` on any number of cores.
 
 Assumptions
 ===========
