@@ -140,6 +140,36 @@ class Cores:
             self.cond.notify_all()
         return got
 
+    def try_take(self, wanted):
+        """As many cores as are free now, up to wanted, without waiting."""
+        with self.cond:
+            room = min(wanted, self.limit - self.used)
+            if room <= 0:
+                return 0
+            self.used += room
+        got = 0
+        if self.server is None:
+            got = room
+        else:
+            with self.cond:
+                if self.own_free:
+                    self.own_free = False
+                    got = 1
+            while got < room:
+                try:
+                    token = os.read(self.server[0], 1)
+                except BlockingIOError:
+                    break
+                if not token:
+                    break
+                with self.cond:
+                    self.tokens.append(token)
+                got += 1
+        with self.cond:
+            self.used -= room - got
+            self.cond.notify_all()
+        return got
+
     def acquire(self, room, patience):
         if self.server is None:
             return room
@@ -195,15 +225,21 @@ def read(path):
         return handle.read()
 
 
-def run_group(cmd, log, timeout, env=None):
+def run_group(cmd, log, timeout, env=None, tick=None):
     """Exit status of a command, or "timeout" after its whole process group was killed."""
     proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, start_new_session=True, env=env)
-    try:
-        return proc.wait(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(proc.pid, signal.SIGKILL)
-        proc.wait()
-        return "timeout"
+    deadline = time.time() + timeout
+    while True:
+        try:
+            return proc.wait(timeout=1.0)
+        except subprocess.TimeoutExpired:
+            pass
+        if time.time() > deadline:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            return "timeout"
+        if tick:
+            tick()
 
 
 class Batch:
@@ -220,9 +256,10 @@ class Batch:
         self.compile_timeout = compile_timeout
         self.work = 0.0
         self.held = 1
+        self.lanes = 1
 
     def run(self, budget):
-        cores = self.held
+        cores = self.lanes
         os.makedirs(os.path.dirname(self.dir), exist_ok=True)
         subprocess.run(["rm", "-rf", self.dir])
         lanes = self.dir + ".rows"
@@ -243,10 +280,16 @@ class Batch:
             while proc.poll() is None:
                 self.note_starts(started)
                 live = self.note_cpu(proc.pid, cpu)
-                # once every row has started, lanes that fell idle go back to the budget
-                if len(started) == len(self.tests) and self.held > max(1, len(live)):
-                    budget.give(self.held - max(1, len(live)))
-                    self.held = max(1, len(live))
+                # The batch runs all of its lanes from the start and takes the cores it still
+                # lacks as they come free. Once every row has started, idle lanes go back.
+                target = self.lanes
+                if len(started) == len(self.tests):
+                    target = max(1, len(live))
+                if self.held < target:
+                    self.held += budget.try_take(target - self.held)
+                elif self.held > target:
+                    budget.give(self.held - target)
+                    self.held = target
                 if time.time() > limit:
                     os.killpg(proc.pid, signal.SIGKILL)
                 time.sleep(0.5)
@@ -343,13 +386,13 @@ class VerilatorBuild:
         self.compile_timeout = compile_timeout
         self.built = None
 
-    def make(self, cores):
+    def make(self, jobs, tick):
         os.makedirs(self.dir, exist_ok=True)
         os.makedirs(self.coverage, exist_ok=True)
         log_path = os.path.join(self.dir, "build.log")
         cmd = ["bash", self.script, str(self.ports), self.dir]
         with open(log_path, "w") as log:
-            code = run_group(cmd, log, self.compile_timeout, dict(os.environ, VERILATOR_JOBS=str(cores)))
+            code = run_group(cmd, log, self.compile_timeout, dict(os.environ, VERILATOR_JOBS=str(jobs)), tick)
         self.built = code == 0 and os.access(os.path.join(self.dir, "tb_top"), os.X_OK)
         self.build_log = log_path
 
@@ -475,6 +518,7 @@ def main():
 
     def run_batch(batch, count):
         batch.held = count
+        batch.lanes = max(count, batch.lanes)
         try:
             batch.run(cores)
         finally:
@@ -482,12 +526,19 @@ def main():
         finish(batch.tests)
 
     def run_verilator(build):
-        # a build is one long step, so it takes half the budget where it can
-        count = cores.take(max(1, opts.jobs // 2), patience=30.0)
+        # A build is one long step, so it runs a quarter of the budget in parallel jobs and takes
+        # the cores it lacks as they come free.
+        jobs = max(1, opts.jobs // 4)
+        held = [cores.take(jobs, patience=5.0)]
+
+        def top_up():
+            if held[0] < jobs:
+                held[0] += cores.try_take(jobs - held[0])
+
         try:
-            build.make(count)
+            build.make(jobs, top_up)
         finally:
-            cores.give(count)
+            cores.give(held[0])
         runners = []
         for test in build.tests:
             cores.take(1)
@@ -505,22 +556,28 @@ def main():
         for runner in runners:
             runner.join()
 
-    # Verilator builds go first because their compile is the longest single step
+    def start_batch(batch, limit):
+        with lock:
+            share = opts.jobs * batch.work / max(remaining["work"], 1e-9)
+            remaining["work"] -= batch.work
+        batch.lanes = min(len(batch.tests), limit, max(1, int(round(share))))
+        count = cores.take(batch.lanes, patience=5.0 if batch.lanes > 1 else 0.0)
+        thread = threading.Thread(target=run_batch, args=(batch, count))
+        thread.start()
+        threads.append(thread)
+
+    # The largest batch starts first, as it keeps its lanes to its end, but leaves each Verilator
+    # build its quarter of the budget, since a build and the runs behind it are the longest chain.
+    reserve = sum(max(1, opts.jobs // 4) for _ in verilator) if opts.jobs >= 4 else 0
+    if groups:
+        start_batch(groups[0], max(1, opts.jobs - reserve))
     for build in verilator:
         thread = threading.Thread(target=run_verilator, args=(build,))
         thread.start()
         threads.append(thread)
         time.sleep(0.1)
-    for batch in groups:
-        with lock:
-            share = opts.jobs * batch.work / max(remaining["work"], 1e-9)
-            remaining["work"] -= batch.work
-        wanted = min(len(batch.tests), max(1, int(round(share))))
-        # the largest groups wait a little for their whole share, as they make the longest tail
-        count = cores.take(wanted, patience=30.0 if wanted > 1 else 0.0)
-        thread = threading.Thread(target=run_batch, args=(batch, count))
-        thread.start()
-        threads.append(thread)
+    for batch in groups[1:]:
+        start_batch(batch, opts.jobs)
     for thread in threads:
         thread.join()
 
