@@ -82,7 +82,7 @@ test-long:
 coverage: manifest
 	@python3 dv/coverage/coverage.py --manifest $(BUILD)/tests.txt --build $(BUILD)
 
-CI_TARGETS := formal test mutants lint elab
+CI_TARGETS := test formal mutants lint elab
 
 ci:
 	@bash dv/ci_checks.sh $(CI_TARGETS)

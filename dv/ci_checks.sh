@@ -6,11 +6,11 @@ mkdir -p build/ci
 # one target, its output kept until it ends
 if [ "${1:-}" = --one ]; then
   target=$2
-  # The proofs start first, because their longest tasks run on one core each for many minutes,
-  # then the tests, whose largest group wants many cores at once.
+  # The tests take their cores first, because their largest group holds its cores from its start to
+  # its end, then the proofs, whose longest tasks run on one core each for many minutes.
   case "$target" in
-    formal) ;;
-    test) sleep 2 ;;
+    test) ;;
+    formal) sleep 5 ;;
     *) sleep 10 ;;
   esac
   start=$(date +%s)
