@@ -49,13 +49,13 @@ module alk_sched_walk_chk #(
   } record_t;
 
   // slot time of the sample, from the capture two slots before it
-  logic [TW-1:0]  capture_now [2];
-  logic [EPW-1:0] capture_epoch[2];
-  logic           capture_pending[2];
-  logic [TW-1:0]  capture_at  [2];
-  logic [TW-1:0]  capture_offset[2];
-  logic [EPW-1:0] capture_step_epoch[2];
-  int unsigned    captures;
+  logic        [ TW-1:0] capture_now       [2];
+  logic        [EPW-1:0] capture_epoch     [2];
+  logic                  capture_pending   [2];
+  logic        [ TW-1:0] capture_at        [2];
+  logic        [ TW-1:0] capture_offset    [2];
+  logic        [EPW-1:0] capture_step_epoch[2];
+  int unsigned           captures;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -78,22 +78,22 @@ module alk_sched_walk_chk #(
   end
 
   // window in force at the slot time: the latest record of its epoch that has started
-  logic           checked;
-  logic           exp_valid;
-  logic [NC-1:0]  exp_classes;
-  logic [N*N-1:0] exp_map;
-  record_t        in_force;
-  logic           have_force;
+  logic              checked;
+  logic              exp_valid;
+  logic    [ NC-1:0] exp_classes;
+  logic    [N*N-1:0] exp_map;
+  record_t           in_force;
+  logic              have_force;
 
   // the windows of every cycle handed over, from its start and the durations as they are read
-  record_t          expected[$];
-  logic             walking;
-  logic    [TW-1:0] window_start;
-  logic    [TW-1:0] walk_end;
-  logic    [TW-1:0] walk_from;
+  record_t           expected     [$];
+  logic              walking;
+  logic    [ TW-1:0] window_start;
+  logic    [ TW-1:0] walk_end;
+  logic    [ TW-1:0] walk_from;
   logic    [EPW-1:0] walk_epoch;
-  int               walk_left;
-  logic             data_next;
+  int                walk_left;
+  logic              data_next;
 
   function automatic record_t decode(input logic [LSB+N*RW-1:0] data, input logic [TW-1:0] start,
                                      input logic [EPW-1:0] epoch);
@@ -104,7 +104,8 @@ module alk_sched_walk_chk #(
     r.classes = data[`ALK_RSV_CLASSES];
     r.map     = '0;
     for (int o = 0; o < N; o++) begin
-      if (data[LSB+o*RW+PW] && int'(data[LSB+o*RW+:PW]) < N) r.map[o*N+int'(data[LSB+o*RW+:PW])] = 1'b1;
+      if (data[LSB+o*RW+PW] && int'(data[LSB+o*RW+:PW]) < N)
+        r.map[o*N+int'(data[LSB+o*RW+:PW])] = 1'b1;
     end
     return r;
   endfunction
@@ -144,9 +145,9 @@ module alk_sched_walk_chk #(
             walking <= 1'b0;
           end else begin
             if (last || window_end > walk_from) begin
-              expected.push_back(decode(walk_rdata,
-                                        (window_start < walk_from) ? walk_from : window_start,
-                                        walk_epoch));
+              expected.push_back(
+                  decode(
+                  walk_rdata, (window_start < walk_from) ? walk_from : window_start, walk_epoch));
             end
             window_start <= window_end;
             walk_left    <= walk_left - 1;
