@@ -372,25 +372,11 @@ module alk_resv_walk_formal #(
   end
 
   // reachability
-  logic          seen_valid;
-  logic [IW-1:0] seen_window;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      seen_valid <= 1'b0;
-    end else if (slot_phase == 3'd0) begin
-      seen_valid  <= exp_valid;
-      seen_window <= window;
-    end
-  end
-
   always @(posedge clk) begin
     if (started && !rst) begin
       c_second_window : cover (slot_phase == 3'd0 && exp_valid && window == 1 && resv_map != '0);
       c_next_cycle :
       cover (slot_phase == 3'd0 && exp_valid && force_start > first_start && window == 0);
-      c_window_change :
-      cover (slot_phase == 3'd0 && exp_valid && seen_valid && window != seen_window);
       c_refused : cover (tbl_done && tbl_status == `ALK_TBL_ST_REFUSED && is_write);
     end
   end

@@ -2,7 +2,7 @@ FORMAL_DIR  = $(BUILD)/formal
 SBY        := sby
 
 # proofs and the tasks of their .sby files, every task must pass
-FORMAL_PROOFS := sched xbar obuf_space fifo async_fifo port_reset tsel_gate
+FORMAL_PROOFS := sched xbar obuf_space fifo async_fifo port_reset tsel_gate resv_walk
 
 sched_TASKS      := base step cover
 xbar_TASKS       := prove cover
@@ -11,6 +11,7 @@ fifo_TASKS       := prove cover
 async_fifo_TASKS := rx_bmc tx_bmc rx_cover
 port_reset_TASKS := prove cover
 tsel_gate_TASKS  := base model cover
+resv_walk_TASKS  := base cover
 
 FORMAL_CHECKS := $(addprefix formal/,$(FORMAL_PROOFS))
 
