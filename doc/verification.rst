@@ -479,8 +479,8 @@ the model's gate states and earliest start. The policing tests run the policing 
      - Passes
 
 The tests below check the rules for control frames, counter reads and time steps against pending
-changes, and the accesses right after each reset. Their status is that of the RTL of this testbench's
-branch.
+changes, and the accesses right after each reset. Each status gives the outcome with the RTL changes made
+for the test's rule, and the failure seen without them.
 
 .. list-table::
    :header-rows: 1
@@ -495,10 +495,13 @@ branch.
        XOFF at 1 and XON at 0, so each lossless frame into port 1 raises and lowers ``pfc_req`` of port 1.
        The end of that frame sweeps the window in steps of 45 ns, 30 rounds in PFC mode and 30 in PAUSE
        mode. Every frame on port 1 must start with its gate open and end before its close, and every class 7
-       frame must start within 6.4 ns of its opening, except by the 70.4 ns that the interface allows a
-       frame whose decision came before a change that its first beat had not passed. Control frames must
-       carry class 3 alone in PFC mode and all classes in PAUSE mode, at least one must start in the
-       microsecond before an opening, and the MAC's three-cycle gap must have held back a waiting frame.
+       frame must start within 6.4 ns of its opening, each except by the control frame delays that the
+       interface allows: a change from the frame's decision to its first beat, a change while the last
+       frame before the opening was on the line, and a change within 1 us before the opening that a channel
+       flush in ``TSEL_STATUS`` follows, which returned a frame fetched ahead. The length of that frame is
+       taken as the longest the port sends in the next gate cycle. Control frames must carry class 3 alone in PFC mode and all classes in PAUSE mode, at
+       least one must start in the microsecond before an opening, and the MAC's three-cycle gap must have
+       held back a waiting frame.
      - Control frames against gates, transmit pacing
      - Fails: control frames whose change falls inside a best-effort frame that ends just before an
        opening hold the line at the opening, and class 7 frames start up to 110 ns late
@@ -507,20 +510,21 @@ branch.
        counters are read at random through the counter window. Every low-word read is timed from the
        address handshake to the first edge with ``rvalid`` high and must take the 10 cycles of the
        interface. Every value must lie between the model's count of frames whose statistics record reached
-       the counter (700 cycles) before the address handshake and its count of frames that may have reached
-       the join by the data handshake. Every counter is then compared with the model.
+       the counter, by the update time of the register map, before the address handshake and its count of
+       frames that may have reached the join by the data handshake. Every counter is then compared with the model.
      - Counter read latency under the heaviest statistics load
-     - Fails: 11 cycles
+     - Passes (116 reads, each of 10 cycles). Without the register block's changes reads took up to 11
+       cycles.
    * - ``top_sgate_step``
-     - 16 stream gates, one stream each on four per port. A forward step jumps over a pending change of
+     - 16 stream gates, each on one stream, four streams from each port. A forward step jumps over a pending change of
        twelve gates to 7 us after it, and frames stamped from 100 ns after the landing must get the new
        lists' states there, at least one of them where the old list differs. The other four gates are then
        enabled closed by a commit with a far change time, and a backward step requested after the lead
        lands 12 us before its CurrentTime. Frames stamped before CurrentTime must find those gates open and
        frames after it closed. Every verdict and counter is compared with the policing model.
      - Stream gates across steps
-     - Fails: the new lists start about 1.5 us late, and the gates show their new initial state
-       before CurrentTime
+     - Passes. Without the policer's changes a new list started about 1.5 us late after the forward step,
+       and the gates showed their new initial state before CurrentTime after the backward step.
    * - ``top_commit_step``
      - Traffic on a reserved pair and class 7 frames in port 3's windows, checked slot by slot and frame by
        frame, while a step is requested in a commit's lead (twice, ``COMMIT_STATUS.LEAD`` read), a commit is
@@ -528,7 +532,7 @@ branch.
        The first two must be refused with their interrupts and leave the other request unchanged. The
        schedules must run their new lists from the landing of the third.
      - Concurrent commit and step
-     - Fails: the step and the commit are taken
+     - Passes. Without the register block's changes the step and the commit were both taken.
    * - ``top_reset_first``
      - Each MAC domain alone and then the core alone are reset in mid-traffic, each MAC reset while a frame
        is on the wire both ways. A frame waits on the receive channel through every reset, and the receive

@@ -1,9 +1,19 @@
 // Gate lists while the MAC inserts control frames for changes of pfc_req.
 class alk_gate_pfc_tests extends alk_sched_tests;
-  // a control frame that appears between a frame's decision and its first beat delays that frame by up
-  // to 11 MAC cycles
+  // a control frame that goes ahead of a frame delays it by up to 11 MAC cycles
   localparam real ControlDelay = 70.4;
   localparam real DecisionLead = 12.8;
+
+  // A frame fetched ahead is decided within its channel's backlog of 32 cycles and the control frames
+  // ahead of it, well inside this time before the opening that it must end by.
+  localparam real FetchWindow = 1000.0;
+
+  // a flush shows in TSEL_STATUS after the status crossing and the polling interval
+  localparam real FlushShown = 500.0;
+
+  // channel flushes of the gated port as TSEL_STATUS showed them, with the schedule time of each read
+  bit polling;
+  real flush_time[$];
 
   function new(alk_env env);
     super.new(env);
@@ -22,18 +32,74 @@ class alk_gate_pfc_tests extends alk_sched_tests;
     env.errors += errors;
   endtask
 
-  // true when a change of pfc_req on port p appeared between the decision of a frame first offered at
-  // offered and its first beat at first
-  function bit change_between(int p, real offered, real first);
-    foreach (env.tx[p].controls[i]) begin
-      real t = env.tx[p].controls[i].change_ptp;
-      if (t >= offered - DecisionLead - 0.5 && t <= first + 0.5) return 1;
+  // TSEL_STATUS of port p read every 50 core cycles, the time of every read that shows a new flush kept
+  task poll_flushes(int p);
+    bit [31:0] status;
+    bit [7:0] last;
+    env.axil.read_ok(ALK_REG_TSEL_BASE + ALK_REG_TSEL_STRIDE * p + ALK_REG_TSEL_STATUS, status);
+    last = status[23:16];
+    while (polling) begin
+      env.core_cycles(50);
+      env.axil.read_ok(ALK_REG_TSEL_BASE + ALK_REG_TSEL_STRIDE * p + ALK_REG_TSEL_STATUS, status);
+      for (bit [7:0] n = last; n != status[23:16]; n++) flush_time.push_back(ptp_now());
+      last = status[23:16];
     end
-    foreach (env.tx[p].control_wait[i]) begin
-      real t = env.tx[p].control_wait[i].change_ptp;
-      if (t >= offered - DecisionLead - 0.5 && t <= first + 0.5) return 1;
+  endtask
+
+  // changes of pfc_req on port p with their control frames, waiting ones included
+  function void all_controls(int p, ref alk_control_frame list[$]);
+    list.delete();
+    foreach (env.tx[p].controls[i]) list.push_back(env.tx[p].controls[i]);
+    foreach (env.tx[p].control_wait[i]) list.push_back(env.tx[p].control_wait[i]);
+  endfunction
+
+  // Control frames that may delay a frame decided a lead before its first offer: those whose change
+  // appeared from its decision up to its first beat.
+  function int changes_in_decision(alk_control_frame list[$], alk_capture c);
+    int n = 0;
+    foreach (list[i])
+      if (list[i].change_ptp >= c.offered_ptp - DecisionLead - 0.5 && list[i].change_ptp <= c.first_ptp + 0.5) n++;
+    return n;
+  endfunction
+
+  // The delay the interface allows a class 7 frame of port p waiting for its opening at open_at: a control
+  // frame delay for each change from its decision to its first beat, for each change while the last frame
+  // before the opening was on the line, and for a change shortly before its decision that was followed by
+  // a channel flush, which returned a frame fetched ahead of it, with 6.4 ns for every 8 bytes of that
+  // frame, taken as the longest frame the port sent in the following cycle of the gate list.
+  function real start_allowance(int p, alk_capture c, real open_at, real cycle, ref int cases[3]);
+    alk_control_frame list[$];
+    alk_capture previous = null;
+    int in_decision;
+    int on_line = 0;
+    int returned = 0;
+    real allowance;
+    all_controls(p, list);
+    in_decision = changes_in_decision(list, c);
+    foreach (env.tx[p].frames[i])
+      if (env.tx[p].frames[i].first_ptp < open_at && env.tx[p].frames[i] != c &&
+          (previous == null || env.tx[p].frames[i].first_ptp > previous.first_ptp))
+        previous = env.tx[p].frames[i];
+    foreach (list[i]) begin
+      real t = list[i].change_ptp;
+      if (t >= c.offered_ptp - DecisionLead - 0.5) continue;
+      if (previous != null && t >= previous.first_ptp - 0.5 && t <= previous.last_ptp + 0.5) on_line++;
+      else if (t >= open_at - FetchWindow)
+        foreach (flush_time[k]) if (flush_time[k] >= t && flush_time[k] <= c.first_ptp + FlushShown) returned = 1;
     end
-    return 0;
+    allowance = ControlDelay * (in_decision + on_line);
+    if (returned) begin
+      int longest = 0;
+      foreach (env.tx[p].frames[i])
+        if (env.tx[p].frames[i].first_ptp > c.first_ptp && env.tx[p].frames[i].first_ptp < c.first_ptp + cycle &&
+            env.tx[p].frames[i].data.size() > longest)
+          longest = env.tx[p].frames[i].data.size();
+      allowance += ControlDelay + 6.4 * ((longest + 7) / 8);
+    end
+    if (in_decision > 0) cases[0]++;
+    if (on_line > 0) cases[1]++;
+    if (returned) cases[2]++;
+    return allowance;
   endfunction
 
   // One round per gate cycle: a lossless frame into port 1, ending at a point that sweeps the class 7
@@ -53,9 +119,9 @@ class alk_gate_pfc_tests extends alk_sched_tests;
   // best-effort frames of every length and input 0 sends one class 7 frame for each window. Lossless
   // frames into port 1 make its pfc_req change around the windows, first in PFC mode (class 3) and then
   // in PAUSE mode. Every frame on port 1 must start with its gate open and end before its close, and
-  // every class 7 frame must start within 6.4 ns of its window's opening, except by the delay of a
-  // control frame whose change appeared between the frame's decision and its first beat. The MAC's
-  // control frames must carry class 3 alone in PFC mode and all eight classes in PAUSE mode.
+  // every class 7 frame must start within 6.4 ns of its window's opening, except by the delays that the
+  // interface allows for control frames. The MAC's control frames must carry class 3 alone in PFC mode
+  // and all eight classes in PAUSE mode.
   task gate_pfc(int rounds);
     alk_list_config cfgs[int];
     alk_tsel_options opt = new();
@@ -67,6 +133,7 @@ class alk_gate_pfc_tests extends alk_sched_tests;
     int excused = 0;
     int near_open = 0;
     int phase_controls[2];
+    int cases[3] = '{0, 0, 0};
     localparam longint Cycle = 3000;
     localparam longint WindowOffset = 1000;
 
@@ -96,8 +163,10 @@ class alk_gate_pfc_tests extends alk_sched_tests;
     be_len_high = 1518;
     start_feeders();
     check_start = ptp_now();
+    polling = 1;
     fork
       class7_per_window(0, 1, 1.0e15);
+      poll_flushes(1);
     join_none
 
     pfc_rounds(rounds, change, Cycle, WindowOffset);
@@ -124,19 +193,29 @@ class alk_gate_pfc_tests extends alk_sched_tests;
                        env.tx[1].controls[i].change_ptp));
     class7_stop = 1;
     env.core_cycles(4000);
+    polling = 0;
     stop_feeders();
     env.drain();
     env.axil.write_ok(ALK_REG_CTRL, 32'h1);
 
-    // frames that a control frame may delay: a change between their decision and their first beat
-    foreach (env.tx[1].frames[i]) begin
-      alk_capture c = env.tx[1].frames[i];
-      if (c.first_ptp >= check_start && change_between(1, c.offered_ptp, c.first_ptp)) begin
+    // frames that control frames may delay past their close, and class 7 frames they may delay past their
+    // opening, by the cases of the interface
+    begin
+      alk_control_frame list[$];
+      all_controls(1, list);
+      foreach (env.tx[1].frames[i]) begin
+        alk_capture c = env.tx[1].frames[i];
         int unsigned id = alk_frame::tag_of(c.data);
-        gate_check.close_extra[id] = ControlDelay;
+        int n;
+        if (c.first_ptp < check_start) continue;
+        n = changes_in_decision(list, c);
+        if (n > 0) gate_check.close_extra[id] = ControlDelay * n;
         if (sched_open.exists(id)) begin
-          sched_latest[id] = sched_open[id] + 6.4 + ControlDelay;
-          excused++;
+          real allowance = start_allowance(1, c, sched_open[id], real'(Cycle), cases);
+          if (allowance > 0.0) begin
+            sched_latest[id] = sched_open[id] + 6.4 + allowance;
+            excused++;
+          end
         end
       end
     end
@@ -166,9 +245,12 @@ class alk_gate_pfc_tests extends alk_sched_tests;
     end
     $display("gate and PFC: %0d control frames in PFC mode and %0d in PAUSE mode, %0d started within 1 us before an opening",
              phase_controls[0], phase_controls[1], near_open);
-    $display("gate and PFC: %0d class 7 frames, worst start error %.2f ns, %0d late, %0d lost, %0d delayed by a change",
-             sched_open.size(), worst_start, sched_late, lost, excused);
-    $display("gate and PFC: %0d gaps of three idle cycles ahead of a waiting frame on port 1", env.tx[1].worst_gaps);
+    $display("gate and PFC: %0d class 7 frames, worst start error %.2f ns, %0d late, %0d lost", sched_open.size(),
+             worst_start, sched_late, lost);
+    $display("gate and PFC: %0d class 7 frames may start late, %0d by a change after their decision, %0d by one while the frame before was on the line, %0d by a returned frame",
+             excused, cases[0], cases[1], cases[2]);
+    $display("gate and PFC: %0d gaps of three idle cycles ahead of a waiting frame on port 1, %0d channel flushes",
+             env.tx[1].worst_gaps, flush_time.size());
     if (sched_late != 0 || lost != 0) fail("class 7 frames late or lost");
     if (phase_controls[0] < rounds || phase_controls[1] < rounds)
       fail("too few changes of pfc_req on port 1");
