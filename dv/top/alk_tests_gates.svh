@@ -237,8 +237,12 @@ class alk_gate_pfc_tests extends alk_sched_tests;
       alk_capture c = env.tx[1].frames[i];
       int unsigned id = alk_frame::tag_of(c.data);
       if (!sched_open.exists(id) || c.first_ptp - sched_open[id] <= 6.4) continue;
+      foreach (flush_time[k])
+        if (flush_time[k] > c.first_ptp - 2000.0 && flush_time[k] < c.first_ptp + FlushShown)
+          $display("  class 7 frame %0d (first beat at %.1f): channel flush seen at %.1f", id, c.first_ptp,
+                   flush_time[k]);
       foreach (env.tx[1].controls[k])
-        if (env.tx[1].controls[k].start_ptp > c.first_ptp - 200.0 && env.tx[1].controls[k].start_ptp < c.first_ptp)
+        if (env.tx[1].controls[k].start_ptp > c.first_ptp - 2000.0 && env.tx[1].controls[k].start_ptp < c.first_ptp)
           $display("  class 7 frame %0d (offered at %.1f, first beat at %.1f): control frame %02h, change at %.1f, start at %.1f",
                    id, c.offered_ptp, c.first_ptp, env.tx[1].controls[k].value, env.tx[1].controls[k].change_ptp,
                    env.tx[1].controls[k].start_ptp);
