@@ -503,8 +503,9 @@ for the test's rule, and the failure seen without them.
        least one must start in the microsecond before an opening, and the MAC's three-cycle gap must have
        held back a waiting frame.
      - Control frames against gates, transmit pacing
-     - Fails: control frames whose change falls inside a best-effort frame that ends just before an
-       opening hold the line at the opening, and class 7 frames start up to 110 ns late
+     - Fails with the launcher's changes: one class 7 frame starts 15.5 ns late behind a best-effort frame
+       that a control frame delayed past its close, a case the interface does not list. Without them class 7
+       frames started up to 110 ns late and best-effort frames ended up to 97 ns past their close.
    * - ``top_counter_latency16``
      - 64 B frames at line rate on all 16 ports, each on a metered stream of its own, while stream and meter
        counters are read at random through the counter window. Every low-word read is timed from the

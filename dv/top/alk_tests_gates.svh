@@ -237,6 +237,12 @@ class alk_gate_pfc_tests extends alk_sched_tests;
       alk_capture c = env.tx[1].frames[i];
       int unsigned id = alk_frame::tag_of(c.data);
       if (!sched_open.exists(id) || c.first_ptp - sched_open[id] <= 6.4) continue;
+      foreach (env.tx[1].frames[k])
+        if (env.tx[1].frames[k].last_ptp > c.first_ptp - 300.0 && env.tx[1].frames[k] != c &&
+            env.tx[1].frames[k].first_ptp < c.first_ptp)
+          $display("  class 7 frame %0d (first beat at %.1f): %0d B frame offered at %.1f, on the line %.1f to %.1f",
+                   id, c.first_ptp, env.tx[1].frames[k].data.size(), env.tx[1].frames[k].offered_ptp,
+                   env.tx[1].frames[k].first_ptp, env.tx[1].frames[k].last_ptp);
       foreach (flush_time[k])
         if (flush_time[k] > c.first_ptp - 2000.0 && flush_time[k] < c.first_ptp + FlushShown)
           $display("  class 7 frame %0d (first beat at %.1f): channel flush seen at %.1f", id, c.first_ptp,
