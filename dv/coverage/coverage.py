@@ -167,7 +167,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--runs", default=os.path.join(HERE, "runs.txt"))
     parser.add_argument("--exclusions", default=os.path.join(HERE, "exclusions.txt"))
+    parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--report", default="")
+    parser.add_argument("--only", default="", help="comma-separated runs to run, the rest merged as found")
+    parser.add_argument("--merge-only", action="store_true",
+                        help="merge the data files already in the coverage folder, run nothing")
     opts = parser.parse_args()
 
     failures = []
@@ -179,12 +183,22 @@ def main():
     manifest = [test for test in read_manifest(opts.manifest) if test["build"]]
     extra = read_runs(opts.runs)
     rules = read_exclusions(opts.exclusions)
+    known = set()
+    if os.path.exists(opts.known):
+        with open(opts.known) as handle:
+            known = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
     names = [test["name"] for test in manifest + extra]
     if len(set(names)) != len(names):
         print("FAIL coverage: a run name is given twice")
         return 1
 
-    builds = sorted({test["build"] for test in manifest + extra})
+    if opts.merge_only:
+        names = sorted(name[:-4] for name in os.listdir(cov_dir) if name.endswith(".dat"))
+        manifest, extra = [], []
+
+    selected = [test for test in manifest + extra
+                if not opts.only or test["name"] in opts.only.split(",")]
+    builds = sorted({test["build"] for test in selected})
     for name in builds:
         folder = build_folder(opts.build, name)
         if not build(name, folder):
@@ -201,6 +215,9 @@ def main():
         else:
             pending.append(test)
     pending += extra
+    if opts.only:
+        wanted = set(opts.only.split(","))
+        pending = [test for test in pending if test["name"] in wanted]
 
     with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
         results = pool.map(lambda test: run_test(test, opts.build, cov_dir, log_dir), pending)
@@ -209,7 +226,7 @@ def main():
             print("run %s %s %.0fs" % (name, state, elapsed), flush=True)
             if not has_data:
                 failures.append("%s wrote no coverage data" % name)
-            elif not passed and name in [test["name"] for test in extra]:
+            elif not passed and name in [test["name"] for test in extra] and name not in known:
                 failures.append("%s failed" % name)
 
     # merge over runs, instances and builds

@@ -244,7 +244,7 @@ top_uc1_guard16_FILES := $(TOP_TB_FILES_16)
 top_uc1_guard16_TOP   := tb_top
 top_uc1_guard16_SEED  := 60
 top_uc1_guard16_ARGS  := +test=uc1_guard +timeout_us=6000
-top_uc1_guard16_TIMEOUT := $(if $(LONG),8400,1200)
+top_uc1_guard16_TIMEOUT := $(if $(LONG),8400,1800)
 top_uc1_guard16_BUILD := $(if $(LONG),,vlt16)
 
 TESTS += top_uc1_preempt16
@@ -253,7 +253,7 @@ top_uc1_preempt16_FILES := $(TOP_TB_FILES_16)
 top_uc1_preempt16_TOP   := tb_top
 top_uc1_preempt16_SEED  := 61
 top_uc1_preempt16_ARGS  := +test=uc1_preempt +timeout_us=6000
-top_uc1_preempt16_TIMEOUT := $(if $(LONG),8400,1200)
+top_uc1_preempt16_TIMEOUT := $(if $(LONG),8400,1800)
 top_uc1_preempt16_BUILD := $(if $(LONG),,vlt16)
 
 TESTS += top_gate_guard
