@@ -22,16 +22,19 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan and placement
-export CORE_UTILIZATION  ?= 45
+export CORE_UTILIZATION  ?= 35
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
-export MACRO_PLACE_HALO   = 4 4
+export MACRO_PLACE_HALO   = 10 4
 
 # hold is repaired with a margin for the extraction after routing, once more after the tree
 export HOLD_SLACK_MARGIN  = 20
 export SETUP_SLACK_MARGIN = 0
 export POST_CTS_TCL       = $(PNR_ROOT)/syn/layout_hold.tcl
+
+# macro pins are left on M4
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/syn/layout_pin_edges.tcl
 
 # the report of every layout
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/layout_signoff.tcl

@@ -90,12 +90,15 @@ def report(folder):
     top = folder.name
     base = Path("asap7") / top / "base"
     flow = folder / "flow"
-    signoff = read_signoff(flow / "reports" / base / "signoff.txt")
     violations = count_violations(flow / "reports" / base / "5_route_drc.rpt")
+    print(f"== {top} ({folder})")
+    print(f"DRC violations {violations}")
+    signoff = read_signoff(flow / "reports" / base / "signoff.txt")
     seconds = wall_seconds(flow / "logs" / base)
 
-    print(f"== {signoff['design']} ({folder})")
-    print(f"cells {signoff['cells']}, area {signoff['area']:.0f} um2, DRC violations {violations}, "
+    if signoff["design"] != top:
+        raise ReportError(f"{folder}: report of {signoff['design']}")
+    print(f"cells {signoff['cells']}, area {signoff['area']:.0f} um2, "
           f"unrouted nets {signoff['unrouted']}, flow {seconds / 60:.1f} min")
     for name, count in sorted(signoff["macros"].items()):
         print(f"macro {name} x {count}")

@@ -1,0 +1,30 @@
+# The macro pins sit at every third M4 track along one edge. The router reaches them with vias to M5
+# tracks right above that edge, where the wires of neighbouring pins break the M5 end-of-line rules.
+# An M5 blockage over the pin edge of each macro makes it leave every pin on M4 first.
+set block [ord::get_db_block]
+set tech [ord::get_db_tech]
+set layer [$tech findLayer M5]
+set reach [expr {int(0.1 * [$block getDbUnitsPerMicron])}]
+foreach inst [$block getInsts] {
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+  set xlo {}
+  foreach iterm [$inst getITerms] {
+    if {[[$iterm getMTerm] getSigType] ne "SIGNAL"} {
+      continue
+    }
+    set box [$iterm getBBox]
+    if {$xlo eq ""} {
+      lassign [list [$box xMin] [$box yMin] [$box xMax] [$box yMax]] xlo ylo xhi yhi
+    } else {
+      set xlo [expr {min($xlo, [$box xMin])}]
+      set ylo [expr {min($ylo, [$box yMin])}]
+      set xhi [expr {max($xhi, [$box xMax])}]
+      set yhi [expr {max($yhi, [$box yMax])}]
+    }
+  }
+  if {$xlo ne ""} {
+    odb::dbObstruction_create $block $layer [expr {$xlo - $reach}] $ylo [expr {$xhi + $reach}] $yhi
+  }
+}
