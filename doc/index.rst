@@ -22,3 +22,4 @@ Alkanet-TSN
    verification
    formal
    synthesis
+   layout

@@ -393,4 +393,5 @@ Continuous integration
 
 CI does not run ``make synth``. Both builds together take about 10 minutes on two cores, which fits the
 120-minute budget beside the other targets (about 15 minutes), so the target can join CI once the core
-clock is met. Layout, equivalence checks and the netlist simulations are not run.
+clock is met. Layout, the equivalence checks of routed netlists and the netlist simulation are run by
+``make pnr`` and ``make gate-sim`` outside CI, as the Layout page describes.

@@ -1,0 +1,184 @@
+======
+Layout
+======
+
+The 4-port build (``NUM_PORTS`` = 4) is laid out on ASAP7 unit by unit. Each unit is synthesized as its
+own top from the same RTL, with the RAM wrapper mapped to the fakeram macros, and is then placed, routed
+and written to GDS by the stock OpenROAD flow scripts. The routed netlist of each unit is proved equal to
+its RTL by the equivalence checker. The whole 4-port build is not laid out (see `Scope`_).
+
+Every unit of the build is laid out once, whatever the number of its instances in the switch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances in the 4-port build
+     - Built as
+   * - ``alk_xbar``, ``alk_fdb``, ``alk_psfp``, ``alk_sched``, ``alk_time``, ``alk_csr``
+     - one
+     - ``NUM_PORTS`` = 4
+   * - ``alk_ibuf``, ``alk_obuf``
+     - one per port
+     - ``NUM_PORTS`` = 4, port 0
+   * - ``alk_port_rx``, ``alk_tsel``, ``alk_port_tx``
+     - one per port
+     - without ``NUM_PORTS``, one ``mac_clk``
+
+The small library modules that the top instantiates directly (``alk_port_reset``) are not laid out on
+their own.
+
+Running
+=======
+
+``make pnr`` runs every unit of ``PNR_UNITS`` in ``syn/pnr.mk``, smallest first, and then prints the
+summary of ``syn/layout_report.py``. ``make pnr PNR_UNITS="alk_xbar alk_port_tx"`` runs a subset. Each unit
+runs three steps, which are also targets of their own and read the results of the step before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Step
+     - Results in ``build/pnr/<unit>/``
+   * - ``pnr-synth/<unit>``
+     - synthesis of the unit at the slow corner, with the inner stages kept for the equivalence check
+     - ``synth/``
+   * - ``pnr-layout/<unit>``
+     - floorplan, placement, clock tree, routing, fill and GDS in the stock flow
+     - ``flow/`` (``results``, ``reports`` and ``logs`` of the flow)
+   * - ``pnr-eq/<unit>``
+     - equivalence of the routed netlist (``6_final.v``) with a reference written from the RTL
+     - ``eq/``
+
+Every step is a check that prints one PASS or FAIL line, and ``make pnr`` fails if any step, the sign-off
+of any layout or the summary fails. A step redoes its work on every call, so the target can be rerun on
+changed RTL as it is. ``PNR_CORES`` (3) sets the threads of synthesis and of the flow.
+
+``make gate-sim`` synthesizes the whole 4-port build as ``make synth`` does and runs one top-level test on
+that netlist (see `Netlist simulation`_).
+
+Settings
+========
+
+``syn/layout.mk`` is the flow's design configuration for every unit. It uses the flow's own variables
+only. The make call gives it the top, the netlist and the work folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - Corners
+     - ``WC`` (SS, 0.63 V, 100 C) and ``BC`` (FF, 0.77 V, 25 C)
+     - both sign-off corners of the platform; the fakeram macros have one library, used at both
+   * - Macros
+     - the twelve fakeram and fakeregfile shapes of ``syn/config.mk``, LEF and Liberty from the platform
+     - the shapes that the RAM wrapper in ``rtl/lib/asap7`` tiles arrays into
+   * - Macro halo
+     - 10 um left and right, 4 um below and above
+     - the macro pins lie on one side edge at every M4 track, and two macros placed pin edge to pin edge
+       with 4 um halos left shorts and spacing faults in the channel between them
+   * - Core utilization, placement density
+     - 35 %, 0.60
+     - leaves room for the macro halos and for hold buffers on every input bit
+   * - Hold margin
+     - 20 ps
+     - covers the change from estimated to extracted wires after routing
+   * - After the clock tree
+     - ``syn/layout_hold.tcl``
+     - repeats the hold repair with a larger buffer allowance (see below)
+   * - Before global routing
+     - ``syn/layout_pin_edges.tcl``
+     - blocks M5 over the pin edge of every macro (see below)
+   * - After the final report
+     - ``syn/layout_signoff.tcl``
+     - writes ``signoff.txt`` for the summary
+
+Every input port has a minimum delay of 0 against the ideal clock edge, while the registers behind it see
+the latency of the clock tree. Nearly every input bit of a unit therefore needs delay cells, and the
+flow's own hold repair stops at a share of the cell count that the smaller units exceed. The hook after the
+clock tree repeats the repair with a larger share.
+
+The pins of the fakeram and fakeregfile macros lie on M4 at every third track along one side edge. Left
+to itself, the router reaches them with vias to the M5 track right above that edge, where the wires of
+neighbouring pins break the M5 end-of-line rules. The output buffer left 573 violations that way. An M5
+blockage from 0.1 um outside to 0.1 um inside the pin edge of each macro makes the router leave every pin
+on M4 first, which left 5 violations in the same layout.
+
+Constraints
+===========
+
+All layouts use ``syn/alk_unit.sdc``, the constraints of ``make synth-units``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Period
+     - Ports timed against it
+   * - ``clk_core`` (on ``clk_core``, or on ``clk`` where the unit names its core clock so)
+     - 1,875 ps
+     - every port outside a MAC domain
+   * - ``mac_clk``, units of one port
+     - 6,400 ps
+     - the ports of its MAC domain, listed per unit in ``syn/pnr.mk`` with the MAC reset
+   * - ``mac_clk_<p>``, units with a ``mac_clk`` bus
+     - 6,400 ps
+     - none; see below
+
+Every input and output has a maximum delay of a fifth of its clock's period and a minimum delay of 0.
+
+The only timing exception is ``set_clock_groups -asynchronous`` between the core clock and every MAC
+clock, and between MAC clocks. It is there because every crossing goes through the synchronizer,
+handshake and FIFO wrappers of the library, whose own constraints are their synchronizer stages. The
+units with a ``mac_clk`` bus (``alk_time``, ``alk_csr``) time all their ports against the core clock, as
+in ``make synth-units``. Their ports driven or read in a MAC domain are therefore not timed at all, since
+that clock is asynchronous to the core clock. The registers inside these units are timed against their
+own clocks.
+
+Sign-off
+========
+
+A layout passes when every net is routed, the router reports no DRC violation and no path of either
+corner has negative setup or hold slack on any clock. ``syn/layout_report.py`` reads, for each unit,
+``signoff.txt`` (cells without fill and taps, area, macros, nets without wires, and the worst setup and
+hold slack per corner and clock on the extracted layout), the router's DRC report
+``5_route_drc.rpt`` and the ``Elapsed time`` lines of the flow's logs. It fails on a missing report, on a
+line it cannot read, on a missing corner and on a layout that does not pass.
+
+Equivalence
+===========
+
+The reference of each unit is its RTL written as one flat module of word-level cells, with the macros as
+black boxes. The check is one way: every power-up state of the routed netlist must behave as some power-up
+state of the reference from the first cycle on, registers are matched freely rather than one to one, and
+an unknown value of the reference must be matched whatever it holds. The inner stages of the unit's
+synthesis guide the search. Only a proof counts: a difference or no answer within the budget of an hour fails the
+step. Every clock of the unit is listed, so glitches on clocks and resets and the crossings between
+clocks are not checked.
+
+Netlist simulation
+==================
+
+``dv/gate/tb_gate.sv`` runs the top-level environment and one of its tests (``unicast``, seed 11) on the
+synthesized 4-port netlist, with the platform's cell models without timing and the behavioural models of
+the macros in ``rtl/lib/asap7``. Every flop and RAM word starts unknown. From the first edge after the
+core and MAC resets end, the control outputs (receive ready, transmit valid, hold, PFC requests, interrupt
+and the AXI4-Lite handshakes) must be known in every cycle. The test also fails if a port transmits no
+frame. The scoreboard and the reference model check every frame as in ``make test``.
+
+Results
+=======
+
+Scope
+=====
+
+The whole 4-port build was not laid out. Synthesis of this revision gives it 939,087 cells and 733 macros,
+and the policer alone (110,558 cells, 137 macros) peaked at 3.3 GB in the flow, so the whole build would
+need some 28 GB, more than the 24 GiB of the machine that also runs simulations. The requirements allow
+a build past 40,000 cells to be laid out unit by unit.
+
+The paths between units are therefore timed only in the synthesis of the whole build (``make synth``),
+never on a layout. So are ``alk_port_reset`` and the glue of ``alk_switch``, which belong to no unit.
