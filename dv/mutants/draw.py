@@ -90,6 +90,7 @@ def main():
     parser.add_argument("--seed", default="alkanet-tsn mutants")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--units", default=",".join(UNITS))
+    parser.add_argument("--kind", choices=["control", "data"], help="draw only lines of this kind")
     opts = parser.parse_args()
 
     rows = []
@@ -105,6 +106,9 @@ def main():
     random_source(opts.seed, seed_file)
     drawn = shuf(keys, seed_file)
     per_kind = {"control": opts.count // 2, "data": opts.count - opts.count // 2}
+    if opts.kind:
+        per_kind = {"control": 0, "data": 0}
+        per_kind[opts.kind] = opts.count
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     for key in drawn:
         path, number, kind = key.rsplit(":", 2)
@@ -132,7 +136,7 @@ def main():
             break
 
     with open(opts.table, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=["id", "file", "line", "kind", "operator", "old", "new", "test", "status", "reason"], restval="")
+        writer = csv.DictWriter(handle, fieldnames=["id", "file", "line", "kind", "operator", "old", "new", "test", "status", "reason"], restval="", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
     print("%d rows in %s" % (len(rows), opts.table))
