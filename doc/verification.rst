@@ -405,7 +405,8 @@ the model's gate states and earliest start. The policing tests run the policing 
      - Review finding 5, windows follow the stepped time
      - Passes
    * - ``top_sched_time``
-     - Steps forward and backward under traffic at plus and minus 200 ppm, time stamps against the ideal clock.
+     - Steps forward and backward under traffic at plus and minus 200 ppm, time stamps against the ideal
+       clock.
      - Use case 4
      - Fails, listed in ``dv/known_failures.txt``
    * - ``top_sched_change``
@@ -492,37 +493,37 @@ for the test's rule, and the failure seen without them.
    * - ``top_gate_pfc``
      - Port 1 runs a 3 us gate list with a 400 ns class 7 window under best-effort load of every length from
        inputs 2 and 3, and input 0 sends a class 7 frame for every window. Class 3 is lossless with its cell
-       XOFF at 1 and XON at 0, so each lossless frame into port 1 raises and lowers ``pfc_req`` of port 1.
-       The end of that frame sweeps the window in steps of 45 ns, 30 rounds in PFC mode and 30 in PAUSE
-       mode. Every frame on port 1 must start with its gate open and end before its close, and every class 7
-       frame must start within 6.4 ns of its opening, each except by the control frame delays that the
-       interface allows: a change from the frame's decision to its first beat, a change while the last
-       frame before the opening was on the line, and a change within 1 us before the opening that a channel
-       flush in ``TSEL_STATUS`` follows, which returned a frame fetched ahead. The length of that frame is
-       taken as the longest the port sends in the next gate cycle. Control frames must carry class 3 alone in PFC mode and all classes in PAUSE mode, at
-       least one must start in the microsecond before an opening, and the MAC's three-cycle gap must have
-       held back a waiting frame.
+       XOFF at 1 and XON at 0, so each lossless frame into port 1 raises and lowers ``pfc_req`` of port 1. The
+       end of that frame sweeps the window in steps of 45 ns, 30 rounds in PFC mode and 30 in PAUSE mode.
+       Every frame on port 1 must start with its gate open and end before its close, and every class 7 frame
+       must start within 6.4 ns of its opening, each except by the control frame delays that the interface
+       allows: a change from the frame's decision to its first beat, a change while the last frame before the
+       opening was on the line, and a change within 1 us before the opening that a channel flush in
+       ``TSEL_STATUS`` follows, which returned a frame fetched ahead. The length of that frame is taken as the
+       longest the port sends in the next gate cycle. Control frames must carry class 3 alone in PFC mode and
+       all classes in PAUSE mode, at least one must start in the microsecond before an opening, and the MAC's
+       three-cycle gap must have held back a waiting frame.
      - Control frames against gates, transmit pacing
      - Fails with the launcher's changes: one class 7 frame starts 15.5 ns late behind a best-effort frame
        that a control frame delayed past its close, a case the interface does not list. Without them class 7
        frames started up to 110 ns late and best-effort frames ended up to 97 ns past their close.
    * - ``top_counter_latency16``
      - 64 B frames at line rate on all 16 ports, each on a metered stream of its own, while stream and meter
-       counters are read at random through the counter window. Every low-word read is timed from the
-       address handshake to the first edge with ``rvalid`` high and must take the 10 cycles of the
-       interface. Every value must lie between the model's count of frames whose statistics record reached
-       the counter, by the update time of the register map, before the address handshake and its count of
-       frames that may have reached the join by the data handshake. Every counter is then compared with the model.
+       counters are read at random through the counter window. Every low-word read is timed from the address
+       handshake to the first edge with ``rvalid`` high and must take the 10 cycles of the interface. Every
+       value must lie between the model's count of frames whose statistics record reached the counter, by the
+       update time of the register map, before the address handshake and its count of frames that may have
+       reached the join by the data handshake. Every counter is then compared with the model.
      - Counter read latency under the heaviest statistics load
      - Passes (116 reads, each of 10 cycles). Without the register block's changes reads took up to 11
        cycles.
    * - ``top_sgate_step``
-     - 16 stream gates, each on one stream, four streams from each port. A forward step jumps over a pending change of
-       twelve gates to 7 us after it, and frames stamped from 100 ns after the landing must get the new
-       lists' states there, at least one of them where the old list differs. The other four gates are then
-       enabled closed by a commit with a far change time, and a backward step requested after the lead
-       lands 12 us before its CurrentTime. Frames stamped before CurrentTime must find those gates open and
-       frames after it closed. Every verdict and counter is compared with the policing model.
+     - 16 stream gates, each on one stream, four streams from each port. A forward step jumps over a pending
+       change of twelve gates to 7 us after it, and frames stamped from 100 ns after the landing must get the
+       new lists' states there, at least one of them where the old list differs. The other four gates are then
+       enabled closed by a commit with a far change time, and a backward step requested after the lead lands
+       12 us before its CurrentTime. Frames stamped before CurrentTime must find those gates open and frames
+       after it closed. Every verdict and counter is compared with the policing model.
      - Stream gates across steps
      - Passes. Without the policer's changes a new list started about 1.5 us late after the forward step,
        and the gates showed their new initial state before CurrentTime after the backward step.

@@ -249,16 +249,18 @@ class alk_gate_pfc_tests extends alk_sched_tests;
                    flush_time[k]);
       foreach (env.tx[1].controls[k])
         if (env.tx[1].controls[k].start_ptp > c.first_ptp - 2000.0 && env.tx[1].controls[k].start_ptp < c.first_ptp)
-          $display("  class 7 frame %0d (offered at %.1f, first beat at %.1f): control frame %02h, change at %.1f, start at %.1f",
-                   id, c.offered_ptp, c.first_ptp, env.tx[1].controls[k].value, env.tx[1].controls[k].change_ptp,
-                   env.tx[1].controls[k].start_ptp);
+          $display("  class 7 frame %0d (offered at %.1f, first beat at %.1f): control frame %02h, %s",
+                   id, c.offered_ptp, c.first_ptp, env.tx[1].controls[k].value,
+                   $sformatf("change at %.1f, start at %.1f", env.tx[1].controls[k].change_ptp,
+                             env.tx[1].controls[k].start_ptp));
     end
-    $display("gate and PFC: %0d control frames in PFC mode and %0d in PAUSE mode, %0d started within 1 us before an opening",
-             phase_controls[0], phase_controls[1], near_open);
+    $display("gate and PFC: %0d control frames in PFC mode and %0d in PAUSE mode, %0d %s",
+             phase_controls[0], phase_controls[1], near_open, "started within 1 us before an opening");
     $display("gate and PFC: %0d class 7 frames, worst start error %.2f ns, %0d late, %0d lost", sched_open.size(),
              worst_start, sched_late, lost);
-    $display("gate and PFC: %0d class 7 frames may start late, %0d by a change after their decision, %0d by one while the frame before was on the line, %0d by a returned frame",
-             excused, cases[0], cases[1], cases[2]);
+    $display("gate and PFC: %0d class 7 frames may start late, %0d %s, %0d %s, %0d by a returned frame",
+             excused, cases[0], "by a change after their decision", cases[1],
+             "by one while the frame before was on the line", cases[2]);
     $display("gate and PFC: %0d gaps of three idle cycles ahead of a waiting frame on port 1, %0d channel flushes",
              env.tx[1].worst_gaps, flush_time.size());
     if (sched_late != 0 || lost != 0) fail("class 7 frames late or lost");

@@ -114,7 +114,8 @@ class alk_reset_tests;
     end
     env.drain();
     for (int p = 0; p < num_ports; p++)
-      read_at_once(env.port_reg(p, ALK_REG_PORT_MAX_LEN), 2000, $sformatf("port %0d maximum length after the core reset", p));
+      read_at_once(env.port_reg(p, ALK_REG_PORT_MAX_LEN), 2000,
+                   $sformatf("port %0d maximum length after the core reset", p));
     env.teach(1);
     background(frames, 100, 300);
     env.drain();
