@@ -498,11 +498,11 @@ for the test's rule, and the failure seen without them.
        Every frame on port 1 must start with its gate open and end before its close, and every class 7 frame
        must start within 6.4 ns of its opening, each except by the control frame delays that the interface
        allows: a change from the frame's decision to its first beat, a change while the last frame before the
-       opening was on the line, and a change within 1 us before the opening that a channel flush in
-       ``TSEL_STATUS`` follows, which returned a frame fetched ahead. The length of that frame is taken as the
-       longest the port sends in the next gate cycle. Control frames must carry class 3 alone in PFC mode and
-       all classes in PAUSE mode, at least one must start in the microsecond before an opening, and the MAC's
-       three-cycle gap must have held back a waiting frame.
+       opening was on the line, and a change shortly before a channel flush in ``TSEL_STATUS`` that may have
+       returned a frame fetched ahead, at most 1.5 us before the opening. The length of that frame is taken as
+       the longest the port sends from the flush to one gate cycle after the class 7 frame. Control frames
+       must carry class 3 alone in PFC mode and all classes in PAUSE mode, at least one must start in the
+       microsecond before an opening, and the MAC's three-cycle gap must have held back a waiting frame.
      - Control frames against gates, transmit pacing
      - Fails with the launcher's changes: one class 7 frame starts 15.5 ns late behind a best-effort frame
        that a control frame delayed past its close, a case the interface does not list. Without them class 7
@@ -601,8 +601,13 @@ Results
      - after frame 1,032, XOFF predicted at frame 1,025
    * - Drops in ``top_congestion`` (seeds 16, 1, 2, 3)
      - 45, 43, 36 and 47, each frame as predicted
-   * - All tests with seeds 1 to 3 besides their own
+   * - All tests with seeds 1 to 3 besides their own, run before the control frame, counter read, step and
+       first access tests were added
      - every test passes
+   * - Read latency of stream and meter counters, 16 ports policed at line rate (``top_counter_latency16``)
+     - 10 cycles in each of 116 reads, with the register block's changes for the fixed latency
+   * - MAC gaps of three idle cycles that held back a waiting frame (``top_gate_pfc``)
+     - 41 on port 1
 
 Coverage build
 ==============

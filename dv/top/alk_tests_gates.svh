@@ -4,9 +4,13 @@ class alk_gate_pfc_tests extends alk_sched_tests;
   localparam real ControlDelay = 70.4;
   localparam real DecisionLead = 12.8;
 
-  // A frame fetched ahead is decided within its channel's backlog of 32 cycles and the control frames
-  // ahead of it, well inside this time before the opening that it must end by.
-  localparam real FetchWindow = 1000.0;
+  // A frame fetched ahead is decided within its channel's backlog of 32 cycles and the two control frames
+  // that may come after its fetch, 56 cycles, and the flush that returns it follows its decision.
+  localparam real FetchWindow = 360.0;
+
+  // A returned frame's beats are dropped at 8 bytes per cycle, up to 1.2 us for the longest frame, ahead of
+  // a class 7 frame fetched up to 256 ns before its opening.
+  localparam real DropWindow = 1500.0;
 
   // a flush shows in TSEL_STATUS after the status crossing and the polling interval
   localparam real FlushShown = 500.0;
@@ -64,15 +68,16 @@ class alk_gate_pfc_tests extends alk_sched_tests;
 
   // The delay the interface allows a class 7 frame of port p waiting for its opening at open_at: a control
   // frame delay for each change from its decision to its first beat, for each change while the last frame
-  // before the opening was on the line, and for a change shortly before its decision that was followed by
-  // a channel flush, which returned a frame fetched ahead of it, with 6.4 ns for every 8 bytes of that
-  // frame, taken as the longest frame the port sent in the following cycle of the gate list.
+  // before the opening was on the line, and for a change shortly before a channel flush that may have
+  // returned a frame fetched ahead of it, with 6.4 ns for every 8 bytes of that frame, taken as the longest
+  // frame the port sent from the flush to a cycle of the gate list after this frame.
   function real start_allowance(int p, alk_capture c, real open_at, real cycle, ref int cases[3]);
     alk_control_frame list[$];
     alk_capture previous = null;
     int in_decision;
     int on_line = 0;
     int returned = 0;
+    real flushed_at = 0.0;
     real allowance;
     all_controls(p, list);
     in_decision = changes_in_decision(list, c);
@@ -84,14 +89,20 @@ class alk_gate_pfc_tests extends alk_sched_tests;
       real t = list[i].change_ptp;
       if (t >= c.offered_ptp - DecisionLead - 0.5) continue;
       if (previous != null && t >= previous.first_ptp - 0.5 && t <= previous.last_ptp + 0.5) on_line++;
-      else if (t >= open_at - FetchWindow)
-        foreach (flush_time[k]) if (flush_time[k] >= t && flush_time[k] <= c.first_ptp + FlushShown) returned = 1;
+      else
+        foreach (flush_time[k])
+          if (flush_time[k] >= open_at - DropWindow && flush_time[k] <= c.first_ptp + FlushShown &&
+              t >= flush_time[k] - FlushShown - FetchWindow && t <= flush_time[k]) begin
+            returned = 1;
+            flushed_at = flush_time[k] - FlushShown;
+          end
     end
     allowance = ControlDelay * (in_decision + on_line);
     if (returned) begin
       int longest = 0;
       foreach (env.tx[p].frames[i])
-        if (env.tx[p].frames[i].first_ptp > c.first_ptp && env.tx[p].frames[i].first_ptp < c.first_ptp + cycle &&
+        if (env.tx[p].frames[i].first_ptp > flushed_at && env.tx[p].frames[i].first_ptp < c.first_ptp + cycle &&
+            env.tx[p].frames[i] != c &&
             env.tx[p].frames[i].data.size() > longest)
           longest = env.tx[p].frames[i].data.size();
       allowance += ControlDelay + 6.4 * ((longest + 7) / 8);
