@@ -30,14 +30,14 @@ formal:
 	  echo "failed: $$(tr '\n' ' ' < $(FORMAL_DIR)/failed)"; rm -f $(FORMAL_DIR)/failed; exit 1; \
 	fi
 
-# A task's wall time goes to its .time file. The task always ends with success, so that the
-# proof's own rule reads every status and reports once.
+# A task's wall time goes to its .time file. A task never stops make, even when it is killed, so
+# that the proof's own rule reads every status and reports once.
 define formal_task
 .PHONY: formal-task/$(1)/$(2)
 formal-task/$(1)/$(2):
 	@mkdir -p $(FORMAL_DIR)
 	@rm -rf $(FORMAL_DIR)/$(1)_$(2) $(FORMAL_DIR)/$(1)_$(2).time
-	@start=$$$$(date +%s); \
+	-@start=$$$$(date +%s); \
 	$(SBY) -f -d $(FORMAL_DIR)/$(1)_$(2) dv/formal/$(1).sby $(2) > $(FORMAL_DIR)/$(1)_$(2).log 2>&1; \
 	echo $$$$(( $$$$(date +%s) - start )) > $(FORMAL_DIR)/$(1)_$(2).time
 
@@ -53,7 +53,7 @@ $(FORMAL_CHECKS): formal/%:
 	  log=$(FORMAL_DIR)/$*_$$task.log; \
 	  status=$$(cut -d' ' -f1 $(FORMAL_DIR)/$*_$$task/status 2>/dev/null); \
 	  if [ "$$task" = step ] && grep -q 'returned pass for induction' $$log; then status=PASS; fi; \
-	  times="$$times$${times:+, }$$task $$(cat $(FORMAL_DIR)/$*_$$task.time 2>/dev/null)s"; \
+	  times="$$times$${times:+, }$$task $$(cat $(FORMAL_DIR)/$*_$$task.time 2>/dev/null || echo ?)s"; \
 	  if [ "$$status" != PASS ]; then \
 	    detail=$$(grep -m1 -o 'failed assertion [^ ]*\|unreached cover statements' $$log); \
 	    reason="$$reason$${reason:+, }$$task: $${status:-ERROR}$${detail:+ $$detail}"; \
