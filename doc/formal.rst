@@ -112,6 +112,11 @@ The processor time of each task, run one at a time on a machine shared with othe
 All tasks together need about 40 minutes of processor time, of which ``tsel_gate`` takes about 28, so its
 ``base`` and ``cover`` tasks set the shortest possible time of ``make formal`` on any number of cores.
 
+The time limits of the tasks are wall time. In a ``make ci`` on 8 cores of a machine whose load average
+from other jobs stayed near 55, every task of ``sched`` reached its limit of 540 s and ``tsel_gate``
+``cover`` its limit of 1,500 s, while the other proofs passed (``async_fifo`` ``rx_bmc`` took 160 s of wall
+time, ``obuf_space`` ``base`` 188 s). On such a machine these two proofs fail on time alone.
+
 Assumptions
 ===========
 
