@@ -56,7 +56,8 @@ of any layout or the summary fails. A step redoes its work on every call, so the
 changed RTL as it is. ``PNR_CORES`` (3) sets the threads of synthesis and of the flow.
 
 ``make gate-sim`` synthesizes the whole 4-port build as ``make synth`` does and runs one top-level test on
-that netlist (see `Netlist simulation`_).
+that netlist (see `Netlist simulation`_). ``GATE_KEEP_NETLIST=1`` takes the netlist of an earlier
+``make synth`` instead.
 
 Settings
 ========
@@ -172,6 +173,76 @@ frame. The scoreboard and the reference model check every frame as in ``make tes
 Results
 =======
 
+The runs below took the RTL of this revision on a shared machine, with three threads or fewer. Cells are
+those of the layout without fill and taps, and slacks are the worst of the extracted layout in ps. Every
+routed netlist listed was proved equivalent to its RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells, area (um2), macros
+     - DRC, unrouted
+     - WC setup, hold
+     - BC setup, hold
+     - Flow
+     - Sign-off
+   * - ``alk_xbar``
+     - 3,852, 426, none
+     - 0, 0
+     - core +1,156, +54
+     - core +1,336, +21
+     - 0.8 min
+     - pass
+   * - ``alk_port_rx``
+     - 21,876, 3,023, none
+     - 0, 0
+     - core +502, +61; MAC +3,575, +63
+     - core +1,091, +28; MAC +3,716, +28
+     - 1.4 min
+     - pass
+   * - ``alk_port_tx``
+     - 24,802, 3,442, none
+     - 0, 0
+     - core +701, +53; MAC +3,454, +57
+     - core +914, +23; MAC +3,658, +26
+     - 2.3 min
+     - pass
+   * - ``alk_tsel``
+     - 66,870, 9,927, 4 register files
+     - 6, 0
+     - core +36, +50; MAC +785, +53
+     - core +743, +19; MAC +2,368, +22
+     - 8.5 min
+     - fails on DRC
+   * - ``alk_fdb``
+     - 109,597, 45,557, 180 of 512x8
+     - 0, 0
+     - core +241, +43
+     - core +715, +13
+     - 34.9 min
+     - pass
+   * - ``alk_time``
+     - 145,748, 19,932, none
+     - 0, 0
+     - core +49, +40; MAC +1,201 to +1,404, +57
+     - core +850, +19; MAC +3,887, +22
+     - 21.9 min
+     - pass
+
+The violations left in transmission selection all lie between a clock net and the VDD pin beside the
+clock pins of its register files. A variant of the blockage that left M5 open at the clock pins gave more
+of them in the output buffer (10 against 5), so it was not kept.
+
+``make gate-sim`` fails. The netlist of the 4-port build (939,087 cells) compiles and starts in a few
+minutes, but from the end of reset ``tx_hold`` is unknown on every port and ``s_rx_tready`` later turns
+unknown, so the test stops before any frame is sent. The cause is the core half of ``alk_port_reset``,
+whose state register has no reset and leaves an unknown value in RTL simulation only through the default
+branch of its case statement. In the netlist the next state of an unknown state is unknown, so
+``port_rst_core`` and ``port_rst_mac`` never become known. In a diagnostic run outside the suite, with
+only that register of each port set at time zero, the same test passed on the netlist: 168 frames in,
+177 copies out, no error, and 36 to 51 frames sent on each port.
+
 Scope
 =====
 
@@ -182,3 +253,7 @@ a build past 40,000 cells to be laid out unit by unit.
 
 The paths between units are therefore timed only in the synthesis of the whole build (``make synth``),
 never on a layout. So are ``alk_port_reset`` and the glue of ``alk_switch``, which belong to no unit.
+The synthesis of the whole 4-port build for ``make gate-sim`` missed the core clock by 509 ps in static
+timing on 763 endpoints, of which the 200 latest run from the slot phase of the scheduler's matcher to the
+row register of the policer's gate-list pool. It missed the MAC clock of port 2 by 236 ps on 124
+endpoints, from the replica of the time unit to the launch queue of transmission selection.
