@@ -104,9 +104,10 @@ clock tree repeats the repair with a larger share.
 
 The pins of the fakeram and fakeregfile macros lie on M4 at every third track along one side edge. Left
 to itself, the router reaches them with vias to the M5 track right above that edge, where the wires of
-neighbouring pins break the M5 end-of-line rules. The output buffer left 573 violations that way. An M5
-blockage from 0.1 um outside to 0.1 um inside the pin edge of each macro makes the router leave every pin
-on M4 first, which left 5 violations in the same layout.
+neighbouring pins break the M5 end-of-line rules. Transmission selection left 614 violations that way,
+the input buffer 7,954 and the policer 3,350. An M5 blockage from 0.1 um outside to 0.1 um inside the pin
+edge of each macro makes the router leave every pin on M4 first. Transmission selection then left 6
+violations and the output buffer 5. A blockage reaching 0.3 um also left 5 in the output buffer.
 
 Constraints
 ===========
@@ -208,6 +209,13 @@ routed netlist listed was proved equivalent to its RTL.
      - core +914, +23; MAC +3,658, +26
      - 2.3 min
      - pass
+   * - ``alk_obuf``
+     - 31,778, 17,458, 4 of 256x256 and 8 register files
+     - 5, 0
+     - core +81, +78
+     - core +718, +20
+     - 7.3 min
+     - fails on DRC
    * - ``alk_tsel``
      - 66,870, 9,927, 4 register files
      - 6, 0
@@ -230,8 +238,8 @@ routed netlist listed was proved equivalent to its RTL.
      - 21.9 min
      - pass
 
-The violations left in transmission selection all lie between a clock net and the VDD pin beside the
-clock pins of its register files. A variant of the blockage that left M5 open at the clock pins gave more
+The violations left in the output buffer and transmission selection all lie between a clock net and the
+VDD pin beside the clock pins of their register files. A variant of the blockage that left M5 open at the clock pins gave more
 of them in the output buffer (10 against 5), so it was not kept.
 
 ``make gate-sim`` fails. The netlist of the 4-port build (939,087 cells) compiles and starts in a few
