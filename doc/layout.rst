@@ -230,6 +230,20 @@ routed netlist listed was proved equivalent to its RTL.
      - core +715, +13
      - 34.9 min
      - pass
+   * - ``alk_psfp``
+     - 143,514, 59,686, 107 SRAMs and 34 register files
+     - 19, 0
+     - core +33, +44
+     - core +736, +18
+     - 16.5 min
+     - fails on DRC
+   * - ``alk_sched``
+     - 40,418, 10,701, 8 of 256x64
+     - 0, 0
+     - core +193, +52
+     - core +872, +22
+     - 9.3 min
+     - pass
    * - ``alk_time``
      - 145,748, 19,932, none
      - 0, 0
@@ -238,8 +252,16 @@ routed netlist listed was proved equivalent to its RTL.
      - 21.9 min
      - pass
 
-The violations left in the output buffer and transmission selection all lie between a clock net and the
-VDD pin beside the clock pins of their register files. A variant of the blockage that left M5 open at the clock pins gave more
+The violations left in the output buffer, the policer and transmission selection all lie between a clock
+net and the VDD pin or the body of a macro beside its clock pins.
+
+The policer meets the core clock after layout, although the static timing of its synthesis missed it by
+645 ps. That miss lies on the address nets of the gate-list pool, which synthesis leaves unbuffered and
+layout buffers.
+
+The input buffer was laid out once, before the pin edge blockage, and left 7,954 violations, after which
+the flow stopped at the extraction. It was not laid out again. The register block was still in the flow
+when these results were taken. A variant of the blockage that left M5 open at the clock pins gave more
 of them in the output buffer (10 against 5), so it was not kept.
 
 ``make gate-sim`` fails. The netlist of the 4-port build (939,087 cells) compiles and starts in a few
