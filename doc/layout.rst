@@ -231,7 +231,7 @@ routed netlist listed was proved equivalent to its RTL.
      - 34.9 min
      - pass
    * - ``alk_psfp``
-     - 143,514, 59,686, 107 SRAMs and 34 register files
+     - 143,514, 59,686, 103 SRAMs and 34 register files
      - 19, 0
      - core +33, +44
      - core +736, +18
