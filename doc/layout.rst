@@ -189,25 +189,25 @@ routed netlist listed was proved equivalent to its RTL.
      - Flow
      - Sign-off
    * - ``alk_xbar``
-     - 3,852, 426, none
+     - 3,956, 431, none
      - 0, 0
-     - core +1,156, +54
-     - core +1,336, +21
-     - 0.8 min
+     - core +1,136, +52
+     - core +1,327, +22
+     - 0.3 min
      - pass
    * - ``alk_port_rx``
-     - 21,876, 3,023, none
+     - 21,814, 3,015, none
      - 0, 0
-     - core +502, +61; MAC +3,575, +63
-     - core +1,091, +28; MAC +3,716, +28
-     - 1.4 min
+     - core +513, +59; MAC +3,542, +60
+     - core +1,072, +26; MAC +3,702, +26
+     - 0.6 min
      - pass
    * - ``alk_port_tx``
-     - 24,802, 3,442, none
+     - 24,516, 3,420, none
      - 0, 0
-     - core +701, +53; MAC +3,454, +57
-     - core +914, +23; MAC +3,658, +26
-     - 2.3 min
+     - core +696, +51; MAC +3,400, +52
+     - core +912, +21; MAC +3,621, +22
+     - 0.7 min
      - pass
    * - ``alk_obuf``
      - 31,778, 17,458, 4 of 256x256 and 8 register files
@@ -222,6 +222,13 @@ routed netlist listed was proved equivalent to its RTL.
      - core +36, +50; MAC +785, +53
      - core +743, +19; MAC +2,368, +22
      - 8.5 min
+     - fails on DRC
+   * - ``alk_csr``
+     - 96,485, 27,285, 56 register files
+     - 41, 0
+     - core +84, +48; MAC above +6,000, +63
+     - core +868, +13; MAC above +6,000, +28
+     - 16.8 min
      - fails on DRC
    * - ``alk_fdb``
      - 109,597, 45,557, 180 of 512x8
@@ -252,16 +259,15 @@ routed netlist listed was proved equivalent to its RTL.
      - 21.9 min
      - pass
 
-The violations left in the output buffer, the policer and transmission selection all lie between a clock
-net and the VDD pin or the body of a macro beside its clock pins.
+The violations left in the output buffer, the register block, the policer and transmission selection all
+lie between a clock net and the VDD pin or the body of a macro beside its clock pins.
 
 The policer meets the core clock after layout, although the static timing of its synthesis missed it by
 645 ps. That miss lies on the address nets of the gate-list pool, which synthesis leaves unbuffered and
 layout buffers.
 
 The input buffer was laid out once, before the pin edge blockage, and left 7,954 violations, after which
-the flow stopped at the extraction. It was not laid out again. The register block was still in the flow
-when these results were taken. A variant of the blockage that left M5 open at the clock pins gave more
+the flow stopped at the extraction. It was not laid out again. A variant of the blockage that left M5 open at the clock pins gave more
 of them in the output buffer (10 against 5), so it was not kept.
 
 ``make gate-sim`` fails. The netlist of the 4-port build (939,087 cells) compiles and starts in a few
