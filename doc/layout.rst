@@ -157,7 +157,8 @@ The reference of each unit is its RTL written as one flat module of word-level c
 black boxes. The check is one way: every power-up state of the routed netlist must behave as some power-up
 state of the reference from the first cycle on, registers are matched freely rather than one to one, and
 an unknown value of the reference must be matched whatever it holds. The inner stages of the unit's
-synthesis guide the search. Only a proof counts: a difference or no answer within the budget of an hour fails the
+synthesis guide the search. The checker does not read the stages of a unit with macros, whose stages
+instantiate them, and proves those units without that guide. Only a proof counts: a difference or no answer within the budget of an hour fails the
 step. Every clock of the unit is listed, so glitches on clocks and resets and the crossings between
 clocks are not checked.
 
