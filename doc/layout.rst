@@ -56,7 +56,8 @@ of any layout or the summary fails. A step redoes its work on every call, so the
 changed RTL as it is. ``PNR_CORES`` (3) sets the threads of synthesis and of the flow.
 
 ``make gate-sim`` synthesizes the whole 4-port build as ``make synth`` does and runs one top-level test on
-that netlist (see `Netlist simulation`_).
+that netlist (see `Netlist simulation`_). ``GATE_KEEP_NETLIST=1`` takes the netlist of an earlier
+``make synth`` instead.
 
 Settings
 ========
@@ -103,9 +104,10 @@ clock tree repeats the repair with a larger share.
 
 The pins of the fakeram and fakeregfile macros lie on M4 at every third track along one side edge. Left
 to itself, the router reaches them with vias to the M5 track right above that edge, where the wires of
-neighbouring pins break the M5 end-of-line rules. The output buffer left 573 violations that way. An M5
-blockage from 0.1 um outside to 0.1 um inside the pin edge of each macro makes the router leave every pin
-on M4 first, which left 5 violations in the same layout.
+neighbouring pins break the M5 end-of-line rules. Transmission selection left 614 violations that way,
+the input buffer 7,954 and the policer 3,350. An M5 blockage from 0.1 um outside to 0.1 um inside the pin
+edge of each macro makes the router leave every pin on M4 first. Transmission selection then left 6
+violations and the output buffer 5. A blockage reaching 0.3 um also left 5 in the output buffer.
 
 Constraints
 ===========
@@ -155,7 +157,8 @@ The reference of each unit is its RTL written as one flat module of word-level c
 black boxes. The check is one way: every power-up state of the routed netlist must behave as some power-up
 state of the reference from the first cycle on, registers are matched freely rather than one to one, and
 an unknown value of the reference must be matched whatever it holds. The inner stages of the unit's
-synthesis guide the search. Only a proof counts: a difference or no answer within the budget of an hour fails the
+synthesis guide the search. The checker does not read the stages of a unit with macros, whose stages
+instantiate them, and proves those units without that guide. Only a proof counts: a difference or no answer within the budget of an hour fails the
 step. Every clock of the unit is listed, so glitches on clocks and resets and the crossings between
 clocks are not checked.
 
@@ -172,6 +175,111 @@ frame. The scoreboard and the reference model check every frame as in ``make tes
 Results
 =======
 
+The runs below took the RTL of this revision on a shared machine, with three threads or fewer. Cells are
+those of the layout without fill and taps, and slacks are the worst of the extracted layout in ps. Every
+routed netlist listed was proved equivalent to its RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells, area (um2), macros
+     - DRC, unrouted
+     - WC setup, hold
+     - BC setup, hold
+     - Flow
+     - Sign-off
+   * - ``alk_xbar``
+     - 3,956, 431, none
+     - 0, 0
+     - core +1,136, +52
+     - core +1,327, +22
+     - 0.3 min
+     - pass
+   * - ``alk_port_rx``
+     - 21,814, 3,015, none
+     - 0, 0
+     - core +513, +59; MAC +3,542, +60
+     - core +1,072, +26; MAC +3,702, +26
+     - 0.6 min
+     - pass
+   * - ``alk_port_tx``
+     - 24,516, 3,420, none
+     - 0, 0
+     - core +696, +51; MAC +3,400, +52
+     - core +912, +21; MAC +3,621, +22
+     - 0.7 min
+     - pass
+   * - ``alk_obuf``
+     - 31,778, 17,458, 4 of 256x256 and 8 register files
+     - 5, 0
+     - core +81, +78
+     - core +718, +20
+     - 7.3 min
+     - fails on DRC
+   * - ``alk_tsel``
+     - 66,870, 9,927, 4 register files
+     - 6, 0
+     - core +36, +50; MAC +785, +53
+     - core +743, +19; MAC +2,368, +22
+     - 8.5 min
+     - fails on DRC
+   * - ``alk_csr``
+     - 96,485, 27,285, 56 register files
+     - 41, 0
+     - core +84, +48; MAC above +6,000, +63
+     - core +868, +13; MAC above +6,000, +28
+     - 16.8 min
+     - fails on DRC
+   * - ``alk_fdb``
+     - 109,597, 45,557, 180 of 512x8
+     - 0, 0
+     - core +241, +43
+     - core +715, +13
+     - 34.9 min
+     - pass
+   * - ``alk_psfp``
+     - 143,514, 59,686, 103 SRAMs and 34 register files
+     - 19, 0
+     - core +33, +44
+     - core +736, +18
+     - 16.5 min
+     - fails on DRC
+   * - ``alk_sched``
+     - 40,418, 10,701, 8 of 256x64
+     - 0, 0
+     - core +193, +52
+     - core +872, +22
+     - 9.3 min
+     - pass
+   * - ``alk_time``
+     - 145,748, 19,932, none
+     - 0, 0
+     - core +49, +40; MAC +1,201 to +1,404, +57
+     - core +850, +19; MAC +3,887, +22
+     - 21.9 min
+     - pass
+
+The violations left in the output buffer, the register block, the policer and transmission selection all
+lie between a clock net and the VDD pin or the body of a macro beside its clock pins.
+
+The policer meets the core clock after layout, although the static timing of its synthesis missed it by
+645 ps. That miss lies on the address nets of the gate-list pool, which synthesis leaves unbuffered and
+layout buffers.
+
+The input buffer was laid out once, before the pin edge blockage, and left 7,954 violations, after which
+the flow stopped at the extraction. It was not laid out again. A variant of the blockage that left M5 open at the clock pins gave more
+of them in the output buffer (10 against 5), so it was not kept.
+
+``make gate-sim`` fails. The netlist of the 4-port build (939,087 cells) compiles and starts in a few
+minutes, but from the end of reset ``tx_hold`` is unknown on every port and ``s_rx_tready`` later turns
+unknown, so the test stops before any frame is sent. The cause is the core half of ``alk_port_reset``,
+whose state register has no reset and leaves an unknown value in RTL simulation only through the default
+branch of its case statement. In the netlist the next state of an unknown state is unknown, so
+``port_rst_core`` and ``port_rst_mac`` never become known. In a diagnostic run outside the suite, with
+only that register of each port set at time zero, the same test passed on the netlist: 168 frames in,
+177 copies out, no error, and 36 to 51 frames sent on each port.
+
 Scope
 =====
 
@@ -182,3 +290,7 @@ a build past 40,000 cells to be laid out unit by unit.
 
 The paths between units are therefore timed only in the synthesis of the whole build (``make synth``),
 never on a layout. So are ``alk_port_reset`` and the glue of ``alk_switch``, which belong to no unit.
+The synthesis of the whole 4-port build for ``make gate-sim`` missed the core clock by 509 ps in static
+timing on 763 endpoints, of which the 200 latest run from the slot phase of the scheduler's matcher to the
+row register of the policer's gate-list pool. It missed the MAC clock of port 2 by 236 ps on 124
+endpoints, from the replica of the time unit to the launch queue of transmission selection.
