@@ -500,16 +500,264 @@ Results
    * - All tests with seeds 1 to 3 besides their own
      - every test passes
 
-Coverage build
-==============
+Verilator builds
+================
 
-The same testbench, bound checkers included, builds under Verilator for line and branch coverage::
+The top-level testbench, bound checkers included, also builds with Verilator. ``dv/top/verilator_build.sh
+PORTS DIR`` builds it optimized for 4 or 16 ports into ``DIR/tb_top``, with assertions, line, branch and
+user coverage. A test runs in such a build when its entry in ``tests.mk`` sets ``NAME_BUILD`` to ``vlt4`` or
+``vlt16``, and it is run as::
 
-   verilator --binary --timing --assert --coverage-line --coverage-user -j 8 -Wno-fatal -Wno-lint \
-     -Wno-style --top-module tb_top -Mdir build/verif/vlcov -f dv/top/tb_top.f -o tb_top
-   build/verif/vlcov/tb_top +test=unicast +verilator+seed+11
-   verilator_coverage --write-info build/verif/vlcov/cov.info coverage.dat
+   build/vltN/tb_top +test=NAME ... +verilator+seed+SEED +verilator+coverage+file+build/coverage/NAME.dat
 
-The build takes about 23 minutes on 8 cores, nearly all of it in the C++ compiler, so it belongs in the
-coverage target rather than in every test run. ``top_unicast`` alone reaches 84% of the RTL lines of the
-4-port build.
+``top_unicast_vlt`` runs ``top_unicast`` in the 4-port build. The tests whose names end in 16 and the two
+use case 1 runs run in the 16-port build. ``make test-long`` runs use case 1 in the simulator.
+
+Build time
+----------
+
+Verilator orders the sequential logic of the whole switch into a few functions of 7,000 to 15,000
+statements. The C++ compiler is far worse than linear on functions of that size. One of them took 301 s
+of CPU time at ``-Os``, 18 s at ``-O1`` and 4 s at ``-O0``, which is why the build once took over 20 minutes
+and was then compiled at ``-O0``. The build script splits every function at 1,000 statements
+(``--output-split-cfuncs 1000``) and keeps the default optimization (``-Os`` for the evaluation code). The
+largest file, 1.9 MB of C++, then compiles in 9 s, and in 7 s at ``-O1``. The whole 4-port build at
+``-O1`` took 231 s of CPU time against 213 s at ``-Os`` on the same loaded machine, so the default was kept.
+Hierarchical Verilation of the per-port units was tried and is refused by Verilator 5.052 whenever the
+testbench has delays (``--lib-create with --timing``).
+
+The figures below were measured with ``-j 2`` on a shared machine whose load stayed far above its core
+count, so CPU time is given and the wall time on two free cores is estimated from it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - C++
+     - Verilation (CPU)
+     - Total CPU
+     - Two free cores, about
+   * - ``vlt4``
+     - 56 MB
+     - 19 s
+     - 213 s
+     - 2 minutes
+   * - ``vlt16``
+     - 200 MB
+     - 75 s
+     - 823 s
+     - 7 minutes
+
+Run time
+--------
+
+CPU time of single runs, each on one core, with coverage on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Simulated
+     - CPU
+   * - ``top_unicast_vlt``
+     - ``vlt4``
+     - 122 us
+     - 23 s
+   * - ``top_learning``
+     - ``vlt4``
+     - 159 us
+     - 28 s
+   * - ``top_pfc``
+     - ``vlt4``
+     - 338 us
+     - 44 s
+   * - ``top_line_rate``
+     - ``vlt4``
+     - 87 us
+     - 12 s
+   * - ``top_unicast16``
+     - ``vlt16``
+     - 85 us
+     - 72 s
+   * - ``top_line_rate16``
+     - ``vlt16``
+     - 81 us
+     - 68 s
+   * - ``top_hotspot16``
+     - ``vlt16``
+     - 152 us
+     - 200 s
+
+Coverage
+========
+
+``make coverage`` merges the coverage data of every Verilator run of ``make test`` (each kept in
+``build/coverage/NAME.dat``) with the runs listed in ``dv/coverage/runs.txt``. These put every other 4-port
+top-level test through the 4-port build and run the unit testbenches of the policer, the list timer, the
+cycle-start calculator and the counter RAM, each built with Verilator from its own file list. The register
+block testbench (``tb_csr``) stops Verilator 5.052 with an internal error on the structure type declared
+inside one of its tasks, and the time unit testbench (``tb_time``) uses a cast to ``longint unsigned`` that
+Verilator does not parse, so neither is run. Lines and branches are counted over ``rtl/`` only, merged over
+instances, runs and both builds, and reported per unit and in total in ``build/coverage/report.txt``, with
+the largest runs of missed lines and every cover point with the runs that hit it. The target fails when
+lines or branches are below 90% in total, when a build fails, or when a run writes no data. Every exclusion
+is listed with its reason in ``dv/coverage/exclusions.txt``. A line is one of the source lines that Verilator
+gives a coverage point, and a branch is one arm of an ``if`` or of a conditional operator.
+
+Cover points
+------------
+
+The corner cases of the requirements are cover properties in ``dv/coverage/alk_cover.sv``, bound into the
+Verilator builds only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bound to
+     - Hit when
+   * - ``c_step_in_window``
+     - ``alk_switch``
+     - A time step takes effect while a reservation window with at least one reserved pair is in force.
+   * - ``c_long_frame_guard``
+     - ``alk_tsel_launch``
+     - A best-effort frame of 1,518 B or more heads an open class and is held because it would not end before
+       the gate closes.
+   * - ``c_resv_early_arrival``
+     - ``alk_sched_match``
+     - A pair's window opens and its cell became eligible in the slot just before.
+   * - ``c_resv_lent``
+     - ``alk_sched_match``
+     - The input or output of a reserved pair with no eligible cell is granted to other traffic.
+   * - ``c_burst_all_inputs_at_open``
+     - ``alk_sched_match``, 16-port build
+     - A window opens for an output while every input has an eligible cell for it.
+   * - ``c_core_reset_in_traffic``
+     - ``alk_switch``
+     - The core reset rises with a receive or transmit channel valid and every MAC domain out of reset.
+   * - ``c_mac_reset_in_traffic``
+     - ``alk_switch``, per port
+     - A MAC reset rises alone with a channel of its port valid.
+   * - ``c_core_access_first_cycle``
+     - ``alk_switch``
+     - An AXI4-Lite request is valid in the first core cycle after the core reset.
+   * - ``c_mac_access_first_cycle``
+     - ``alk_switch``, per port
+     - A receive frame is offered in the first MAC cycle after the port's MAC reset.
+
+Coverage results
+----------------
+
+Measured over 35 runs, taken before the whole set had completed. They are ``top_unicast_vlt`` and 17 other
+4-port runs, four 16-port tests (``top_unicast16``, ``top_line_rate16``, ``top_hotspot16`` and
+``top_learn_storm16``) and 13 unit testbench runs. Twelve of the 4-port runs come from a build of the same
+RTL without the cover points. The reset and the remaining schedule, gate and policing tests, the other
+16-port tests and the use case 1 runs are not included, so the reset cover points were not exercised.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Line coverage
+     - Branches
+     - Branch coverage
+   * - csr
+     - 491
+     - 80.4%
+     - 202
+     - 86.1%
+   * - fdb
+     - 237
+     - 93.2%
+     - 170
+     - 88.8%
+   * - ibuf
+     - 160
+     - 98.8%
+     - 156
+     - 98.7%
+   * - lib
+     - 318
+     - 98.1%
+     - 182
+     - 98.4%
+   * - obuf
+     - 149
+     - 95.3%
+     - 196
+     - 91.3%
+   * - port_rx
+     - 68
+     - 94.1%
+     - 74
+     - 93.2%
+   * - port_tx
+     - 27
+     - 100.0%
+     - 74
+     - 94.6%
+   * - psfp
+     - 763
+     - 95.3%
+     - 464
+     - 93.3%
+   * - sched
+     - 265
+     - 98.5%
+     - 136
+     - 91.9%
+   * - time
+     - 337
+     - 86.6%
+     - 200
+     - 90.0%
+   * - top level
+     - 10
+     - 100.0%
+     - 0
+     - 0.0%
+   * - tsel
+     - 294
+     - 89.5%
+     - 206
+     - 88.8%
+   * - xbar
+     - 17
+     - 100.0%
+     - 2
+     - 100.0%
+   * - total
+     - 3136
+     - 92.1%
+     - 2062
+     - 92.1%
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Hit by
+   * - ``c_burst_all_inputs_at_open``
+     - missed
+   * - ``c_core_access_first_cycle``
+     - missed
+   * - ``c_core_reset_in_traffic``
+     - missed
+   * - ``c_long_frame_guard``
+     - ``top_gate_guard``
+   * - ``c_mac_access_first_cycle``
+     - missed
+   * - ``c_mac_reset_in_traffic``
+     - missed
+   * - ``c_offer_during_calc``
+     - ``list_timer``, ``list_timer_seed2``
+   * - ``c_resv_early_arrival``
+     - missed
+   * - ``c_resv_lent``
+     - ``top_resv_early``, ``top_resv_lend``, ``top_resv_step``
+   * - ``c_step_in_window``
+     - ``top_resv_step``
+   * - ``c_straddle``
+     - missed
