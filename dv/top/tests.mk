@@ -237,13 +237,14 @@ top_sched_change_cut_SEED  := 67
 top_sched_change_cut_ARGS  := +test=sched_change_cut
 
 # use case 1 runs in the 16-port Verilator build in make test, and make test-long runs it in the
-# simulator, where it takes over an hour of wall time per run
+# simulator, where it takes over an hour of wall time per run. Verilator stops at the first $error by
+# default, so its runs raise the error limit to reach the summary of late and lost frames.
 TESTS += top_uc1_guard16
 TESTS_LONG += top_uc1_guard16
 top_uc1_guard16_FILES := $(TOP_TB_FILES_16)
 top_uc1_guard16_TOP   := tb_top
 top_uc1_guard16_SEED  := 60
-top_uc1_guard16_ARGS  := +test=uc1_guard +timeout_us=6000
+top_uc1_guard16_ARGS  := +test=uc1_guard +timeout_us=6000 $(if $(LONG),,+verilator+error+limit+100000)
 top_uc1_guard16_TIMEOUT := $(if $(LONG),8400,1800)
 top_uc1_guard16_BUILD := $(if $(LONG),,vlt16)
 
@@ -252,7 +253,7 @@ TESTS_LONG += top_uc1_preempt16
 top_uc1_preempt16_FILES := $(TOP_TB_FILES_16)
 top_uc1_preempt16_TOP   := tb_top
 top_uc1_preempt16_SEED  := 61
-top_uc1_preempt16_ARGS  := +test=uc1_preempt +timeout_us=6000
+top_uc1_preempt16_ARGS  := +test=uc1_preempt +timeout_us=6000 $(if $(LONG),,+verilator+error+limit+100000)
 top_uc1_preempt16_TIMEOUT := $(if $(LONG),8400,1800)
 top_uc1_preempt16_BUILD := $(if $(LONG),,vlt16)
 
