@@ -551,7 +551,10 @@ count, so CPU time is given and the wall time on two free cores is estimated fro
 Run time
 --------
 
-CPU time of single runs, each on one core, with coverage on.
+CPU time of single runs, each on one core, with coverage on. ``top_uc1_guard16`` ran its 2,000 scheduled
+frames (409 us of scheduled traffic) and stopped at its first late frame, before the default error limit
+was raised for it, so a whole run of use case 1 takes about 15 minutes of one core, far more than the few
+minutes wanted.
 
 .. list-table::
    :header-rows: 1
@@ -588,6 +591,10 @@ CPU time of single runs, each on one core, with coverage on.
      - ``vlt16``
      - 152 us
      - 200 s
+   * - ``top_uc1_guard16``
+     - ``vlt16``
+     - 696 us
+     - 866 s
 
 Coverage
 ========
