@@ -656,11 +656,11 @@ Verilator builds only.
 Coverage results
 ----------------
 
-Measured over 35 runs, taken before the whole set had completed. They are ``top_unicast_vlt`` and 17 other
-4-port runs, four 16-port tests (``top_unicast16``, ``top_line_rate16``, ``top_hotspot16`` and
+Measured over 40 runs, taken before the whole set had completed: ``top_unicast_vlt`` and 22 other 4-port
+runs, four 16-port tests (``top_unicast16``, ``top_line_rate16``, ``top_hotspot16`` and
 ``top_learn_storm16``) and 13 unit testbench runs. Twelve of the 4-port runs come from a build of the same
-RTL without the cover points. The reset and the remaining schedule, gate and policing tests, the other
-16-port tests and the use case 1 runs are not included, so the reset cover points were not exercised.
+RTL without the cover points, and one of them repeats ``top_unicast``. The remaining schedule, gate and
+policing tests, the other 16-port tests and the use case 1 runs are not included.
 
 .. list-table::
    :header-rows: 1
@@ -672,9 +672,9 @@ RTL without the cover points. The reset and the remaining schedule, gate and pol
      - Branch coverage
    * - csr
      - 491
-     - 80.4%
+     - 82.9%
      - 202
-     - 86.1%
+     - 90.6%
    * - fdb
      - 237
      - 93.2%
@@ -694,12 +694,12 @@ RTL without the cover points. The reset and the remaining schedule, gate and pol
      - 149
      - 95.3%
      - 196
-     - 91.3%
+     - 93.4%
    * - port_rx
      - 68
      - 94.1%
      - 74
-     - 93.2%
+     - 94.6%
    * - port_tx
      - 27
      - 100.0%
@@ -719,7 +719,7 @@ RTL without the cover points. The reset and the remaining schedule, gate and pol
      - 337
      - 86.6%
      - 200
-     - 90.0%
+     - 90.5%
    * - top level
      - 10
      - 100.0%
@@ -727,9 +727,9 @@ RTL without the cover points. The reset and the remaining schedule, gate and pol
      - 0.0%
    * - tsel
      - 294
-     - 89.5%
+     - 91.5%
      - 206
-     - 88.8%
+     - 90.8%
    * - xbar
      - 17
      - 100.0%
@@ -737,9 +737,9 @@ RTL without the cover points. The reset and the remaining schedule, gate and pol
      - 100.0%
    * - total
      - 3136
-     - 92.1%
+     - 92.7%
      - 2062
-     - 92.1%
+     - 93.0%
 
 .. list-table::
    :header-rows: 1
@@ -749,15 +749,15 @@ RTL without the cover points. The reset and the remaining schedule, gate and pol
    * - ``c_burst_all_inputs_at_open``
      - missed
    * - ``c_core_access_first_cycle``
-     - missed
+     - ``top_reset_core``
    * - ``c_core_reset_in_traffic``
-     - missed
+     - ``top_reset_core``
    * - ``c_long_frame_guard``
      - ``top_gate_guard``
    * - ``c_mac_access_first_cycle``
-     - missed
+     - ``top_reset_mac``
    * - ``c_mac_reset_in_traffic``
-     - missed
+     - ``top_reset_mac``
    * - ``c_offer_during_calc``
      - ``list_timer``, ``list_timer_seed2``
    * - ``c_resv_early_arrival``
