@@ -553,7 +553,8 @@ Run time
 
 CPU time of single runs, each on one core, with coverage on. ``top_uc1_guard16`` ran its 2,000 scheduled
 frames (409 us of scheduled traffic) and stopped at its first late frame, before the default error limit
-was raised for it, so a whole run of use case 1 takes about 15 minutes of one core, far more than the few
+was raised for it. ``top_uc1_preempt16`` passed, with a worst start error of -3.73 ns and no late or lost
+frame among its 2,000. A whole run of use case 1 takes about 15 minutes of one core, far more than the few
 minutes wanted.
 
 .. list-table::
@@ -595,6 +596,10 @@ minutes wanted.
      - ``vlt16``
      - 696 us
      - 866 s
+   * - ``top_uc1_preempt16``
+     - ``vlt16``
+     - 691 us
+     - 859 s
 
 Coverage
 ========
