@@ -103,6 +103,9 @@ module alk_tsel_gate_formal (
   logic [                 7:0] flush_count;
   logic [                 1:0] credit_negative;
 
+  wire [`ALK_TS_ELAPSED_W-1:0] elapsed;
+  wire                         time_jump;
+
   alk_tsel_gate u_gate (
       .clk            (clk),
       .rst            (rst),
@@ -123,6 +126,8 @@ module alk_tsel_gate_formal (
       .close_held     (close_held),
       .open_valid     (open_valid),
       .open_in        (open_in),
+      .elapsed        (elapsed),
+      .time_jump      (time_jump),
       .event_count    (event_count)
   );
 
@@ -142,6 +147,9 @@ module alk_tsel_gate_formal (
       .close_held     (close_held),
       .open_valid     (open_valid),
       .open_in        (open_in),
+      .elapsed        (elapsed),
+      .time_jump      (time_jump),
+      .pfc_req        ({`ALK_NUM_CLASSES{1'b0}}),
       .status_valid   (status_valid),
       .status_data    (status_data),
       .fetch_valid    (fetch_valid),
@@ -311,8 +319,8 @@ module alk_tsel_gate_formal (
       c_launch_express : cover (launch[0]);
       c_launch_preempt : cover (launch[1]);
       c_tight_fit :
-      cover (start[0] && close_valid[u_launch.g_chan[0].head_class] &&
-          18'(close_in[u_launch.g_chan[0].head_class*SW+:SW]) * 18'd5 <=
+      cover (start[0] && close_valid[u_launch.head_class[0]] &&
+          18'(close_in[u_launch.head_class[0]*SW+:SW]) * 18'd5 <=
           18'(u_launch.head_duration[0]) * 18'd32 + 18'd255);
       c_span_held : cover ((span_shut & span_skip) != 4'h0 && in_force && watch_held);
       c_flush : cover (flush != 2'b00);

@@ -2,7 +2,7 @@
 `include "alk_tsel.vh"
 
 // frames of both channels as the launcher fetches and starts them, and the MAC cycles each one
-// must keep its gate open: D = ceil((L + 20) / 8) + 1 cycles from the deciding cycle
+// must keep its gate open: D = ceil(L / 8) + 4 cycles from the deciding cycle
 module alk_tsel_frames (
     input  logic                                   clk,
     input  logic                                   rst,
@@ -71,7 +71,7 @@ module alk_tsel_frames (
   logic [LW-1:0] len_started[2];
 
   function automatic logic [8:0] cycles_of(input logic [LW-1:0] len);
-    cycles_of = 9'((12'(len) + 12'd27) >> 3) + 9'd1;
+    cycles_of = 9'((12'(len) + 12'd7) >> 3) + 9'd4;
   endfunction
 
   always_ff @(posedge clk) begin
