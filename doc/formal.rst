@@ -3,10 +3,11 @@ Formal proofs
 ==============
 
 The formal proofs check, on small builds, the properties that random simulation is least likely to break:
-one-to-one crossbar matching, grants only to requesting queues, the first-cell lock, the crossbar data path,
-output buffer space accounting, FIFO order, the port reset protocol and the gate invariant of transmission
-selection. They run under SymbiYosys with the Yosys ``read_slang`` front end. ``make formal`` runs every proof in ``build/formal`` and prints one line per
-proof, ``PASS formal/<name>`` or ``FAIL formal/<name> (<reason>)``, and exits non-zero if any proof failed.
+one-to-one crossbar matching, the window of every slot, grants only to requesting queues, the first-cell
+lock, the crossbar data path, output buffer space accounting, FIFO order, the port reset protocol and the
+gate invariant of transmission selection. They run under SymbiYosys with the Yosys ``read_slang`` front
+end. ``make formal`` runs every proof in ``build/formal`` and prints one line per proof,
+``PASS formal/<name>`` or ``FAIL formal/<name> (<reason>)``, and exits non-zero if any proof failed.
 
 Each proof has a wrapper in ``dv/formal`` that instantiates the unit, constrains its inputs to what the
 neighbouring units promise and states the properties as immediate assertions, the only form the proof flow
@@ -14,9 +15,78 @@ reads. The same properties are written as concurrent assertions for the simulato
 checker under ``dv/checkers`` or, where the checker lacked them, in a bound module under ``dv/formal``
 (``alk_sched_props.sv``, ``alk_obuf_props.sv``, ``alk_lib_props.sv``, ``alk_tsel_gate_props.sv``).
 Lemmas that only strengthen an induction (pointer distance, the tracked FIFO entry in memory, the room kept
-after a ready) stay in the wrappers. Every wrapper starts in reset and leaves reset free afterwards, so a
-reset in any later cycle is covered as well. Cover statements in every wrapper show that the interesting
-states are reachable within the bound.
+after a ready) stay in the wrappers. Every wrapper except ``resv_walk`` starts in reset and leaves reset
+free afterwards, so a reset in any later cycle is covered as well. Cover statements in every wrapper show
+that the interesting states are reachable within the bound.
+
+Invariants of the switch
+========================
+
+Three invariants carry the correctness of the fabric. The table lists, for each, its proofs on the 4-port
+build and the bound checkers that assert it as concurrent SVA in every top-level test, through
+``dv/checkers.f``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Invariant
+     - Proofs
+     - Simulation
+   * - Every crossbar matching is one-to-one, and every reserved pair is connected throughout its window.
+     - ``resv_walk``, ``sched``, ``xbar``
+     - ``alk_sched_walk_chk`` (window of every slot), ``alk_sched_chk`` (one-to-one grants and selects,
+       reserved pairs connected, select follows grant), ``alk_xbar_chk``
+   * - Every admitted frame leaves exactly once, in order within each input, output and class.
+     - not proved (see Not proved)
+     - scoreboards of the unit and top-level testbenches
+   * - No frame of a closed class starts, and no frame starts that cannot finish before its gate closes,
+       unless it is preemptable and held.
+     - ``tsel_gate``, and ``tsel_step`` with steps, epochs and configuration changes (not yet decided)
+     - ``alk_tsel_gate_props``
+
+The first invariant is proved in three parts whose interfaces meet exactly. ``resv_walk`` shows that in
+every slot the window registers of the matcher hold the window in force at the schedule time of the slot's
+first beat at the crossbar, and that they reserve every input and output at most once. ``sched`` leaves the
+window registers free apart from that one-to-one rule, and shows that every reserved pair whose input has
+an eligible cell of the window's class set is granted in its slot, that grants and crossbar selects are
+one-to-one, and that each output's select holds the granted input for the eight cycles of the slot.
+``xbar`` shows that each output then carries the selected input. Every slot whose first beat falls in a
+window therefore connects that window's pairs, which is the invariant per slot as the scheduler
+specification states it.
+
+Formal parameter set
+--------------------
+
+The proofs use the product RTL with these sizes. Each is a parameter whose default is the product's value,
+except the event window of transmission selection.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Parameter
+     - Product
+     - Proof
+     - Reason
+   * - ``NUM_PORTS``
+     - 16
+     - 4
+     - The 4-port build.
+   * - ``WINDOWS`` of ``alk_sched_table``
+     - 1,024
+     - 2
+     - Two windows show a change of window within a cycle, a late start that skips a window, a list cut
+       short by the cycle time and the last window held to the cycle end.
+   * - ``FIFO_ADDR_W`` of ``alk_sched_walk``
+     - 3 (8 records)
+     - 1 (2 records)
+     - The walker keeps its record FIFO full with the 10,240 ns lookahead, so two records show the full
+       FIFO as well as eight.
+   * - Events in the gate window of ``alk_tsel_gate`` (``tsel_step``)
+     - 17
+     - 6
+     - An assumption on the event stream, since the window depth is not a parameter of the unit.
 
 Proofs
 ======
@@ -34,9 +104,19 @@ Proofs
      - Grants are one-to-one in outputs, crossbar selects are one-to-one in inputs, grants come only at
        slot phase 7 and name only ports of the build, every grant names a VOQ whose corrected request was
        present at the sample of its slot, a first cell to an output follows the previous first cell to
-       that output by at least 21 cycles (the lock), the crossbar select of every output equals the grant of
-       the previous slot and changes only at slot phase 7.
+       that output by at least 21 cycles (the lock), every reserved pair of the window registers whose
+       input has a corrected eligible cell in the window's class set is granted at the highest such class,
+       the crossbar select of every output equals the grant of the previous slot and changes only at slot
+       phase 7.
      - Full proof. k-induction of length 26, base case checked to depth 27 by bounded model checking.
+   * - ``resv_walk``
+     - ``alk_sched_table`` and ``alk_sched_walk``, 4 ports, 2 windows, 2 records
+     - At every sample the window registers (``resv_valid``, ``resv_classes``, ``resv_map``) equal the
+       window in force at the schedule time of the slot's first beat at the crossbar, 15 cycles later
+       (``a_window_in_force``), the window reserves every input and output at most once
+       (``a_map_one_to_one``), and every table command is answered OK or REFUSED by the table rules
+       (``a_table_status``).
+     - Bounded, 66 cycles from reset.
    * - ``xbar``
      - ``alk_xbar``, 4 ports
      - Each output carries the selected input's valid, first, data and header one cycle later, is valid only
@@ -61,6 +141,12 @@ Proofs
        bit per edge, no read from empty, no write to full, and every entry leaves in write order with its
        data, in both directions (write side in the MAC domain and in the core domain).
      - Bounded, 60 steps of the global clock.
+   * - ``tsel_step``
+     - As ``tsel_gate``, with a step, two epochs and configuration changes, and at most six events in the
+       window
+     - The properties of ``tsel_gate`` and its task ``model``, with the event in force taken within the
+       replica's epoch.
+     - Bounded, 26 cycles from reset for the invariant, 20 for the gate states.
    * - ``port_reset``
      - ``alk_port_reset``
      - Each half is in reset while its own input is, the core half follows a MAC reset within 4 core
@@ -82,7 +168,11 @@ Proofs
 two cores. The base case and the induction of ``sched`` take about 4 minutes each, the bounded runs of
 ``async_fifo`` 1 to 2 minutes each, ``obuf_space`` 1 minute and the rest seconds. ``tsel_gate`` adds
 about 27 minutes of processor time: its three tasks side by side on two cores took 13 minutes (``base``),
-15 minutes (``cover``) and 1 minute (``model``). A task that reaches its time limit fails.
+15 minutes (``cover``) and 1 minute (``model``). ``resv_walk`` adds about 8 minutes of processor time:
+``base`` took 2.7 and 4.4 minutes in two runs and ``cover`` 3.5 minutes, measured while other jobs shared
+the machine, which stretched the clock time to 5 to 15 minutes per task. The
+suite therefore needs about 50 minutes of processor time, over the aim of 15 minutes on two cores, and
+``tsel_gate`` is more than half of it. A task that reaches its time limit fails.
 
 Assumptions
 ===========
@@ -95,6 +185,38 @@ in the previous slot), not against the scheduler's own sample register. One outp
 solver at the start, is watched for the request and lock properties, which covers every output.
 
 The crossbar proof assumes that a valid select names a port of the build, which the scheduler proof shows.
+
+The walker proof drives the table bus and the walker's list timer side from the wrapper. Reset is held in
+the first cycle only, and the schedule time starts at a fixed value and advances by exactly 1.875 ns per
+cycle, so the time of the first beat of the slot sampled in cycle S is the schedule time in cycle S + 15,
+which the wrapper takes as the slot's time. The window in force at that time is computed in the wrapper
+from its own copy of the two banks, written by every table write that the table rules accept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Assumption
+     - Reason
+   * - The schedule time starts 64 ns below 2^32 ns.
+     - Every compare in the walker is between two times, so one start stands for all. This start makes the
+       low halves of the split 64-bit sums and compares wrap within the bound.
+   * - One table command at a time, to the reservation table, with window index below 2 and a duration
+       below 4,096 ns. Other index bits, the operation and the data are free.
+     - The command bus carries one command until its answer. Windows longer than the bound add nothing
+       within it.
+   * - The admin bank is swapped at most once, with no command outstanding, before the first cycle.
+     - The list timer swaps the banks at a configuration change, when table writes are refused.
+   * - The first cycle is handed over 12 cycles after reset, after the swap, with a start up to 4,095 ns
+       ahead, a cycle time of 32 to 4,095 ns, a length of 1 or 2 windows whose durations are at least
+       32 ns, and a point of force inside the cycle at least 96 ns after the schedule time. Every later
+       cycle follows back to back as soon as the walker is ready.
+     - The list timer hands over the first cycle of a schedule at least its lookahead (10,240 ns) before
+       it is in force. 96 ns covers the walker's skip of one window, its record and the pipeline to the
+       window registers. The fixed cycle of the hand-over leaves its phase within the slot to the start.
+   * - No step, no epoch change, no cut and no restart. The view time is the schedule time plus 10,240 ns.
+     - Steps and changes of the list are the list timer's, verified with the library. The walker's step
+       arithmetic is exercised in simulation by ``alk_sched_walk_chk``.
 
 The output buffer proof covers the space counters only (``alk_obuf_space``). Its environment follows the
 output buffer and the scheduler:
@@ -162,6 +284,48 @@ their end, which the units never make, read as zero.
      - A frame's checks use the values of its deciding cycle. Credit only delays a start, which the free
        channel inputs (``chan_busy``, ``chan_frame_done``, ``chan_head_ready``) already do.
 
+The proof ``tsel_step`` runs the same units and properties with a step, two epochs and a configuration
+that may change in any cycle. One event of either epoch is watched with the event of its own epoch after
+it, and it is in force only while the replica is in its epoch. Its environment differs from that of
+``tsel_gate`` as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Assumption
+     - Reason
+   * - At most one step is announced, at any point up to 65,535 ns ahead and with an offset of less than
+       2^19 ns either way, and only while the port is not ready and before any event at or past the step
+       instant has been sent. It applies in the cycle whose advance takes the replica to the step instant
+       or beyond: that cycle reads the advanced time plus the offset, the epoch moves on by one, and the
+       pending step clears.
+     - The replica applies a step this way. The step lead (32,768 ns) is longer than the walker's
+       lookahead and than any frame, so a step is known before any frame that it can meet is decided and
+       before the walker sends anything past it. Within the bound that is before the port is ready.
+   * - After a reset the first event is the state in force (NOW) with a time at most 64 ns old. The
+       events that follow it are in time order, at least 128 ns apart, of the replica's epoch, never of
+       operation 3, and below 2^26 ns. While a step is pending they lie before the step instant.
+     - The walker sends the state in force at the master's time, then the events ahead. The list's
+       shortest interval is 128 ns. An event of the old epoch at or past the step instant is never sent.
+   * - While a step is pending, the next epoch may follow: first its NOW, at a time no later than the
+       step instant in the new time, then its events in time order, at least 128 ns apart, after the step
+       instant and at least 1,500 ns ahead of the replica's time plus the offset. No event of the old
+       epoch follows the next epoch's NOW, and the step applies only once that NOW has been sent.
+     - The walker cuts its walk at the step instant and restarts in the new epoch with the state in force
+       there, 2 us ahead of the master.
+   * - Once eight cycles have passed without an event after the first, or the port is ready, every new
+       event lies at least 1,500 ns ahead of the replica.
+     - The walker keeps 2 us of events in flight, less the crossing, and the first events after a step
+       at least 1.5 us.
+   * - At most six events are held in the window at a time.
+     - Proof time. The window holds 17 in the unit. Six cover the state in force, the events of the
+       burst that fall due within the bound, and the next epoch's NOW with an event after it.
+   * - Configuration (GUARD_SKIP, preemption and its mask, transmit enable, the hold and release
+       advances) is free in every cycle. Both shapers are off.
+     - The configuration bundle may arrive at any MAC cycle. Credit only delays a start, which the free
+       channel inputs (``chan_busy``, ``chan_frame_done``, ``chan_head_ready``) already do.
+
 Results
 =======
 
@@ -197,6 +361,15 @@ Results
        read after a second reset at step 49 and a tracked entry leaving at step 53, so the bound covers
        them with a margin of 7 steps. Fails with the full compare on one gray bit, a binary
        write pointer, or the head read at the gray read pointer.
+   * - ``resv_walk``
+     - bounded, 66 cycles
+     - The first cycle is handed over at cycle 13 and is in force 96 ns later at the earliest, so the first
+       slot with a window is sampled at cycle 49. The cover statements reach a table write refused by the
+       table rules at step 5, the second window of a list in force at step 50 (a late start that skipped
+       the first), and the next cycle's first window at step 58. A change of window between two samples
+       is possible from cycle 57 on (a first window in force at cycle 49 that ends within 15 ns), so the
+       bound of 66 checks the samples of cycles 49, 57 and 65. Fails at step 50 with the
+       walker's lead of 32 cycles cut to 28 (slot times 8 ns early).
    * - ``tsel_gate``
      - bounded, 26 and 20 cycles
      - After a reset the port is ready at cycle 12 at the earliest (the state in force, then eight quiet
@@ -208,6 +381,16 @@ Results
        by step 15. The invariant fails at step 24 with the guard band of
        the fit check set to zero, and the gate state check fails at step 13 with the window's lead set to
        10 ns.
+   * - ``tsel_step``
+     - not decided
+     - Not part of ``make formal``. On a machine shared with other jobs the task ``base`` checked steps 0
+       to 16 in about 5 minutes of processor time and had not decided step 17 after 10 more minutes of
+       clock time, when it was stopped. The task ``model`` checked steps 0 to 16 and had not decided step 17 after 20 minutes of clock time, when
+       it was stopped. Two runs before the present environment failed on
+       traces that the walker cannot send: an event of the old epoch past the step instant left in the
+       window, which the window drops in the cycle of the step and so shows the old states for that
+       cycle, and a step announced after a frame had started. The cover statement ``c_step_in_span``
+       (a step inside a started frame's span) has not been run.
    * - ``port_reset``
      - proved
      - An earlier handshake let the MAC half raise a second acknowledge for one request after a local MAC
@@ -218,17 +401,27 @@ Results
 Not proved
 ==========
 
+* The second invariant, that every admitted frame leaves exactly once and in order within each input,
+  output and class, through the input buffer, scheduler, crossbar and output buffer together. It needs
+  both buffers at reduced size. The output buffer fixes its 512 cells (``NUM_CELLS``, ``CELL_AW`` and
+  ``COUNT_W`` are local parameters of ``alk_obuf``), and its free list is built by a sweep of one cycle
+  per cell, which a bounded search from reset cannot pass at the product size. The input buffer's 1,024
+  cells and 2,048 descriptors are local parameters of ``alk_ibuf`` as well. The scoreboards of the unit
+  and top-level testbenches check the invariant in simulation.
 * The output buffer as a whole. Cell conservation through the link RAM and the frame order of the class
   queues depend on the free list held in a 512-entry RAM that is built by a 513-cycle sweep, which the
   bounded search cannot reach. The space counters are proved alone, and the cell-count assertions of the
   unit's checker run in simulation only.
-* The input buffer. Its free list, reference counts and 1,024 cells have no reduced-size parameter.
 * The other library crossings (``alk_cdc_pulse``, ``alk_cdc_bundle``) and the round-robin arbiter.
-* The reservation table, which the scheduler does not yet contain.
+* The list timer inside the walker proof. ``resv_walk`` hands the walker its cycles from the wrapper, so
+  configuration changes, cuts, restarts, idle cycles and steps of the reservation schedule are checked in
+  simulation only, by ``alk_sched_walk_chk`` in every top-level test and in the walker's own testbench.
+  The walker proof is bounded at 66 cycles, which checks three samples with a window, and no induction
+  was tried.
 * Transmission selection beyond 26 cycles from a port reset, so the end of a long frame's span and the
-  events that the walker sends after the burst. Steps and epochs, configuration changes while frames
-  are in flight, replica drift and the shapers are left out of the proof. No induction was tried for
-  it. In simulation ``alk_tsel_gate_props`` asserts the same invariant in every MAC cycle, with the
-  hold state after the closing event taken from the window. It is listed in ``dv/checkers.f``, so the
-  top-level tests bind it (``top_gate_guard`` and ``top_reset_mac`` were run with it and pass), and
-  the seventeen ``tb_egress`` tests and ``egress_walker`` also pass with it bound.
+  events that the walker sends after the burst, replica drift and the shapers. No induction was tried for
+  it. Steps, epochs and configuration changes are in ``tsel_step``, which is not yet decided and is not
+  part of ``make formal`` (see Results). In simulation ``alk_tsel_gate_props`` asserts the same invariant
+  in every MAC cycle, with the hold state after the closing event taken from the window. It is listed in
+  ``dv/checkers.f``, so the top-level tests bind it (``top_gate_guard`` and ``top_reset_mac`` were run
+  with it and pass), and the seventeen ``tb_egress`` tests and ``egress_walker`` also pass with it bound.

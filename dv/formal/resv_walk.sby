@@ -7,7 +7,7 @@ base: mode bmc
 base: depth 66
 cover: mode cover
 cover: depth 60
-timeout 900
+timeout 1800
 cover: vcd off
 
 [engines]

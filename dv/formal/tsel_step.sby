@@ -1,0 +1,36 @@
+[tasks]
+base
+model
+cover
+
+[options]
+base: mode bmc
+base: depth 26
+model: mode bmc
+model: depth 20
+cover: mode cover
+cover: depth 22
+timeout 4000
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+base: read_slang -D ALK_PROOF alk_tsel_gate.v alk_tsel_cbs.v alk_tsel_launch.v alk_tsel_gate_props.sv alk_tsel_step_formal.sv --top alk_tsel_step_formal
+model: read_slang -D ALK_PROOF -D ALK_PROOF_MODEL alk_tsel_gate.v alk_tsel_cbs.v alk_tsel_launch.v alk_tsel_gate_props.sv alk_tsel_step_formal.sv --top alk_tsel_step_formal
+cover: read_slang -D ALK_PROOF alk_tsel_gate.v alk_tsel_cbs.v alk_tsel_launch.v alk_tsel_gate_props.sv alk_tsel_step_formal.sv --top alk_tsel_step_formal
+prep -top alk_tsel_step_formal
+flatten
+memory_map -formal
+techmap t:$shiftx
+setundef -undriven -zero
+setundef -zero
+
+[files]
+rtl/include/alk_defs.vh
+rtl/tsel/alk_tsel.vh
+rtl/tsel/alk_tsel_gate.v
+rtl/tsel/alk_tsel_cbs.v
+rtl/tsel/alk_tsel_launch.v
+dv/formal/alk_tsel_gate_props.sv
+dv/formal/alk_tsel_step_formal.sv
