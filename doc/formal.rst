@@ -385,12 +385,12 @@ Results
      - not decided
      - Not part of ``make formal``. On a machine shared with other jobs the task ``base`` checked steps 0
        to 16 in about 5 minutes of processor time and had not decided step 17 after 10 more minutes of
-       clock time, when it was stopped. The task ``model`` checked steps 0 to 16 and had not decided step 17 after 20 minutes of clock time, when
-       it was stopped. Two runs before the present environment failed on
-       traces that the walker cannot send: an event of the old epoch past the step instant left in the
-       window, which the window drops in the cycle of the step and so shows the old states for that
-       cycle, and a step announced after a frame had started. The cover statement ``c_step_in_span``
-       (a step inside a started frame's span) has not been run.
+       clock time, when it was stopped. The task ``model`` checked steps 0 to 17 in 36 minutes of clock
+       time and was stopped in step 18. Two runs before the present environment failed on traces that
+       the walker cannot send: an event of the old epoch past the step instant left in the window, which
+       the window drops in the cycle of the step and so shows the old states for that cycle, and a step
+       announced after a frame had started. The cover statement ``c_step_in_span`` (a step inside a
+       started frame's span) has not been run.
    * - ``port_reset``
      - proved
      - An earlier handshake let the MAC half raise a second acknowledge for one request after a local MAC
