@@ -191,6 +191,13 @@ worst static slack of the netlist, in ps, with the number of failing endpoints.
      - +145 (0)
      - +66 (0)
      - met, 46 ps to spare
+   * - ``alk_tsel``, times to the next close and opening registered ahead
+     - not recorded
+     - +103 (0)
+     - +125 (0), on the walker's running sum of intervals
+     - +66 (0)
+     - +555 (0), on the hold advance; launch decisions at least +928
+     - not recorded
    * - ``alk_port_tx``
      - 21,684, 5,930, 3,160
      - +517 (0)
