@@ -196,8 +196,8 @@ not exist yet.
      - major
      - The unit takes the interface's D = ceil(L / 8) + 4, which holds for every order of lengths (worked for
        all runs of 64 to 68 bytes and of mixed lengths up to 1,518 bytes).
-     - ``egress_guard`` once its frames follow two 64-byte frames under the pacing rule. No test covers it
-       yet.
+     - ``egress_pacing`` (fails with the old duration), ``top_uc1_guard16`` and ``top_sched_change`` with the
+       transmit model's pacing.
    * - R9
      - ``pfc_req`` changes in MAC cycles x and x + 1 (class 3 raised, class 4 released, each through its own
        synchronizer). A class 7 frame decided at its gate opening in cycle x is offered in x + 2, and both
@@ -220,12 +220,13 @@ not exist yet.
      - major
      - A control frame is sent as express traffic between the fragments of a preempted frame and is counted
        in the express channel's backlog, so its wait is bounded by one express frame.
-     - No test covers it yet. ``top_pfc`` reads ``pfc_req`` directly and does not see the control frame.
+     - Not built. No test covers it yet. ``top_pfc`` reads ``pfc_req`` directly and does not see the control
+       frame.
    * - R11
      - The transmit pacing rule says that at the end of a cycle the MAC subtracts 8 and a count of 8 or less
        becomes 0. Read in that order, a 64-byte frame sent with nothing owed leaves 12 bytes owed after its last
        beat, 0 after the next cycle, and the next frame starts after one idle cycle, not two or three.
      - minor
      - The rule says that the count drops by 8 and never below 0.
-     - The transmit model of the testbench, whose utilization in ``top_line_rate`` would exceed the line with
-       the short gap.
+     - The wording of the interface specification is changed as proposed. The transmit model of the
+       testbench, whose utilization in ``top_line_rate`` would exceed the line with the short gap.

@@ -148,7 +148,7 @@ of the line bytes it owes, updated in every cycle in this order:
 #. For each accepted beat it adds 8, or for a last beat its valid bytes plus 12, the minimum inter-frame gap.
    The FCS is part of the frame.
 #. When it cuts a preemptable fragment it adds 16, the mCRC and the gap.
-#. At the end of the cycle it subtracts 8, and a count of 8 or less becomes 0.
+#. At the end of the cycle the count drops by 8, and never below 0.
 
 The MAC accepts an offered first beat of a frame in exactly those cycles that follow a cycle that ended with
 at most 4 bytes owed, no frame in progress on the line and no control frame waiting (see below). This is the
