@@ -408,12 +408,12 @@ the model's gate states and earliest start. The policing tests run the policing 
      - Steps forward and backward under traffic at plus and minus 200 ppm, time stamps against the ideal
        clock.
      - Use case 4
-     - Fails, listed in ``dv/known_failures.txt``
+     - Passes
    * - ``top_sched_change``
      - Reservation table and gate lists committed together with a base time in the past and extension active,
        checked slot by slot and frame by frame.
      - Use case 2, review finding 2
-     - Fails, listed
+     - Passes (29 class 7 windows, worst start error -3.24 ns)
    * - ``top_sched_change_bases``
      - Two schedules with different base times committed together.
      - Use case 2
@@ -426,7 +426,9 @@ the model's gate states and earliest start. The policing tests run the policing 
      - All 16 ports at 100% best-effort load of 64 to 1,518 B frames and 2,000 scheduled frames on eight
        streams, once with the guard band and once with preemption; start error and loss printed.
      - Use case 1, review finding 6
-     - See ``dv/known_failures.txt``
+     - Run in the 16-port Verilator build. The preemption run passes (2,000 scheduled frames, worst start
+       error -3.73 ns, none late or lost). The guard band run fails, listed: 8 of its 2,000 scheduled frames
+       started late, six of them a whole 1.6 us cycle late, on ports 3 and 15, and none was lost
    * - ``top_gate_guard``
      - A 1,518 B best-effort frame that would overlap a window, held back by the guard band, and with
        preemption started and preempted through hold.
@@ -534,7 +536,9 @@ for the test's rule, and the failure seen without them.
        The first two must be refused with their interrupts and leave the other request unchanged. The
        schedules must run their new lists from the landing of the third.
      - Concurrent commit and step
-     - Passes. Without the register block's changes the step and the commit were both taken.
+     - Fails, listed. Its own checks pass, and without the register block's changes the step and the commit
+       were both taken, but the bound walker checker reports the window registers different from the window
+       in force for the slots around the backward step of 700 ns.
    * - ``top_reset_first``
      - Each MAC domain alone and then the core alone are reset in mid-traffic, each MAC reset while a frame
        is on the wire both ways. A frame waits on the receive channel through every reset, and the receive
