@@ -80,8 +80,8 @@ ASAP7 slow corner.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores, 75 on 2 | 28.7 minutes (264 passed, 0 failed, 4 known failures) on 6 cores (cores 2 to 7), on 6 cores (cores 2 to 7) of an 8-core machine, on 2026-12-20, while a run on cores 0 and 1 went on beside it; the two-core figure is below once that run ends | `.ci/run` |
-| Egress utilization, 64 B frames at line rate, uniform random destinations, 4 ports | at least 99%, no drops | 99.95% worst port, no drops | `make test` (`top_line_rate`) |
+| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores, 75 on 2 | 28.7 minutes (264 passed, 0 failed, 4 known failures) on 6 cores (cores 2 to 7) of an 8-core machine, on 2026-12-20, while a run on cores 0 and 1 went on beside it; two cores: not yet measured to the end (known issue 8) | `.ci/run` |
+| Egress utilization, 64 B frames at line rate, a random derangement of the outputs each round, 4 ports | at least 99%, no drops | 99.95% worst port, no drops | `make test` (`top_line_rate`) |
 | The same, 16 ports | at least 99%, no drops | 99.72% worst port, 99.88% mean, no drops | `make test` (`top_line_rate16`) |
 | Receive and transmit time stamp error against the ideal clock | at most 1.875 ns | 0.522 ns and 0.524 ns | `make test` (`top_ptp_timestamps`) |
 | Replica error across steps of 1 ns to 2 s both ways at plus and minus 200 ppm | at most 1 ns | 0.80 ns (replica schedule time at a MAC edge, three seeds) | `make test` (`time_step`) |
