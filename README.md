@@ -108,11 +108,12 @@ ASAP7 slow corner.
 
 Not run or not set up:
 
-1. CI does not run `make coverage`. Over 40 of its runs it measured 92.7% of lines and 93.0% of branches,
-   with the register block at 82.9% of lines, the time unit at 86.6% and the MAC table at 88.8% of
-   branches. The cover points of a scheduled frame one cell time before its window and of the time
-   checker's straddle are not hit, and the burst of 16 inputs into one output was not recorded because its
-   run did not finish in the coverage build. `tb_csr` and `tb_time` do not build in Verilator 5.052.
+1. CI does not run `make coverage`. One run of it on the landed RTL (6 cores, 2026-12-20) measured 96.1% of
+   lines and 94.7% of branches over `rtl/`, every unit at or above 90% except the MAC table's branches
+   (88.8%), and it fails because two runs wrote no coverage data: `top_gate_flush`, a known failure, and
+   `top_psfp_uc5`, which passes in the simulator but reaches the testbench watchdog at 3,000 us in the
+   Verilator build (cause not found). Every cover point of the test plan was hit except all 16 inputs
+   bursting into one output as its window opens. `tb_csr` and `tb_time` do not build in Verilator 5.052.
 2. `make synth` was not rerun on the landed RTL. The whole 4-port build synthesized by `make gate-sim` on an
    earlier revision missed the core clock by 509 ps on 763 endpoints (scheduler matcher to the policer's
    gate-list pool) and MAC clock 2 by 236 ps (time replica to transmission selection).
