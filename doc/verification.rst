@@ -774,11 +774,12 @@ Verilator builds only.
 Coverage results
 ----------------
 
-Measured over 40 runs, taken before the whole set had completed: ``top_unicast_vlt`` and 22 other 4-port
-runs, four 16-port tests (``top_unicast16``, ``top_line_rate16``, ``top_hotspot16`` and
-``top_learn_storm16``) and 13 unit testbench runs. Twelve of the 4-port runs come from a build of the same
-RTL without the cover points, and one of them repeats ``top_unicast``. The remaining schedule, gate and
-policing tests, the other 16-port tests and the use case 1 runs are not included.
+Measured by one ``make coverage`` after a ``make test`` of the landed RTL, over every run of the target:
+the Verilator runs of ``make test`` and the runs of ``dv/coverage/runs.txt``. Lines and branches are the
+coverage points that Verilator counts, so they are fewer than the lines of the source. The target fails
+although both totals are above 90%, because two runs wrote no data: ``top_gate_flush`` stops at its first
+error, and ``top_psfp_uc5``, which passes in the simulator, reaches the testbench watchdog at 3,000 us in the
+Verilator build, for a cause not yet found. The MAC table's branches are the only unit figure below 90%.
 
 .. list-table::
    :header-rows: 1
@@ -789,19 +790,19 @@ policing tests, the other 16-port tests and the use case 1 runs are not included
      - Branches
      - Branch coverage
    * - csr
-     - 491
-     - 82.9%
-     - 202
-     - 90.6%
+     - 514
+     - 92.0%
+     - 208
+     - 97.1%
    * - fdb
      - 237
      - 93.2%
      - 170
      - 88.8%
    * - ibuf
-     - 160
+     - 163
      - 98.8%
-     - 156
+     - 158
      - 98.7%
    * - lib
      - 318
@@ -812,7 +813,7 @@ policing tests, the other 16-port tests and the use case 1 runs are not included
      - 149
      - 95.3%
      - 196
-     - 93.4%
+     - 98.5%
    * - port_rx
      - 68
      - 94.1%
@@ -822,42 +823,42 @@ policing tests, the other 16-port tests and the use case 1 runs are not included
      - 27
      - 100.0%
      - 74
-     - 94.6%
+     - 97.3%
    * - psfp
-     - 763
-     - 95.3%
-     - 464
-     - 93.3%
+     - 912
+     - 97.5%
+     - 538
+     - 91.4%
    * - sched
      - 265
-     - 98.5%
+     - 99.2%
      - 136
-     - 91.9%
+     - 92.6%
    * - time
-     - 337
-     - 86.6%
-     - 200
-     - 90.5%
+     - 343
+     - 98.0%
+     - 204
+     - 95.6%
    * - top level
      - 10
      - 100.0%
      - 0
      - 0.0%
    * - tsel
-     - 294
-     - 91.5%
-     - 206
-     - 90.8%
+     - 335
+     - 93.4%
+     - 228
+     - 95.2%
    * - xbar
      - 17
      - 100.0%
      - 2
      - 100.0%
    * - total
-     - 3136
-     - 92.7%
-     - 2062
-     - 93.0%
+     - 3358
+     - 96.1%
+     - 2170
+     - 94.7%
 
 .. list-table::
    :header-rows: 1
@@ -871,21 +872,21 @@ policing tests, the other 16-port tests and the use case 1 runs are not included
    * - ``c_core_reset_in_traffic``
      - ``top_reset_core``
    * - ``c_long_frame_guard``
-     - ``top_gate_guard``
+     - ``top_gate_guard``, ``top_gate_preempt_toggle``, ``top_resv_step``, ``top_uc1_guard16``
    * - ``c_mac_access_first_cycle``
      - ``top_reset_mac``
    * - ``c_mac_reset_in_traffic``
-     - ``top_reset_mac``
+     - ``top_reset_leak``, ``top_reset_mac``
    * - ``c_offer_during_calc``
      - ``list_timer``, ``list_timer_seed2``
    * - ``c_resv_early_arrival``
-     - missed
+     - ``top_resv_min``
    * - ``c_resv_lent``
-     - ``top_resv_early``, ``top_resv_lend``, ``top_resv_step``
+     - ``top_resv_lend`` and ten other schedule tests
    * - ``c_step_in_window``
      - ``top_resv_step``
    * - ``c_straddle``
-     - missed
+     - ``top_sched_time``
 
 Test run time
 =============
