@@ -145,6 +145,7 @@ Failing tests kept in the suite (`dv/known_failures.txt`, with their reasons):
 12. `top_commit_step`: the walker checker's window-in-force assertion fires for the slots around a backward
     step of 700 ns made after a commit. The slots and gates that the test checks at the ports match the
     model, and whether the walker or the checker is wrong is not yet found.
+
 Weaknesses found by tests, proofs, review or reasoning:
 
 13. A control frame waits for a preempted frame that is held, for example through a long express window,
@@ -165,7 +166,7 @@ Weaknesses found by tests, proofs, review or reasoning:
 20. The default descriptor XOFF level (1,536) leaves about 340 ns of headroom after the switch's own share
     of the round trip, too little for the link and partner in a 15-way flood of 64 B lossless frames.
 21. The policer meets the core clock alone by 18 ps, and single paths moved by up to 100 ps between runs.
-    Each use case 1 run takes about 860 s of processor time in the Verilator build, over the aim of a few
-    minutes on two cores.
+22. Each use case 1 run takes about 800 s of processor time in the Verilator build, over the aim of a few
+    minutes on two cores, and the 16-port Verilator build itself about 820 s.
 
 The block is not yet released: the conditions above hold it back.
