@@ -80,7 +80,7 @@ ASAP7 slow corner.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores, 75 on 2 | 28.7 minutes (264 passed, 0 failed, 4 known failures) on 6 cores (cores 2 to 7) of an 8-core machine, on 2026-12-20, while a run on cores 0 and 1 went on beside it; two cores: not yet measured to the end (known issue 8) | `.ci/run` |
+| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores, 75 on 2 | 28.7 minutes on 6 cores (cores 2 to 7) and 81.8 minutes on 2 cores (cores 0 and 1) of one 8-core machine, both on 2026-12-20 side by side, each with 264 passed, 0 failed and 4 known failures; the two-core run misses its target | `.ci/run` |
 | Egress utilization, 64 B frames at line rate, a random derangement of the outputs each round, 4 ports | at least 99%, no drops | 99.95% worst port, no drops | `make test` (`top_line_rate`) |
 | The same, 16 ports | at least 99%, no drops | 99.72% worst port, 99.88% mean, no drops | `make test` (`top_line_rate16`) |
 | Receive and transmit time stamp error against the ideal clock | at most 1.875 ns | 0.522 ns and 0.524 ns | `make test` (`top_ptp_timestamps`) |
@@ -130,8 +130,9 @@ Not run or not set up:
    reduced-size parameter. The gate proof with steps, epochs and configuration changes (`tsel_step`) did not
    finish and is not in `make formal`. The walker proof is bounded at 66 cycles.
 7. The four equivalent mutants are argued in writing, not proved with eqy or mcy.
-8. The two-core time of CI is not yet measured to its end. From the processor time of its parts (about 150
-   minutes) it is expected to miss the 75-minute budget.
+8. CI takes 81.8 minutes on two cores, over its 75-minute budget. On two cores the tests take the whole run
+   and the proofs 37 minutes beside them; the largest parts are the two use case 1 runs, the 16-port
+   Verilator build, the gate proof and the batch of 4-port top-level tests.
 
 Failing tests kept in the suite (`dv/known_failures.txt`, with their reasons):
 
