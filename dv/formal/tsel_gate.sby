@@ -29,6 +29,7 @@ setundef -zero
 [files]
 rtl/include/alk_defs.vh
 rtl/tsel/alk_tsel.vh
+rtl/tsel/alk_tsel_duration.vh
 rtl/tsel/alk_tsel_gate.v
 rtl/tsel/alk_tsel_cbs.v
 rtl/tsel/alk_tsel_launch.v

@@ -171,6 +171,8 @@ module alk_tsel_launch (
     end
   endfunction
 
+`include "alk_tsel_duration.vh"
+
   function automatic [NW-1:0] need_of(input [DW-1:0] cycles);
     begin
       need_of = {{(NW - DW - 5) {1'b0}}, cycles, 5'd0} + `ALK_TS_GUARD_FIFTHS;
@@ -382,9 +384,7 @@ module alk_tsel_launch (
     if (status_valid) begin
       head_len_reg <= status_data[NC*LW-1:0];
       for (n = 0; n < NC; n = n + 1) begin
-        head_need_reg[n*NW+:NW] <= need_of(
-            {{(DW - LW + 3) {1'b0}}, status_data[n*LW+3+:LW-3]}
-            + {{(DW - 1) {1'b0}}, (status_data[n*LW+:3] != 3'd0)} + 4);
+        head_need_reg[n*NW+:NW] <= need_of(frame_duration(status_data[n*LW+:LW]));
       end
     end
   end

@@ -40,18 +40,12 @@ module alk_tsel_queue (
   reg           launch_reg;
   reg  [LW-1:0] launch_len_reg;
 
-  // MAC cycles a frame occupies from its deciding cycle: ceil(length / 8) + 4
-  function automatic [DW-1:0] duration(input [LW-1:0] length);
-    begin
-      duration = {{(DW - LW + 3) {1'b0}}, length[LW-1:3]} + {{(DW - 1) {1'b0}}, (length[2:0] != 3'd0)}
-          + 4;
-    end
-  endfunction
+`include "alk_tsel_duration.vh"
 
   assign count = count_reg;
   assign head_class = class_reg[0];
-  assign head_duration = duration(len_reg[0]);
-  assign next_duration = duration(len_reg[1]);
+  assign head_duration = frame_duration(len_reg[0]);
+  assign next_duration = frame_duration(len_reg[1]);
   assign remaining = remaining_reg;
   assign current_class = current_class_reg;
   assign launch = launch_reg;
