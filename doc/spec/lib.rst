@@ -134,6 +134,12 @@ request when its synchronized copy of ``mac_rst`` falls, and the MAC half stays 
 has been acknowledged and withdrawn. ``rst_core`` only raises or holds the request. Clearing the request on
 ``rst_core`` would leave the MAC half with an acknowledge that the core no longer expects.
 
+While ``rst_core`` is high and the synchronized acknowledge is low, the core half is set to the request
+state, which is the state that every other state moves to under a cause. A netlist that starts from unknown
+values therefore knows the core half's state from the first core edge after the acknowledge is known. While
+the acknowledge is high the state is left to the handshake, because a withdrawn request that is raised
+again before its acknowledge has fallen would take the old acknowledge as its answer.
+
 A cause that arrives while the request is being withdrawn starts a new request as soon as the acknowledge
 has fallen. If ``rst_core`` rose after the withdrawal, the MAC half is then out of reset for a few cycles
 while the core half stays in reset, and it meets the overlap rule again in the new request.

@@ -64,7 +64,7 @@ module alk_port_reset (
   assign core_cause = rst_core || mac_rst_at_core;
 
   // a new request waits for the last acknowledge to be seen low, so that an acknowledge
-  // always answers the request in flight. rst_core never forces the state for the same reason.
+  // always answers the request in flight
   always @(*) begin
     core_state_next = core_state_reg;
     case (core_state_reg)
@@ -90,8 +90,15 @@ module alk_port_reset (
     endcase
   end
 
+  // rst_core sets the request only while the acknowledge is low, which is where every state goes
+  // with a cause anyway. A withdrawn request still waiting for its acknowledge to fall must not be
+  // raised again on top of it, or the stale acknowledge would answer the new request.
   always @(posedge clk_core) begin
-    core_state_reg <= core_state_next;
+    if (rst_core && !ack_at_core) begin
+      core_state_reg <= CORE_REQ;
+    end else begin
+      core_state_reg <= core_state_next;
+    end
     pending_reg    <= (core_state_next == CORE_DROP) && (pending_reg || core_cause);
     if (core_state_reg != CORE_DROP || ack_at_core) begin
       settle_reg <= 3'd0;
