@@ -210,18 +210,32 @@ module alk_time #(
   assign sched_now = {flat_carry_reg ? flat_high_plus_reg : flat_high_reg, flat_low_reg};
   assign sched_epoch = epoch_reg;
 
+  // a 32-bit value plus a 34-bit one and a carry, the upper part added for both carries beside
+  // the lower one
+  function automatic [33:0] split_sum(input [31:0] value, input [33:0] addend, input carry);
+    reg [16:0] low;
+    reg [17:0] high;
+    reg [17:0] high_carry;
+    begin
+      low = {1'b0, value[15:0]} + {1'b0, addend[15:0]} + {16'd0, carry};
+      high = {2'b0, value[31:16]} + addend[33:16];
+      high_carry = {2'b0, value[31:16]} + addend[33:16] + 18'd1;
+      split_sum = {low[16] ? high_carry : high, low[15:0]};
+    end
+  endfunction
+
   // step jump terms, settled long before the step applies: the ns of the step with the wrap
   // found from three sums, the seconds and high half taken from sums formed one cycle earlier
-  assign jump_sum0 = {2'b0, ns_reg} + {1'b0, jump_inc_reg} + {33'd0, carry_reg};
-  assign jump_sum1 = {2'b0, ns_reg} + jump_inc_less1_reg + {33'd0, carry_reg};
-  assign jump_sum2 = {2'b0, ns_reg} + jump_inc_less2_reg + {33'd0, carry_reg};
+  assign jump_sum0 = split_sum(ns_reg, {1'b0, jump_inc_reg}, carry_reg);
+  assign jump_sum1 = split_sum(ns_reg, jump_inc_less1_reg, carry_reg);
+  assign jump_sum2 = split_sum(ns_reg, jump_inc_less2_reg, carry_reg);
   assign jump_wraps = !jump_sum2[33] ? 2'd2 : (!jump_sum1[33] ? 2'd1 : 2'd0);
   assign jump_ns = !jump_sum2[33] ? jump_sum2[31:0] : (!jump_sum1[33] ? jump_sum1[31:0] : jump_sum0[31:0]);
   assign jump_sec_index = {1'b0, jump_wraps} + {2'd0, sec_moved_reg};
   assign jump_sec_next = jump_sec_index + 3'd1;
   assign jump_sec = sec_jump_reg[jump_sec_index*SW+:SW];
   assign jump_sec_plus = sec_jump_reg[jump_sec_next*SW+:SW];
-  assign jump_low_sum = {1'b0, flat_low_reg} + {1'b0, low_jump_inc_reg} + {33'd0, carry_reg};
+  assign jump_low_sum = split_sum(flat_low_reg, {1'b0, low_jump_inc_reg}, carry_reg);
   assign jump_high_index = {1'b0, jump_low_sum[33:32]} + {2'd0, flat_carry_last_reg} + {2'd0, flat_carry_reg};
   assign jump_high = high_jump_reg[jump_high_index*32+:32];
   assign jump_high_next = jump_high_index + 3'd1;
