@@ -40,9 +40,14 @@ module alk_tsel_walker_exec #(
 
   localparam TW = `ALK_STIME_W;
   localparam HW = TW / 2;
+  localparam QW = HW / 2;
   localparam EW = `ALK_EPOCH_W;
   // offsets within a cycle: cycle time plus extension stays below 2^33 ns
   localparam RW = 34;
+  // parts of the accumulated end
+  localparam P0_W = 11;
+  localparam P1_W = 11;
+  localparam P2_W = RW - P0_W - P1_W;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_OFFSET = 3'd1;
@@ -68,6 +73,10 @@ module alk_tsel_walker_exec #(
   reg [EW-1:0] epoch_reg;
   reg [HW-1:0] from_low_reg;
   reg from_borrow_reg;
+  reg [QW:0] from_part2_reg;
+  reg [QW:0] from_part2_less_reg;
+  reg [QW-1:0] from_part3_reg;
+  reg [QW-1:0] from_part3_less_reg;
   reg [RW-1:0] rel_from_reg;
   reg inject_reg;
   reg last_idle_reg;
@@ -140,7 +149,21 @@ module alk_tsel_walker_exec #(
   wire decide = (state_reg == ST_WALK) && s3_valid_reg;
   wire take_event = decide && !s3_skip_reg;
   wire flush = restart || take_event;
-  wire [RW+1-1:0] acc_sum = {1'b0, acc_reg} + {{(RW - HW + 1) {1'b0}}, s1_data_reg[ENTRY_W-1:10]};
+
+  // accumulated end in three parts, the upper two added for both carries beside the lowest
+  wire [ENTRY_W-11:0] interval = s1_data_reg[ENTRY_W-1:10];
+  wire [P0_W:0] acc_part0 = {1'b0, acc_reg[P0_W-1:0]} + {1'b0, interval[P0_W-1:0]};
+  wire [P1_W:0] acc_part1 = {1'b0, acc_reg[P0_W+P1_W-1:P0_W]} + {1'b0, interval[P0_W+P1_W-1:P0_W]};
+  wire [P1_W:0] acc_part1_carry = {1'b0, acc_reg[P0_W+P1_W-1:P0_W]} +
+      {1'b0, interval[P0_W+P1_W-1:P0_W]} + {{P1_W{1'b0}}, 1'b1};
+  wire [P2_W:0] acc_part2 = {1'b0, acc_reg[RW-1:P0_W+P1_W]} +
+      {{(RW - HW + 1) {1'b0}}, interval[HW-1:P0_W+P1_W]};
+  wire [P2_W:0] acc_part2_carry = {1'b0, acc_reg[RW-1:P0_W+P1_W]} +
+      {{(RW - HW + 1) {1'b0}}, interval[HW-1:P0_W+P1_W]} + {{P2_W{1'b0}}, 1'b1};
+  wire [P1_W:0] acc_mid = acc_part0[P0_W] ? acc_part1_carry : acc_part1;
+  wire [RW:0] acc_sum = {
+    acc_mid[P1_W] ? acc_part2_carry : acc_part2, acc_mid[P1_W-1:0], acc_part0[P0_W-1:0]
+  };
   wire send_ok = !event_full && cmp_result(
       view_cmp_reg
   ) && (!old_check_reg || cmp_result(
@@ -176,6 +199,12 @@ module alk_tsel_walker_exec #(
       end
     end
   endfunction
+
+  // upper half of the offset of the start point, picked from the parts formed for each borrow
+  wire [QW:0] from_part2 = from_borrow_reg ? from_part2_less_reg : from_part2_reg;
+  wire [HW-1:0] from_high = {
+    from_part2[QW] ? from_part3_less_reg : from_part3_reg, from_part2[QW-1:0]
+  };
 
   // view time: two cycles of adds, the step offset folded in beforehand
   // The upper half of the plain view and the 16-bit parts of the stepped one are formed with and
@@ -277,12 +306,14 @@ module alk_tsel_walker_exec #(
     end
     if (state_reg == ST_OFFSET) begin
       {from_borrow_reg, from_low_reg} <= {1'b0, from_reg[HW-1:0]} - {1'b0, start_reg[HW-1:0]};
+      from_part2_reg <= {1'b0, from_reg[HW+QW-1:HW]} - {1'b0, start_reg[HW+QW-1:HW]};
+      from_part2_less_reg <= {1'b0, from_reg[HW+QW-1:HW]} - {1'b0, start_reg[HW+QW-1:HW]} -
+          {{QW{1'b0}}, 1'b1};
+      from_part3_reg <= from_reg[TW-1:HW+QW] - start_reg[TW-1:HW+QW];
+      from_part3_less_reg <= from_reg[TW-1:HW+QW] - start_reg[TW-1:HW+QW] - {{(QW - 1) {1'b0}}, 1'b1};
     end
     if (state_reg == ST_OFFSET_HIGH) begin
-      rel_from_reg <= clamp_offset(
-          from_reg[TW-1:HW] - start_reg[TW-1:HW] - {{(HW - 1) {1'b0}}, from_borrow_reg},
-          from_low_reg
-      );
+      rel_from_reg  <= clamp_offset(from_high, from_low_reg);
       skip_mode_reg <= 1'b1;
     end
     if (take_event) begin
