@@ -202,6 +202,7 @@ module alk_list_timer_seq #(
   wire             present;
   wire [   TW-1:0] limit_offset;
   wire             within_limit;
+  wire             take_change;
 
   assign lock_grant = lock_grant_reg;
   assign seq_ready = state_reg != ST_INIT;
@@ -239,6 +240,16 @@ module alk_list_timer_seq #(
   // candidate limits of a prepared cycle, as offsets from its start
   assign limit_offset = !prep_idle_reg ? {{(TW - CW) {1'b0}}, prep_cycle_reg} : prep_base_wait_reg ? r2_reg : FOREVER;
   assign within_limit = cmp_limit_high_lt_reg || (cmp_limit_high_eq_reg && cmp_limit_low_le_reg);
+  assign take_change = prep_change_reg && (prep_idle_reg ? within_limit :
+                                           (cmp_within_cycle_reg || (cmp_commit_le_reg && cmp_within_span_reg)));
+
+  // the end offset is read only in the state after the one that loads it, so it takes no reset,
+  // which keeps the reset off the enable of its 64 flops
+  always @(posedge clk) begin
+    if (state_reg == ST_PREP_SEL) begin
+      sel_offset_reg <= take_change ? r0_reg : limit_offset;
+    end
+  end
 
   alk_list_timer_add #(
       .DEST_W(3)
@@ -472,15 +483,8 @@ module alk_list_timer_seq #(
             next_kind_reg <= KIND_STEP;
             state_reg     <= ST_WAIT;
           end else begin
-            if (prep_change_reg && (prep_idle_reg ? within_limit :
-                                    (cmp_within_cycle_reg || (cmp_commit_le_reg && cmp_within_span_reg)))) begin
-              sel_change_reg <= 1'b1;
-              sel_offset_reg <= r0_reg;
-            end else begin
-              sel_change_reg <= 1'b0;
-              sel_offset_reg <= limit_offset;
-            end
-            state_reg <= ST_PREP_STEP;
+            sel_change_reg <= take_change;
+            state_reg      <= ST_PREP_STEP;
           end
         end
 
