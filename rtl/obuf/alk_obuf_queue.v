@@ -505,6 +505,8 @@ module alk_obuf_queue #(
   reg     [       NC-1:0] discard_any;
   reg     [       NC-1:0] discard_take;
   reg     [       CW-1:0] discard_class;
+  reg     [  COUNT_W-1:0] queue_discards_reg;
+  reg     [       NC-1:0] rel_queue_hot_reg;
   integer                 d;
 
   always @(*) begin
@@ -523,6 +525,17 @@ module alk_obuf_queue #(
   wire [COUNT_W-1:0] queue_discards =
       frames_reg[release_class_reg] - committed_reg[release_class_reg];
 
+  // the frames left in a released queue are counted a cycle later, so that the select of the
+  // class stays out of the counter adds
+  always @(posedge clk) begin
+    queue_discards_reg <= queue_discards;
+    if (rst) begin
+      rel_queue_hot_reg <= {NC{1'b0}};
+    end else begin
+      rel_queue_hot_reg <= rel_queue_hot;
+    end
+  end
+
   always @(posedge clk) begin
     for (d = 0; d < NC; d = d + 1) begin
       if (rst) begin
@@ -531,7 +544,7 @@ module alk_obuf_queue #(
         discard_pending_reg[d] <= discard_pending_reg[d]
             + {{COUNT_W{1'b0}}, unstored_hot[d]}
             + {{COUNT_W{1'b0}}, drop_free_hot[d]}
-            + (rel_queue_hot[d] ? {1'b0, queue_discards} : {DISCARD_W{1'b0}})
+            + (rel_queue_hot_reg[d] ? {1'b0, queue_discards_reg} : {DISCARD_W{1'b0}})
             - {{COUNT_W{1'b0}}, discard_take[d]};
       end
     end
