@@ -130,18 +130,26 @@ module alk_psfp_gate_look (
     end
   end
 
-  wire [   SW-1:0] look1_head = look1_part_reg[look1_group_reg];
+  wire    [   SW-1:0] look1_head = look1_part_reg[look1_group_reg];
 
   // A slot of the stamp's epoch is compared by time. A slot of the next epoch was written ahead
   // by a stepped walk and lies after the stamp, and a slot of any other epoch lies before it.
-  reg  [      2:0] look2_cmp_reg                                [0:SN-1];
-  reg  [   SN-1:0] look2_same_reg;
-  reg  [   SN-1:0] look2_next_reg;
-  reg  [SGS_W-1:0] look2_state_reg                              [0:SN-1];
-  reg  [   SW-1:0] look2_head_reg;
+  reg     [      2:0] look2_cmp_reg                                [0:SN-1];
+  reg     [   SN-1:0] look2_same_reg;
+  reg     [   SN-1:0] look2_next_reg;
+  reg     [SGS_W-1:0] look2_state_reg                              [0:SN-1];
+
+  // The slots in search order, newest first, are decoded to one-hot words as the head is taken,
+  // so the head's bits do not fan out into the slot selects of the next stage.
+  reg     [   SN-1:0] look2_order_reg                              [0:SN-1];
+  reg     [   SN-1:0] look2_default_reg;
+  integer             o;
 
   always @(posedge clk) begin
-    look2_head_reg <= look1_head;
+    for (o = 0; o < SN; o = o + 1) begin
+      look2_order_reg[o] <= {{(SN - 1) {1'b0}}, 1'b1} << (look1_head - o[SW-1:0]);
+    end
+    look2_default_reg <= {{(SN - 1) {1'b0}}, 1'b1} << (look1_head + 1'b1);
     for (s = 0; s < SN; s = s + 1) begin
       look2_cmp_reg[s]   <= half_cmp(look1_time_reg, slot_rdata[s][63:0]);
       look2_same_reg[s]  <= slot_rdata[s][SLOT_W-1-:EW] == look1_epoch_reg;
@@ -152,22 +160,28 @@ module alk_psfp_gate_look (
 
   reg     [SGS_W-1:0] look_pick;
   reg                 look_found;
-  reg     [   SW-1:0] look_slot;
-  reg                 look_before;
+  reg     [   SN-1:0] look_before;
+  reg     [   SN-1:0] look_hot;
   integer             a;
 
   always @(*) begin
-    look_slot   = look2_head_reg + 1'b1;
-    look_pick   = look2_state_reg[look_slot];
-    look_found  = 1'b0;
-    look_before = 1'b0;
     for (a = 0; a < SN; a = a + 1) begin
-      look_slot = look2_head_reg - a[SW-1:0];
-      look_before = look2_same_reg[look_slot] ? !less(look2_cmp_reg[look_slot]) :
-          !look2_next_reg[look_slot];
-      if (!look_found && look_before) begin
+      look_before[a] = look2_same_reg[a] ? !less(look2_cmp_reg[a]) : !look2_next_reg[a];
+    end
+
+    look_hot   = look2_default_reg;
+    look_found = 1'b0;
+    for (a = 0; a < SN; a = a + 1) begin
+      if (!look_found && ((look2_order_reg[a] & look_before) != {SN{1'b0}})) begin
         look_found = 1'b1;
-        look_pick  = look2_state_reg[look_slot];
+        look_hot   = look2_order_reg[a];
+      end
+    end
+
+    look_pick = {SGS_W{1'b0}};
+    for (a = 0; a < SN; a = a + 1) begin
+      if (look_hot[a]) begin
+        look_pick = look_pick | look2_state_reg[a];
       end
     end
   end
