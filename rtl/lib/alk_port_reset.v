@@ -99,7 +99,7 @@ module alk_port_reset (
     end else begin
       core_state_reg <= core_state_next;
     end
-    pending_reg    <= (core_state_next == CORE_DROP) && (pending_reg || core_cause);
+    pending_reg <= (core_state_next == CORE_DROP) && (pending_reg || core_cause);
     if (core_state_reg != CORE_DROP || ack_at_core) begin
       settle_reg <= 3'd0;
     end else if (settle_reg != SETTLE_CYCLES) begin
