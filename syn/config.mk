@@ -21,4 +21,4 @@ SYN_MACROS    := fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x
 # macro libraries last, the first library sets the time unit
 SYN_LIBS      := $(SYN_CELL_LIBS) $(foreach m,$(SYN_MACROS),$(SYN_LIB_DIR)/$(m).lib)
 SYN_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-SYN_PATHS     := 200
+SYN_PATHS     := 1000
