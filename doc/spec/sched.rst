@@ -270,10 +270,22 @@ holds to the end of its cycle, which also covers an extended last cycle, and a c
 or a step (``cut_valid``, ``cut_end``) simply ends where the next cycle's first record starts. An idle
 cycle gives one record without a reservation.
 
+The ``restart`` that comes with the first cycle of a new epoch after a step does not end the cycle in
+progress. That cycle was cut at ``step_at``, and its windows before the step are still walked and sent, so
+the slots before the step keep their windows. The walker takes the new epoch's cycle once the cut cycle is
+done. Only the ``restart`` of a time set, which comes without a cycle, abandons the cycle in progress.
+
 A window takes five cycles to walk, and a record is sent only when its start is within the list timer's
-view time (``sched_now`` plus 10,240 ns, ``ALK_SCHED_LOOKAHEAD_NS``), or belongs to the next epoch. After a
-late start or a step the walker skips at most 1,024 windows in 5,120 cycles (9.6 us), inside the
-lookahead. Records wait in an 8-entry FIFO.
+view time (``sched_now`` plus 10,240 ns, ``ALK_SCHED_LOOKAHEAD_NS``), or belongs to the next epoch. Records
+wait in an 8-entry FIFO. After a late start the walker skips at most 1,024 windows in 5,120 cycles (9.6 us),
+inside the lookahead.
+
+After a step the skip into the new cycle starts only when the cut cycle is done. The last window before
+the step enters the FIFO at the latest when the slot time reaches the start of the eighth window before it,
+so the skip has at least the length of those eight windows before the first slot after the step needs its
+record. That is 256 ns, time for about 25 windows, when all eight are 32 ns long, and the full 9.6 us when
+they last that long together. A landing that needs a longer skip leaves the first slots after the step
+without a window until the record arrives.
 
 Slot time
 ---------
@@ -374,7 +386,8 @@ bench with four ports.
 The testbench ``tb_sched_walk`` drives the reservation table and the walker. It writes random lists
 through the table bus and reads them back, hands over cycles built from its own model of the 802.1Qbv
 cycle timer (normal cycles, then the last old cycle extended or truncated to the change time, then the
-new list), and drives ``sched_now`` at a chosen rate. In every slot it computes T from its own record of
+new list), and drives ``sched_now`` at a chosen rate. For a step it also drives the pending step and the
+view time across it, and applies the step to the slot times as the walker must. In every slot it computes T from its own record of
 ``sched_now`` and checks the window registers against the window that its model puts at T. It also checks
 that T is within 1 ns of ``sched_now`` in the cycle of the first beat, and counts the slots of every whole
 window against floor and ceil of its duration over the slot length. The list timer itself is verified
@@ -425,6 +438,12 @@ with the library.
      - A list of one 32 ns window in a 64 ns cycle.
    * - ``sched_walk_1024``
      - 1,024 windows of 32 to 64 ns, two cycles.
+   * - ``sched_walk_step_back``, ``sched_walk_step_forward``
+     - 12 windows of 100 to 300 ns, so the record FIFO is full when the view passes the step instant, and
+       a step of -700 ns or +1,900 ns inside the seventh cycle. The cycle is cut at the step, the cycle in
+       progress at the landing follows in the next epoch with a ``restart``, and every slot on both sides
+       of the step is checked. Before the walker kept the cut cycle across the ``restart``, the windows
+       still to come before the step were lost and their slots showed the window before them.
    * - ``sched_table_refuse``, ``sched_table_refuse_4``
      - Every refusal of the table write, reads of both banks across a swap, and no change by a refused
        write.

@@ -119,7 +119,9 @@ module alk_sched_walk_chk #(
       checked    <= 1'b0;
     end else begin
       data_next <= walk_grant;
-      if (restart) begin
+
+      // only a time set abandons the cycle in progress; after a step the cut cycle runs to step_at
+      if (restart && !cycle_valid) begin
         walking <= 1'b0;
       end else if (cycle_valid && cycle_ready) begin
         if (cycle_idle || cycle_len == '0) begin

@@ -42,6 +42,11 @@ module tb_sched_walk #(
   logic [3:0] cycle_epoch = '0;
   logic restart = 1'b0;
   logic [63:0] view_time = '0;
+  logic [3:0] view_epoch = '0;
+  logic step_pending = 1'b0;
+  logic [63:0] step_at = '0;
+  logic [63:0] step_offset = '0;
+  logic [3:0] step_epoch = '0;
   logic walk_req;
   logic walk_bank;
   logic [9:0] walk_index;
@@ -97,12 +102,12 @@ module tb_sched_walk #(
       .slot_phase  (slot_phase),
       .sched_now   (sched_now),
       .sched_epoch (sched_epoch),
-      .step_pending(1'b0),
-      .step_at     (64'd0),
-      .step_offset (64'd0),
-      .step_epoch  (4'd0),
+      .step_pending(step_pending),
+      .step_at     (step_at),
+      .step_offset (step_offset),
+      .step_epoch  (step_epoch),
       .view_time   (view_time),
-      .view_epoch  (4'd0),
+      .view_epoch  (view_epoch),
       .cycle_valid (cycle_valid),
       .cycle_ready (cycle_ready),
       .cycle_start (cycle_start),
@@ -131,6 +136,8 @@ module tb_sched_walk #(
     longint stop;
     longint from;
     int     list;
+    int     epoch;
+    bit     restart;
   } cycle_t;
 
   int unsigned durations[2][$];
@@ -148,10 +155,18 @@ module tb_sched_walk #(
   longint step_fs;
   int ppm;
   longint now_at[RING];
+  bit pending_at[RING];
+  int epoch_at[RING];
+  int epoch;
+  bit stepping;
+  longint step_time;
+  longint step_by;
+  bit presented;
   longint check_from;
   longint check_until;
   longint slots_checked;
   longint valid_slots;
+  longint stepped_slots;
 
   // slot counts per window occurrence
   int run_list;
@@ -258,6 +273,8 @@ module tb_sched_walk #(
       c.start = s;
       c.from = first ? first_from : s;
       c.list = 0;
+      c.epoch = 0;
+      c.restart = 0;
       first = 0;
       if (change > s + old_cycle + old_ext) begin
         c.stop = s + old_cycle;
@@ -275,6 +292,8 @@ module tb_sched_walk #(
       c.stop = c.start + new_cycle;
       c.from = c.start;
       c.list = 1;
+      c.epoch = 0;
+      c.restart = 0;
       timeline.push_back(c);
     end
   endtask
@@ -288,18 +307,52 @@ module tb_sched_walk #(
       c.stop = c.start + cycle_time;
       c.from = (k == 0) ? first_from : c.start;
       c.list = 0;
+      c.epoch = 0;
+      c.restart = 0;
       timeline.push_back(c);
     end
   endtask
 
-  // window in force at t: -1 before the schedule, else the cycle and index
-  function automatic void window_at(longint t, output int cyc_index, output int list,
+  // cycles of one list cut at the step instant, then the cycle in progress at the landing in the
+  // next epoch, offered with a restart once the view passes the step instant
+  task automatic step_timeline(longint first_start, longint cycle_time, longint at, longint offset,
+                               int cycles_after);
+    longint s = first_start;
+    longint landing = at + offset;
+    timeline.delete();
+    while (s < at) begin
+      cycle_t c;
+      c.start = s;
+      c.stop = (s + cycle_time < at) ? s + cycle_time : at;
+      c.from = s;
+      c.list = 0;
+      c.epoch = 0;
+      c.restart = 0;
+      timeline.push_back(c);
+      s += cycle_time;
+    end
+    s = first_start + ((landing - first_start) / cycle_time) * cycle_time;
+    for (int k = 0; k < cycles_after; k++) begin
+      cycle_t c;
+      c.start = s + k * cycle_time;
+      c.stop = c.start + cycle_time;
+      c.from = (k == 0) ? landing : c.start;
+      c.list = 0;
+      c.epoch = 1;
+      c.restart = (k == 0);
+      timeline.push_back(c);
+    end
+  endtask
+
+  // window in force at t in epoch e: -1 before the schedule, else the cycle and index
+  function automatic void window_at(longint t, int e, output int cyc_index, output int list,
                                     output int index);
     cyc_index = -1;
     list = 0;
     index = -1;
     foreach (timeline[k]) begin
-      if (t >= timeline[k].from && t >= timeline[k].start && t < timeline[k].stop) begin
+      if (timeline[k].epoch == e && t >= timeline[k].from && t >= timeline[k].start &&
+          t < timeline[k].stop) begin
         longint offset = t - timeline[k].start;
         longint sum = 0;
         cyc_index = k;
@@ -364,17 +417,26 @@ module tb_sched_walk #(
       handed = 0;
     end else begin
       now_at[int'(cyc % RING)] = sched_now;
+      pending_at[int'(cyc % RING)] = step_pending;
+      epoch_at[int'(cyc % RING)] = int'(sched_epoch);
 
       if (cyc % SLOT == 0 && cyc >= CAPTURE_BEFORE + 2 * SLOT) begin
         longint t;
+        int e;
         int ci;
         int list;
         int index;
         t = now_at[int'((cyc-CAPTURE_BEFORE) % RING)] + LEAD_NS;
-        window_at(t, ci, list, index);
+        e = epoch_at[int'((cyc-CAPTURE_BEFORE) % RING)];
+        if (pending_at[int'((cyc-CAPTURE_BEFORE) % RING)] && t >= step_time) begin
+          t += step_by;
+          e++;
+        end
+        window_at(t, e, ci, list, index);
         if (t >= check_from && t < check_until) begin
           checks++;
           slots_checked++;
+          if (e > 0) stepped_slots++;
           if (ci < 0) begin
             if (resv_valid !== 1'b0) fail($sformatf("slot time %0d: window before the schedule", t));
           end else begin
@@ -395,23 +457,56 @@ module tb_sched_walk #(
       if ((cyc - BEAT_AFTER) % SLOT == 0 && cyc >= CAPTURE_BEFORE + BEAT_AFTER) begin
         longint t;
         longint beat;
+        int e;
         t = now_at[int'((cyc-BEAT_AFTER-CAPTURE_BEFORE) % RING)] + LEAD_NS;
+        e = epoch_at[int'((cyc-BEAT_AFTER-CAPTURE_BEFORE) % RING)];
+        if (pending_at[int'((cyc-BEAT_AFTER-CAPTURE_BEFORE) % RING)] && t >= step_time) begin
+          t += step_by;
+          e++;
+        end
         beat = now_at[int'(cyc % RING)];
-        checks++;
-        if (t - beat > 1 || beat - t > 1)
-          fail($sformatf("slot time %0d and beat time %0d differ", t, beat));
+        if (e == epoch_at[int'(cyc % RING)]) begin
+          checks++;
+          if (t - beat > 1 || beat - t > 1)
+            fail($sformatf("slot time %0d and beat time %0d differ", t, beat));
+        end
       end
 
       // cycles for the walker
-      if (cycle_valid && cycle_ready) handed++;
+      if (cycle_valid && cycle_ready) begin
+        handed++;
+        presented = 1'b0;
+      end
       cyc++;
     end
 
+    // the master jumps in the cycle whose advance reaches the step instant
     time_fs += step_fs;
+    if (stepping && time_fs / FS_PER_NS >= step_time) begin
+      time_fs += step_by * FS_PER_NS;
+      stepping = 1'b0;
+      epoch++;
+    end
     sched_now <= 64'(time_fs / FS_PER_NS);
-    view_time <= 64'(time_fs / FS_PER_NS + LOOKAHEAD_NS);
+    sched_epoch <= 4'(epoch);
+    step_pending <= stepping;
+    if (stepping && time_fs / FS_PER_NS + LOOKAHEAD_NS >= step_time) begin
+      view_time  <= 64'(time_fs / FS_PER_NS + LOOKAHEAD_NS + step_by);
+      view_epoch <= 4'(epoch + 1);
+    end else begin
+      view_time  <= 64'(time_fs / FS_PER_NS + LOOKAHEAD_NS);
+      view_epoch <= 4'(epoch);
+    end
     slot_phase <= rst ? 3'd0 : 3'(cyc % SLOT);
-    if (!rst && handed < timeline.size()) begin
+    restart <= 1'b0;
+    if (!rst && handed < timeline.size() && timeline[handed].restart && stepping &&
+        time_fs / FS_PER_NS + LOOKAHEAD_NS < step_time) begin
+      cycle_valid <= 1'b0;
+    end else if (!rst && handed < timeline.size()) begin
+      // the first cycle of the new epoch comes with the restart, as the list timer gives it
+      restart <= timeline[handed].restart && !presented;
+      presented = 1'b1;
+      cycle_epoch <= 4'(timeline[handed].epoch);
       cycle_valid <= 1'b1;
       cycle_start <= timeline[handed].start;
       cycle_end   <= timeline[handed].stop;
@@ -499,12 +594,18 @@ module tb_sched_walk #(
     checks = 0;
     slots_checked = 0;
     valid_slots = 0;
+    stepped_slots = 0;
     run_index = -1;
     run_slots = 0;
     check_from = 0;
     check_until = 64'h7fff_ffff_ffff_ffff;
     if (!$value$plusargs("test=%s", test_name)) test_name = "bounds";
     if (!$value$plusargs("ppm=%d", ppm)) ppm = 0;
+    if (!$value$plusargs("offset=%d", step_by)) step_by = -700;
+    epoch = 0;
+    stepping = 1'b0;
+    step_time = 0;
+    presented = 1'b0;
     step_fs = 1_875_000 + 1_875 * ppm / 1000;
     base = 1_000_000_000_000 + longint'($urandom_range(999_999));
     time_fs = base * FS_PER_NS;
@@ -568,6 +669,24 @@ module tb_sched_walk #(
         check_from = sched_now + 200;
         single_timeline(t0, t0, 64, 60);
         run_schedule(timeline[59].stop - 40);
+      end
+      "step": begin
+        // a list dense enough to fill the record FIFO when the view passes the step instant, so
+        // the cut cycle still has windows to send at the restart
+        load_list(0, 12, 100, 300);
+        swap_banks();
+        t0 = sched_now + 3000;
+        check_from = sched_now + 200;
+        step_time = t0 + 6 * (list_sum(0) + 40) + (list_sum(0) + 40) / 2 + 37;
+        step_at <= 64'(step_time);
+        step_offset <= 64'(step_by);
+        step_epoch <= 4'd1;
+        stepping = 1'b1;
+        step_timeline(t0, list_sum(0) + 40, step_time, step_by, 6);
+        while (stepping) @(posedge clk);
+        $display("step at %0d by %0d ns", step_time, step_by);
+        run_schedule(timeline[$].stop - 100);
+        if (stepped_slots < 100) fail($sformatf("%0d slots checked after the step", stepped_slots));
       end
       "full": begin
         load_list(0, 1024, 32, 64);

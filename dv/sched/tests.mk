@@ -164,3 +164,15 @@ sched_table_refuse_4_FILES := $(WALK_TB_FILES)
 sched_table_refuse_4_TOP   := tb_sched_walk4
 sched_table_refuse_4_SEED  := 47
 sched_table_refuse_4_ARGS  := +test=refuse
+
+TESTS += sched_walk_step_back
+sched_walk_step_back_FILES := $(WALK_TB_FILES)
+sched_walk_step_back_TOP   := tb_sched_walk
+sched_walk_step_back_SEED  := 46
+sched_walk_step_back_ARGS  := +test=step +offset=-700
+
+TESTS += sched_walk_step_forward
+sched_walk_step_forward_FILES := $(WALK_TB_FILES)
+sched_walk_step_forward_TOP   := tb_sched_walk
+sched_walk_step_forward_SEED  := 47
+sched_walk_step_forward_ARGS  := +test=step +offset=1900

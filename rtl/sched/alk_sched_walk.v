@@ -114,7 +114,12 @@ module alk_sched_walk #(
   wire end_le_from = end_hi_lt_reg || (end_hi_eq_reg && end_lo_le_reg);
   wire in_view = view_hi_lt_reg || (view_hi_eq_reg && view_lo_le_reg) || (epoch_reg != view_epoch);
   wire fifo_ready;
-  wire push = (state_reg == W_PUSH) && in_view && fifo_ready && !restart;
+
+  // The restart that comes with a cycle is the one after a step. The cycle in progress was cut at
+  // step_at and its remaining windows are still to come, so only the restart of a time set, which
+  // comes alone, abandons it.
+  wire abandon = restart && !cycle_valid;
+  wire push = (state_reg == W_PUSH) && in_view && fifo_ready && !abandon;
   wire [LW-1:0] next_index = index_reg + 1'b1;
 
   assign cycle_ready = (state_reg == W_IDLE);
@@ -125,7 +130,7 @@ module alk_sched_walk #(
   always @(posedge clk) begin
     if (rst) begin
       state_reg <= W_IDLE;
-    end else if (restart) begin
+    end else if (abandon) begin
       state_reg <= W_IDLE;
     end else begin
       case (state_reg)
