@@ -268,8 +268,19 @@ schedules with different base times and cycle times change at the boundaries the
 
 A time step (``STEP_CTRL``) takes effect at the master time at the write plus 32,768 ns, in the master, every
 replica and every schedule at once, and starts a new time epoch. Windows and gate events after the step fall
-where the stepped time puts them. A time set (``TIME_CTRL.SET``) takes effect about 64 core cycles after the
-write and without a lead. Windows and gates around a set are not guaranteed.
+where the stepped time puts them. The slots before the step keep the windows in force before it, up to the
+step's instant.
+
+A time set (``TIME_CTRL.SET``) takes effect about 64 core cycles after the write, without a lead, and starts a
+new time epoch. The engines learn of it only when it has happened, and each places itself again in the set
+time from the cycle-start calculator. Until an engine has done so, its windows and gates are not
+guaranteed: a slot of the crossbar gets no window, and gate lists and stream gates may show any state of
+their schedules. Every engine has placed itself again within the set's lead, which ends when the schedule
+time reaches the set time plus 32,768 ns, because the calculator's worst queue (20.5 us) and the skip of a
+walker into its cycle fit in it. From then on windows, gate events and stream gates follow their schedules
+in the set time, as after a step. A commit is refused from the set's write to the end of its lead, and a
+set is refused in a commit's lead, so no change of schedule falls into the span in which windows and gates
+are not guaranteed, and no set lands between a commit and its CurrentTime.
 
 Concurrent requests
 ===================
@@ -304,6 +315,10 @@ Concurrent requests
      - Refused (``STEP_STATUS.REFUSED``, ``IRQ_STATUS.STEP_REFUSED``). The set applies unchanged.
    * - A commit while a step is pending (``STEP_STATUS.PENDING``)
      - Refused (``COMMIT_STATUS.REFUSED``, ``IRQ_STATUS.COMMIT_REFUSED``). The step applies unchanged.
+   * - A time set (``TIME_CTRL.SET``) while a commit is in its lead (``COMMIT_STATUS.LEAD``)
+     - Refused (``STEP_STATUS.SET_REFUSED``). The clock is not set and the commit goes ahead unchanged.
+   * - A commit from a ``TIME_CTRL.SET`` write until the schedule time reaches the set time plus 32,768 ns
+     - Refused (``COMMIT_STATUS.REFUSED``, ``IRQ_STATUS.COMMIT_REFUSED``). The set applies unchanged.
    * - A step requested after a commit's lead, while a changed schedule waits for its change time
      - Both take effect. A change time that the step jumps over takes effect at the step.
    * - A counter event and ``COUNTER_CTRL.CLEAR`` on the same counter

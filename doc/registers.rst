@@ -190,7 +190,8 @@ The time of the block is ``{seconds[47:0], nanoseconds[31:0], fraction[31:0]}``,
      - WO
      - 0x00000000
      - [0] ``SET``, loads the clock with the four set words together, in one ``time_set_valid`` pulse. A
-       step request is refused from this write until the schedule time reaches the set time plus 32,768 ns.
+       step request and a commit are refused from this write until the schedule time reaches the set time
+       plus 32,768 ns. The write is refused while ``COMMIT_STATUS.LEAD`` is set (``STEP_STATUS.SET_REFUSED``).
    * - 0x0060
      - ``TIME_NOW_NS``
      - RO
@@ -410,7 +411,7 @@ port p. Schedule times are 64-bit counts of nanoseconds since the PTP epoch, spl
        until the next accepted commit. [2] ``CHANGE_ERROR`` (W1C), the flag of ``IRQ_STATUS.CHANGE_ERROR``.
        [3] ``LEAD`` (RO), the last accepted commit is in its lead. It is set in the cycle after the write
        takes effect and clears two cycles after the first one whose schedule time is at or past
-       ``COMMIT_TIME``. A step request is refused while it is set.
+       ``COMMIT_TIME``. A step request and a time set are refused while it is set.
    * - 0x050C
      - ``COMMIT_TIME_LO``
      - RO
@@ -443,6 +444,8 @@ port p. Schedule times are 64-bit counts of nanoseconds since the PTP epoch, spl
      - [0] ``PENDING``, a step is pending. A commit is refused while it is set. [7:4] ``EPOCH``, the
        current time epoch. [8] ``REFUSED``, the last request was refused, because a step was pending, a
        commit was in its lead or a time set was in its lead. It is cleared by the next request that is taken.
+       [9] ``SET_REFUSED``, the last write of one to ``TIME_CTRL.SET`` was refused because a commit was in
+       its lead, and the clock was not set. It is cleared by the next set that is taken.
    * - 0x0530
      - ``STEP_TIME_LO``
      - RO
@@ -481,13 +484,15 @@ port p. Schedule times are 64-bit counts of nanoseconds since the PTP epoch, spl
      - Bit p is set while the time replica of port p is locked.
 
 A write of one to ``COMMIT_CTRL.COMMIT`` with an empty ``COMMIT_MASK`` does nothing. Otherwise the commit is
-refused while any schedule is pending or a step is pending, and in the cycle after a step request, which sets
-``REFUSED`` and ``IRQ_STATUS.COMMIT_REFUSED`` and sends nothing. A write of one to ``STEP_CTRL`` while
+refused while any schedule is pending or a step is pending, in the cycle after a step request, and from a
+write of one to ``TIME_CTRL.SET`` that is taken until the end of the set's lead, which sets ``REFUSED`` and
+``IRQ_STATUS.COMMIT_REFUSED`` and sends nothing. A write of one to ``STEP_CTRL`` while
 ``COMMIT_STATUS.LEAD`` is set is refused in the same way (``STEP_STATUS.REFUSED``,
 ``IRQ_STATUS.STEP_REFUSED``) and never reaches the time unit. The time unit refuses a step in a time set's
-lead (``TIME_CTRL``) with the same status and interrupt. These rules keep the cycle-start calculator's work
-for a step from queuing behind that of a commit or a set, and the work for a commit from queuing behind that
-of a step, because each lead covers one round trip of the calculator's worst queue and not two. An accepted commit clears ``REFUSED`` and, two cycles after the write takes effect, sends one
+lead (``TIME_CTRL``) with the same status and interrupt. A write of one to ``TIME_CTRL.SET`` while
+``COMMIT_STATUS.LEAD`` is set is refused, sets ``STEP_STATUS.SET_REFUSED`` and never reaches the time unit.
+These rules keep the cycle-start calculator's work for a step from queuing behind that of a commit or a set,
+and the work for a commit from queuing behind that of a step or a set, because each lead covers one round trip of the calculator's worst queue and not two. An accepted commit clears ``REFUSED`` and, two cycles after the write takes effect, sends one
 ``sch_commit_valid`` pulse with the mask and a CurrentTime of the schedule time in the cycle the write took
 effect plus 32,768 ns. A schedule counts as pending from its accepted commit until its engine's pending flag
 has risen and fallen again. An engine must raise its flag within 14 cycles of the pulse, because a schedule

@@ -96,7 +96,9 @@ port, frames up to 2000 bytes, the identity PCP map, aging on, no lossless class
 cells in every ibuf and obuf class and an increment of 1.875 ns per core cycle.
 
 ``time_set_valid`` is a one-cycle pulse in the cycle after a write of one to ``TIME_CTRL.SET`` takes effect, and
-``time_set_value`` carries the set registers ``{seconds, nanoseconds, fraction}`` throughout.
+``time_set_value`` carries the set registers ``{seconds, nanoseconds, fraction}`` throughout. A write while
+``COMMIT_STATUS.LEAD`` is set sends no pulse and sets ``STEP_STATUS.SET_REFUSED``, which the next write of one
+to ``TIME_CTRL.SET`` outside a commit's lead clears.
 
 MAC configuration
 =================
@@ -171,13 +173,15 @@ in the next, and ``sch_commit_valid`` is a one-cycle pulse in the cycle after th
 ``IRQ_STATUS.COMMIT_DONE`` is set in the cycle after the last schedule of an accepted commit leaves pending.
 A pulse of ``evt_change_error[s]`` from any engine sets the change error flag.
 
-A commit is also refused while ``step_pending`` is high and in the cycle of ``step_req``. An accepted commit
+A commit is also refused while ``step_pending`` is high, in the cycle of ``step_req``, while ``time_set_busy``
+is high, and in the two cycles after an accepted write of ``TIME_CTRL.SET``, before the time unit shows the
+set on ``time_set_busy``. An accepted commit
 sets ``COMMIT_STATUS.LEAD`` and keeps the low word of ``sched_now`` from the cycle of the write. The low
 word is registered before the compare, so the bit clears two cycles after the first one in which
-``sched_now`` less the kept word, a 32-bit difference, reaches the commit lead. A time set that moves the low word back makes the difference wrap, so it ends the lead as
-well. While the bit is set a step request is refused, as below. Without the two refusals the engines could
-need the calculator for a commit and for a step in turn within one lead, which the lead does not cover
-for the calculator's worst queue.
+``sched_now`` less the kept word, a 32-bit difference, reaches the commit lead. A time set is refused while
+the bit is set, so the difference never wraps. While the bit is set a step request is refused too, as below.
+Without these refusals the engines could need the calculator for a commit and for a step or a set in turn
+within one lead, which the lead does not cover for the calculator's worst queue.
 
 Steps
 -----
@@ -387,6 +391,10 @@ Ports for schedules and counters
      - in
      - 1
      - Step outcome pulses.
+   * - ``time_set_busy``
+     - in
+     - 1
+     - A time set is being converted, applied or is in its lead.
    * - ``replica_locked``
      - in
      - N
@@ -473,6 +481,13 @@ drove, expected registers from a register model written from the register map.
      - A step request in a commit's lead refused with its status and interrupt bits and kept from the time
        unit, the lead bit against the schedule time around the commit time, a step after the lead taken, a
        commit while the step is pending refused, the step applied unchanged and a commit after it taken.
+   * - ``csr_commit_set``
+     - A time set in a commit's lead kept from the time unit and flagged in ``STEP_STATUS.SET_REFUSED``, a
+       set after the lead taken and the flag cleared, commits in the set's lead and right after a set
+       refused with their status and interrupt bits, and a commit after the lead taken. The time unit's
+       ``time_set_busy`` is a stand-in, high for 400 cycles from the cycle after the set pulse. Before the
+       commit and the set refused each other, the set in the lead reached the time unit and the commit in
+       the set's lead was taken.
    * - ``csr_step``
      - Step request and offset, refusal while pending, applied step and epoch, step time, atomic schedule
        time read across a carry, replica unlock bits with their enable and interrupt.

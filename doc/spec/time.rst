@@ -77,6 +77,11 @@ Ports
      - 1, 1
      - core
      - Pulses: a step was applied, a request was refused.
+   * - ``set_busy``
+     - out
+     - 1
+     - core
+     - A set is in progress or in its lead, from the cycle after ``set_valid`` until the lead ends.
    * - ``replica_locked``
      - out
      - N
@@ -336,6 +341,11 @@ that no step announced and places itself again from the calculator at the time i
 so the gate and window states around a set are not guaranteed. Replicas acquire again after a set, and a
 step that the set dropped is cancelled in every replica.
 
+``set_busy`` is high from the cycle after ``set_valid`` through the conversion, the apply and the set's lead,
+the same span in which a step request is refused. The register block refuses a commit while it is high, and
+refuses a set during a commit's lead, so the calculator never has the work of a set and of a commit in one
+lead.
+
 Cycle-start calculator
 ======================
 
@@ -535,6 +545,9 @@ before the end of the lead until one is taken. The testbench model of the master
 the end of the lead and the first one at or past it is taken, at most 2 ns after the end. Before the set lead
 existed, the request 40 cycles after the set was taken and the one in the cycle of the apply was dropped
 without a refusal, and the test failed.
+
+The same test checks ``set_busy`` in the cycle after ``set_valid``, while the set is converted, at the six
+random points of the lead, and low once the step after the lead has been taken.
 
 The master's set model applies a set 62 cycles after ``set_valid``, because the conversion to schedule time
 was added. Before, it applied in the next cycle.

@@ -128,6 +128,7 @@ module tb_csr #(
   logic step_pending;
   logic [63:0] step_at;
   logic evt_step_applied, evt_step_refused;
+  logic time_set_busy;
   logic [N-1:0] replica_locked;
   logic step_req;
   logic [63:0] step_req_offset;
@@ -255,6 +256,7 @@ module tb_csr #(
       .step_at           (step_at),
       .evt_step_applied  (evt_step_applied),
       .evt_step_refused  (evt_step_refused),
+      .time_set_busy     (time_set_busy),
       .replica_locked    (replica_locked),
       .step_req          (step_req),
       .step_req_offset   (step_req_offset),

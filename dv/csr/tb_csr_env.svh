@@ -409,6 +409,26 @@
     end
   end
 
+  // time set stand-in: busy from the cycle after the set pulse, through the conversion and the lead
+  int set_busy_cycles = 400;
+  int set_pulses;
+  int set_busy_left;
+
+  always @(posedge clk_core) begin
+    if (rst_core) begin
+      set_busy_left <= 0;
+      time_set_busy <= 1'b0;
+    end else begin
+      if (time_set_valid) begin
+        set_pulses++;
+        if (set_busy_left == 0) set_busy_left <= set_busy_cycles;
+      end else if (set_busy_left != 0) begin
+        set_busy_left <= set_busy_left - 1;
+      end
+      time_set_busy <= time_set_valid || set_busy_left > 1;
+    end
+  end
+
   // register model
   typedef enum {
     K_RW,

@@ -1201,6 +1201,75 @@
     wr(IRQ_STATUS, 32'h1FFF);
   endtask
 
+  // a commit and a time set in each other's lead: the later request is refused
+  task automatic test_commit_set();
+    bit [63:0] expected;
+    bit [31:0] word;
+    int        earlier_commits;
+    int        earlier_sets;
+    wr(IRQ_STATUS, 32'h1FFF);
+    wait_commit_lead();
+
+    // a set in a commit's lead never reaches the time unit and is flagged
+    earlier_commits = commit_pulses;
+    commit(32'h1, expected);
+    check(commit_pulses == earlier_commits + 1, "commit with no set in progress was not sent");
+    earlier_sets = set_pulses;
+    wr(TIME_CTRL, 1);
+    repeat (4) @(posedge clk_core);
+    check(set_pulses == earlier_sets, "a time set in a commit's lead reached the time unit");
+    rd(STEP_STATUS, word);
+    check(word[9], $sformatf("step status %h after a time set in a commit's lead", word));
+    rd(COMMIT_STATUS, word);
+    check(word[3] && !word[1], $sformatf("commit status %h after a time set in its lead", word));
+    wait_engines();
+    wait_commit_lead();
+
+    // after the lead a set is taken and clears the flag
+    wr(TIME_CTRL, 1);
+    repeat (2) @(posedge clk_core);
+    check(set_pulses == earlier_sets + 1, "a time set after the commit lead was not sent");
+    rd(STEP_STATUS, word);
+    check(!word[9], $sformatf("step status %h after a time set past the lead", word));
+
+    // a commit in the set's lead is refused
+    wr(IRQ_STATUS, 32'h1FFF);
+    earlier_commits = commit_pulses;
+    commit(32'h2, expected);
+    check(commit_pulses == earlier_commits, "a commit in a time set's lead was sent");
+    rd(COMMIT_STATUS, word);
+    check(word[1] && !word[3], $sformatf("commit status %h after a commit in a set's lead", word));
+    rd(IRQ_STATUS, word);
+    check(word[5], $sformatf("interrupt status %h after a commit in a set's lead", word));
+
+    // a commit written right after a set is refused
+    while (time_set_busy) @(posedge clk_core);
+    fork
+      wr(TIME_CTRL, 1);
+      begin
+        @(posedge clk_core);
+        while (!time_set_valid) @(posedge clk_core);
+        wr(COMMIT_MASK, 32'h2);
+        model_write(COMMIT_MASK, 32'h2, 4'hF);
+      end
+    join
+    earlier_commits = commit_pulses;
+    wr(COMMIT_CTRL, 1);
+    repeat (4) @(posedge clk_core);
+    check(commit_pulses == earlier_commits, "a commit just after a time set was sent");
+
+    // once the set's lead has ended a commit is taken again
+    while (time_set_busy) @(posedge clk_core);
+    earlier_commits = commit_pulses;
+    commit(32'h2, expected);
+    check(commit_pulses == earlier_commits + 1, "a commit after the set's lead was not sent");
+    rd(COMMIT_STATUS, word);
+    check(!word[1] && word[3], $sformatf("commit status %h after the set's lead", word));
+    wait_engines();
+    wait_commit_lead();
+    wr(IRQ_STATUS, 32'h1FFF);
+  endtask
+
   // schedule time read while a step is pending, up to and past the step
   task automatic test_step_reads();
     bit [31:0] lo, hi;
@@ -1634,6 +1703,7 @@
     if (test == "all" || test == "commit") test_commit();
     if (test == "all" || test == "step") test_step();
     if (test == "all" || test == "commit_step") test_commit_step();
+    if (test == "all" || test == "commit_set") test_commit_set();
     if (test == "all" || test == "step_reads") test_step_reads();
     if (test == "all" || test == "sched") test_sched_blocks();
     if (test == "all" || test == "irq") test_irq();

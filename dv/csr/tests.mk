@@ -117,3 +117,9 @@ csr_commit_step_FILES := dv/csr/tb_csr.f
 csr_commit_step_TOP   := tb_csr
 csr_commit_step_SEED  := 32
 csr_commit_step_ARGS  := +test=commit_step
+
+TESTS += csr_commit_set
+csr_commit_set_FILES := dv/csr/tb_csr.f
+csr_commit_set_TOP   := tb_csr
+csr_commit_set_SEED  := 33
+csr_commit_set_ARGS  := +test=commit_set

@@ -53,6 +53,7 @@ module tb_time;
   wire step_apply;
   wire evt_step_applied;
   wire evt_step_refused;
+  wire set_busy;
   wire [N-1:0] replica_locked;
   wire [N*64-1:0] mac_sched_ns;
   wire [N*4-1:0] mac_epoch;
@@ -111,6 +112,7 @@ module tb_time;
       .step_apply      (step_apply),
       .evt_step_applied(evt_step_applied),
       .evt_step_refused(evt_step_refused),
+      .set_busy        (set_busy),
       .replica_locked  (replica_locked),
       .mac_sched_ns    (mac_sched_ns),
       .mac_epoch       (mac_epoch),
@@ -418,6 +420,18 @@ module tb_time;
   // Step requests from the write of a time set through its lead: in the write cycle, while the set is
   // computed, in the cycle it applies, 40 cycles after it, at random points of the lead and in every
   // cycle around its end, where the first request at or after the set time plus the lead is taken.
+  // the register block refuses a commit while set_busy is high, from the set through its lead
+  int set_busy_errors = 0;
+
+  task automatic expect_set_busy(bit value, string when);
+    @(negedge clk_core);
+    if (set_busy !== value) begin
+      errors++;
+      set_busy_errors++;
+      $error("set_busy %b %s, expected %b", set_busy, when, value);
+    end
+  endtask
+
   task automatic test_set_step();
     longint unsigned set_flat;
     longint unsigned lead_end;
@@ -439,7 +453,9 @@ module tb_time;
     @(negedge clk_core);
     set_valid = 1'b0;
     step_req = 1'b0;
+    expect_set_busy(1, "in the cycle after the set");
     wait_core(10);
+    expect_set_busy(1, "while the set is computed");
     request_step(1000);
     while (set_countdown != 1) @(negedge clk_core);
     step_req = 1'b1;
@@ -455,6 +471,7 @@ module tb_time;
     requests = 4;
     for (int k = 0; k < 6; k++) begin
       wait_core(100 + $urandom % 2500);
+      expect_set_busy(1, "in the set's lead");
       request_step(-1000);
       requests++;
     end
@@ -472,6 +489,7 @@ module tb_time;
       requests++;
     end
     step_req = 1'b0;
+    expect_set_busy(0, "once a step was taken after the set's lead");
     taken_at = step_at - STEP_LEAD;
     if (taken_at < lead_end || taken_at >= lead_end + 3) begin
       errors++;

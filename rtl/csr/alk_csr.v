@@ -116,6 +116,7 @@ module alk_csr #(
     input  wire [                           `ALK_STIME_W-1:0] step_at,
     input  wire                                               evt_step_applied,
     input  wire                                               evt_step_refused,
+    input  wire                                               time_set_busy,
     input  wire [                              NUM_PORTS-1:0] replica_locked,
     output wire                                               step_req,
     output wire [                           `ALK_STIME_W-1:0] step_req_offset,
@@ -194,6 +195,7 @@ module alk_csr #(
   wire                             evt_commit_done;
   wire                             evt_commit_refused;
   wire                             evt_step_blocked;
+  wire                             commit_lead;
   wire                             replica_irq;
   wire                             irq_ts_pending;
   wire                             irq_ts_overflow;
@@ -323,6 +325,7 @@ module alk_csr #(
       .wr_addr        (wr_addr),
       .wr_set         (wr_set),
       .wr_image       (wr_image[`ALK_CSR_IMG_GLOBAL*32+:32*32]),
+      .commit_lead    (commit_lead),
       .rd_addr        (rd_addr),
       .rd_sample      (rd_sample),
       .time_now       (time_now),
@@ -393,6 +396,7 @@ module alk_csr #(
       .step_pending      (step_pending),
       .step_at           (step_at),
       .evt_step_refused  (evt_step_refused),
+      .set_busy          (time_set_busy),
       .replica_locked    (replica_locked),
       .sch_pending       (sch_pending),
       .sch_change_time   (sch_change_time),
@@ -416,6 +420,7 @@ module alk_csr #(
       .evt_commit_done   (evt_commit_done),
       .evt_commit_refused(evt_commit_refused),
       .evt_step_blocked  (evt_step_blocked),
+      .commit_lead       (commit_lead),
       .replica_irq       (replica_irq)
   );
 

@@ -21,6 +21,7 @@ module alk_csr_sched #(
     input  wire                                        step_pending,
     input  wire [                    `ALK_STIME_W-1:0] step_at,
     input  wire                                        evt_step_refused,
+    input  wire                                        set_busy,
     input  wire [                       NUM_PORTS-1:0] replica_locked,
     input  wire [                     NUM_PORTS+2-1:0] sch_pending,
     input  wire [      (NUM_PORTS+2)*`ALK_STIME_W-1:0] sch_change_time,
@@ -47,6 +48,7 @@ module alk_csr_sched #(
     output reg                                         evt_commit_done,
     output reg                                         evt_commit_refused,
     output reg                                         evt_step_blocked,
+    output wire                                        commit_lead,
     output wire                                        replica_irq
 );
 
@@ -84,6 +86,9 @@ module alk_csr_sched #(
   wire                  commit_refuse;
   reg     [       63:0] step_offset_reg;
   reg                   step_refused_reg;
+  reg                   set_refused_reg;
+  reg     [        1:0] set_recent_reg;
+  wire                  set_write;
   reg     [       63:0] step_time_reg;
   reg     [       31:0] sched_hi_reg;
   reg     [      N-1:0] locked_prev_reg;
@@ -218,7 +223,8 @@ module alk_csr_sched #(
   assign commit_write = wr_en && (wr_addr == `ALK_CSR_COMMIT_CTRL) && wr_set[0];
   assign step_write = wr_en && (wr_addr == `ALK_CSR_STEP_CTRL) && wr_set[0];
   assign commit_take = commit_write && (commit_mask_reg != {S{1'b0}});
-  assign commit_refuse = any_pending || step_pending || step_req;
+  assign set_write = wr_en && (wr_addr == `ALK_CSR_TIME_CTRL) && wr_set[0];
+  assign commit_refuse = any_pending || step_pending || step_req || set_busy || (|set_recent_reg);
   assign commit_elapsed = sched_low_reg - commit_start_reg;
   assign any_pending = (|sch_pending) || (|inflight_reg);
   assign mask_word = ({{(32 - N) {1'b0}}, commit_mask_reg[S-1:2]} << `ALK_CSR_COMMIT_GCL_LSB) |
@@ -265,8 +271,8 @@ module alk_csr_sched #(
         commit_mask_reg <= {mask_written[`ALK_CSR_COMMIT_GCL_LSB+:N], mask_written[1:0]};
       end
 
-      // a commit and a step in each other's lead would queue two calculator round trips, so the
-      // later of the two is refused
+      // a commit and a step or a time set in each other's lead would queue two calculator round
+      // trips, so the later of the two is refused
       if (commit_take) begin
         if (commit_refuse) begin
           commit_refused_reg <= 1'b1;
@@ -292,9 +298,9 @@ module alk_csr_sched #(
     end
   end
 
-  // commit lead, until the schedule time has moved on by the lead; a time set that moves it back
-  // wraps the elapsed time and ends the lead as well. The schedule time is registered first, because
-  // it comes from the time unit late in the cycle.
+  // commit lead, until the schedule time has moved on by the lead. A time set is refused in the lead,
+  // so the elapsed time never wraps. The schedule time is registered first, because it comes from
+  // the time unit late in the cycle.
   always @(posedge clk) begin
     sched_low_reg <= sched_now[31:0];
   end
@@ -318,6 +324,8 @@ module alk_csr_sched #(
       step_req         <= 1'b0;
       evt_step_blocked <= 1'b0;
       step_refused_reg <= 1'b0;
+      set_refused_reg  <= 1'b0;
+      set_recent_reg   <= 2'b00;
       step_time_reg    <= 64'd0;
       sched_hi_reg     <= 32'd0;
       locked_prev_reg  <= {N{1'b0}};
@@ -339,6 +347,12 @@ module alk_csr_sched #(
       end
       if (step_pending) begin
         step_time_reg <= step_at;
+      end
+
+      // the time unit shows a set as busy two cycles after its write
+      set_recent_reg <= {set_recent_reg[0], set_write && !commit_lead_reg};
+      if (set_write) begin
+        set_refused_reg <= commit_lead_reg;
       end
       if (rd_sample && rd_addr == `ALK_CSR_SCHED_TIME_LO) begin
         sched_hi_reg <= sched_now[63:32];
@@ -462,7 +476,7 @@ module alk_csr_sched #(
         `ALK_CSR_STEP_OFFSET_LO: rd_data = step_offset_reg[31:0];
         `ALK_CSR_STEP_OFFSET_HI: rd_data = step_offset_reg[63:32];
         `ALK_CSR_STEP_STATUS: begin
-          rd_data = {23'd0, step_refused_reg, sched_epoch, 3'd0, step_pending};
+          rd_data = {22'd0, set_refused_reg, step_refused_reg, sched_epoch, 3'd0, step_pending};
         end
         `ALK_CSR_STEP_TIME_LO: rd_data = step_time_reg[31:0];
         `ALK_CSR_STEP_TIME_HI: rd_data = step_time_reg[63:32];
@@ -477,6 +491,7 @@ module alk_csr_sched #(
   end
 
   assign step_req_offset = step_offset_reg;
+  assign commit_lead = commit_lead_reg;
   assign adm_base = adm_base_reg;
   assign adm_cycle = adm_cycle_reg;
   assign adm_ext = adm_ext_reg;

@@ -14,6 +14,7 @@ module alk_csr_time #(
     // words as the write leaves them, read at the register fields only
     input  wire [           32*32-1:0] wr_image,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                        commit_lead,
     input  wire [                15:0] rd_addr,
     input  wire                        rd_sample,
     input  wire [`ALK_TIME_FULL_W-1:0] time_now,
@@ -86,7 +87,8 @@ module alk_csr_time #(
           `ALK_CSR_TIME_SET_SEC_HI: begin
             set_sec_reg[`ALK_SEC_W-1:32] <= wr_image[(`ALK_CSR_TIME_SET_SEC_HI>>2)*32+:`ALK_SEC_W-32];
           end
-          `ALK_CSR_TIME_CTRL: time_set_valid <= wr_set[0];
+          // a set in a commit's lead is refused, the register block flags it
+          `ALK_CSR_TIME_CTRL: time_set_valid <= wr_set[0] && !commit_lead;
           default: begin
           end
         endcase

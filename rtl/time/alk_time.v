@@ -24,6 +24,7 @@ module alk_time #(
     output wire                                  step_apply,
     output wire                                  evt_step_applied,
     output wire                                  evt_step_refused,
+    output wire                                  set_busy,
     output wire [                 NUM_PORTS-1:0] replica_locked,
     output wire [    NUM_PORTS*`ALK_STIME_W-1:0] mac_sched_ns,
     output wire [    NUM_PORTS*`ALK_EPOCH_W-1:0] mac_epoch,
@@ -305,6 +306,7 @@ module alk_time #(
       .step_ns         (jump_step_ns),
       .evt_step_refused(evt_step_refused),
       .set_apply       (set_apply),
+      .set_busy        (set_busy),
       .set_time        (set_time),
       .set_flat        (set_flat),
       .set_epoch       (set_epoch)

@@ -24,6 +24,7 @@ module alk_time_step (
     output wire [                29:0] step_ns,
     output wire                        evt_step_refused,
     output wire                        set_apply,
+    output wire                        set_busy,
     output wire [`ALK_TIME_FULL_W-1:0] set_time,
     output wire [    `ALK_STIME_W-1:0] set_flat,
     output wire [    `ALK_EPOCH_W-1:0] set_epoch
@@ -291,6 +292,7 @@ module alk_time_step (
   assign step_ns          = ns_reg;
   assign evt_step_refused = refused_reg;
   assign set_apply        = set_apply_reg;
+  assign set_busy         = (set_state_reg != ST_IDLE) || set_apply_reg || set_lead_reg;
   assign set_time         = set_time_reg;
   assign set_flat         = sum_reg;
   assign set_epoch        = set_epoch_reg;

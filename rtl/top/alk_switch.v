@@ -102,6 +102,7 @@ module alk_switch #(
   wire                        step_apply;
   wire                        evt_step_applied;
   wire                        evt_step_refused;
+  wire                        time_set_busy;
   wire [N-1:0]                replica_locked;
   wire [N*`ALK_STIME_W-1:0]   mac_sched_ns;
   wire [N*`ALK_EPOCH_W-1:0]   mac_epoch;
@@ -738,6 +739,7 @@ module alk_switch #(
       .step_apply      (step_apply),
       .evt_step_applied(evt_step_applied),
       .evt_step_refused(evt_step_refused),
+      .set_busy        (time_set_busy),
       .replica_locked  (replica_locked),
       .mac_sched_ns    (mac_sched_ns),
       .mac_epoch       (mac_epoch),
@@ -877,6 +879,7 @@ module alk_switch #(
       .step_at          (step_at),
       .evt_step_applied (evt_step_applied),
       .evt_step_refused (evt_step_refused),
+      .time_set_busy    (time_set_busy),
       .replica_locked   (replica_locked),
       .step_req         (step_req),
       .step_req_offset  (step_req_offset),
