@@ -2,7 +2,9 @@
 
 module alk_ibuf #(
     parameter NUM_PORTS = 16,
-    parameter PORT_ID   = 0
+    parameter PORT_ID   = 0,
+    parameter CELLS     = 1024,
+    parameter DESCS     = 2048
 ) (
     input  wire                                  clk,
     input  wire                                  rst,
@@ -52,10 +54,8 @@ module alk_ibuf #(
   localparam PW = `ALK_PORT_W;
   localparam CW = `ALK_CLASS_W;
   localparam LW = `ALK_LEN_W;
-  localparam CELLS = 1024;
-  localparam CELL_W = 10;
-  localparam DESCS = 2048;
-  localparam DESC_W = 11;
+  localparam CELL_W = $clog2(CELLS);
+  localparam DESC_W = $clog2(DESCS);
   localparam CNT_W = 6;
   localparam M1_W = 5;
   localparam TAG_W = 5;

@@ -1,7 +1,8 @@
 `include "alk_defs.vh"
 
 module alk_obuf #(
-    parameter NUM_PORTS = 16
+    parameter NUM_PORTS = 16,
+    parameter NUM_CELLS = 512
 ) (
     input  wire                                   clk,
     input  wire                                   rst,
@@ -43,9 +44,8 @@ module alk_obuf #(
   localparam DW = `ALK_DATA_W;
   localparam WORD_W = 4 * DW;
 
-  localparam NUM_CELLS = 512;
-  localparam CELL_AW = 9;
-  localparam COUNT_W = 10;
+  localparam CELL_AW = $clog2(NUM_CELLS);
+  localparam COUNT_W = CELL_AW + 1;
   localparam [COUNT_W-1:0] ALL_CELLS = NUM_CELLS;
 
   // the first beat of a cell comes one crossbar stage after the ibuf drives it, which is
