@@ -13,7 +13,11 @@ port_reset_TASKS := prove cover
 tsel_gate_TASKS  := base model cover
 resv_walk_TASKS  := base cover
 
+# rows of the mutant table shown equivalent, each proved against the product
+FORMAL_MUTANTS := M07 M15 M32
+
 FORMAL_CHECKS := $(addprefix formal/,$(FORMAL_PROOFS))
+MUTANT_CHECKS := $(addprefix formal/mutant-,$(FORMAL_MUTANTS))
 
 # Every task of every proof is a job of its own. The proofs with the longest tasks start first,
 # so that they do not end the run alone.
@@ -21,12 +25,12 @@ FORMAL_JOBS  ?= $(shell nproc)
 FORMAL_FIRST := tsel_gate sched
 FORMAL_ORDER  = $(foreach proof,$(FORMAL_FIRST),$(filter $(proof),$(FORMAL_PROOFS))) $(filter-out $(FORMAL_FIRST),$(FORMAL_PROOFS))
 
-.PHONY: formal $(FORMAL_CHECKS)
+.PHONY: formal $(FORMAL_CHECKS) $(MUTANT_CHECKS)
 
 formal:
 	@mkdir -p $(FORMAL_DIR)
 	@rm -f $(FORMAL_DIR)/failed
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(if $(FORMAL_JOBS),-j$(FORMAL_JOBS)) $(addprefix formal/,$(FORMAL_ORDER))
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(if $(FORMAL_JOBS),-j$(FORMAL_JOBS)) $(addprefix formal/,$(FORMAL_ORDER)) $(MUTANT_CHECKS)
 	@if [ -s $(FORMAL_DIR)/failed ]; then \
 	  echo "failed: $$(tr '\n' ' ' < $(FORMAL_DIR)/failed)"; rm -f $(FORMAL_DIR)/failed; exit 1; \
 	fi
@@ -65,3 +69,8 @@ $(FORMAL_CHECKS): formal/%:
 	else \
 	  echo "FAIL formal/$* ($$reason; $$times)"; echo formal/$* >> $(FORMAL_DIR)/failed; \
 	fi
+
+# the mutated copy and its proof are made under the build folder
+$(MUTANT_CHECKS): formal/mutant-%:
+	@mkdir -p $(FORMAL_DIR)
+	@python3 dv/mutants/equiv.py --build $(FORMAL_DIR)/mutants --label formal/mutant- $* || echo formal/mutant-$* >> $(FORMAL_DIR)/failed
