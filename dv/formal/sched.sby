@@ -15,7 +15,7 @@ timeout 540
 [engines]
 base: abc bmc3
 step: smtbmc --induction yices
-cover: smtbmc boolector
+cover: smtbmc yices
 
 [script]
 read_slang alk_sched_rr_pick.v alk_sched_level_arb.v alk_sched_match.v alk_sched_formal.sv --top alk_sched_formal

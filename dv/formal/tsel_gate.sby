@@ -13,7 +13,9 @@ cover: depth 20
 timeout 1500
 
 [engines]
-smtbmc bitwuzla
+base: smtbmc bitwuzla
+model: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 base: read_slang -D ALK_PROOF alk_tsel_gate.v alk_tsel_cbs.v alk_tsel_launch.v alk_tsel_queue.v alk_tsel_gate_props.sv alk_tsel_gate_formal.sv --top alk_tsel_gate_formal
