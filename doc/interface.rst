@@ -187,9 +187,10 @@ A frame can still be delayed by up to 11 cycles (70.4 ns) for each control frame
   the opening, and the scheduled frame waiting for it starts up to 70.4 ns late.
 * A change after a frame was fetched ahead and before it is decided can leave the frame too little time
   before its close. The frame is returned to its queue and sent later, and its beats, which still reach the
-  transmit channel, are dropped there at 8 bytes per MAC cycle ahead of the next frame of the channel. A
-  scheduled frame queued behind it starts late by up to 70.4 ns plus 6.4 ns for every 8 bytes of the
-  returned frame.
+  transmit channel, are dropped there at 8 bytes per MAC cycle ahead of the next frame of the channel. Only
+  the beats already in the channel (at most 32) and those that arrive in the few MAC cycles the flush takes
+  to reach its core side are dropped this way, and the rest never enter it. A scheduled frame queued behind
+  it starts late by up to 70.4 ns plus 6.4 ns for every 8 bytes so dropped.
 
 Management
 ==========

@@ -95,8 +95,8 @@ Channel FIFOs
 =============
 
 Each channel has an asynchronous FIFO of 32 beats that holds data, keep, last and the sideband.
-``s_tx_ready[ch]`` is high while the channel's FIFO has room, and it does not depend on ``s_tx_valid`` or
-``s_tx_channel``.
+``s_tx_ready[ch]`` is high while the channel's FIFO has room or the beats of a flushed frame are discarded
+(see Flush), and it does not depend on ``s_tx_valid`` or ``s_tx_channel``.
 
 A frame may start only when it cannot underrun, which is the case once its last beat or at least eight of
 its beats are in the FIFO, because ``alk_obuf`` then delivers at least a cell every two slots to the
@@ -133,17 +133,31 @@ Flush
 =====
 
 A flush names the channel's oldest frames that were fetched and not launched. Their beats may still be on
-their way from ``alk_obuf``. The MAC side counts the frames and their tokens to drop, takes their beats from
-the FIFO as they arrive until it has seen as many last beats, and takes as many tokens. ``chan_head_ready``
-stays low until both counts are zero, because the beats of a later frame queue behind the dropped ones. A
-flushed frame is never offered to the MAC. A flush can arrive while a frame of the channel is on the wire or
-launched and waiting for the MAC. Its beats are ahead of the flushed ones in the FIFO, so the dropping
-starts once its last beat has left the FIFO.
+their way from ``alk_obuf``, and ``alk_obuf`` sends every beat of a flushed frame that it had started to
+read.
 
-Beats are dropped at one per MAC cycle, and ``alk_obuf`` sends every beat of a flushed frame that it had
-started to read. A flushed frame therefore delays the next frame of the channel by one MAC cycle per beat
-that has not been dropped yet, counted from the end of the frame on the wire when the flush came behind one
-(a preemptable frame preempted by an express frame, for example).
+Both sides number the frames of the channel in the order ``alk_obuf`` sends them, mod 16. The MAC side
+counts every launch and every flushed frame, and keeps the number of the first flushed frame not yet
+passed by a launch. The two numbers cross to the core side through a bundle crossing whenever they change.
+There, the beats of a frame whose number lies in that range are taken from ``alk_obuf`` at one per core
+cycle without entering the FIFO, except the last one, which is written (its data is not used) so that every
+flushed frame still ends with one last beat in the FIFO. ``s_tx_ready`` is high while such beats are
+discarded, whatever the room in the FIFO, and low while the last one waits for room. A range that arrives
+late names only frames that were flushed, so the discard never takes a beat of a launched frame.
+
+The MAC side counts the frames and their tokens to drop, takes their beats from the FIFO until it has seen
+as many last beats, and takes as many tokens. ``chan_head_ready`` stays low until both counts are zero,
+because the beats of a later frame queue behind the dropped ones. A flushed frame is never offered to the
+MAC. A flush can arrive while a frame of the channel is on the wire or launched and waiting for the MAC. Its
+beats are ahead of the flushed ones in the FIFO, so the dropping starts once its last beat has left the
+FIFO.
+
+Beats are dropped from the FIFO at one per MAC cycle. The range reaches the core side within one round
+trip of the bundle crossing after the flush, a few MAC cycles, and from then on each flushed frame adds
+only its last beat. A flush therefore delays the next frame of the channel by at most one MAC cycle for
+each of the 32 beats the FIFO holds and each beat written before the range arrived, counted from the end
+of the frame on the wire when the flush came behind one (a preemptable frame preempted by an express
+frame, for example).
 
 Egress time stamps
 ==================
@@ -182,7 +196,10 @@ is stable while it waits, that there is no gap inside a frame, that keep is full
 and contiguous on it, and that nothing is offered in reset. It also checks that the first beat after a
 launch carries the sideband's first flag, that no token is lost, that no commit, flush or record is
 overwritten before it leaves, that a flush crosses only after the commit of every launched frame of its
-channel, that no beat is dropped before the frame on the wire has left the FIFO, and that nothing launches
-while flushed frames remain. The flush is tested in ``egress_flush_express``, ``egress_flush_closed``,
-``egress_flush_nopreempt`` and ``egress_flush_busy``, where the MAC model would report any beat of a flushed
-frame.
+channel, that no beat is dropped before the frame on the wire has left the FIFO, that nothing launches
+while flushed frames remain, and that the core side discards beats of flushed frames only and keeps their
+last beat. The flush is tested in ``egress_flush_express``, ``egress_flush_closed``,
+``egress_flush_nopreempt``, ``egress_flush_busy`` and ``egress_flush_long``, where the MAC model would
+report any beat of a flushed frame. In ``egress_flush_long`` the returned frame is long and mostly still in
+``alk_obuf`` when it is flushed behind a preempted frame, and the class 0 frame behind it must be decided
+in its window.

@@ -654,11 +654,12 @@ newest fetched frames. The launcher stops fetching while any final check fails, 
 earlier fetch is reflected, counts the flush like a fetch and fetches again once ``alk_obuf`` reflects it. The
 channel's queue keeps any frame of another class behind the flushed one.
 
-``alk_port_tx`` drops the flushed frames' beats and tokens from the channel FIFO as they arrive and passes
-the flush behind every earlier commit to ``alk_obuf``, which returns the frames to the head of their class
-queues and advances ``head_count`` once. A flushed frame is never offered to the MAC, so it is sent once,
-later, in class order. The beats are dropped at one per MAC cycle, so a flush of two 400-byte frames keeps
-the next frame of the channel from starting for about 640 ns.
+``alk_port_tx`` discards the flushed frames' beats that have not yet entered the channel FIFO, drops those
+that have, with their tokens, and passes the flush behind every earlier commit to ``alk_obuf``, which
+returns the frames to the head of their class queues and advances ``head_count`` once. A flushed frame is
+never offered to the MAC, so it is sent once, later, in class order. Beats in the FIFO are dropped at one
+per MAC cycle, and only the beats written before the flush reaches the core side are there (transmit port
+specification, Flush).
 
 Hold and release
 ================
@@ -822,6 +823,11 @@ closed, reset to zero with nothing waiting, within hiCredit and loCredit).
        ``alk_obuf`` taking fetches while it still reads the frame before
      - 16 flushes, 15 of them behind the preempted frame on the wire, every class 0 frame decided in its
        window
+   * - ``egress_flush_long``
+     - as ``egress_flush_busy``, with a first class 1 frame of 280 to 320 bytes, a second one of 300 to
+       400 bytes and the express frame 30 to 60 ns after the class 1 opening, so the preempted frame ends
+       late in the class 0 window
+     - 11 flushes, all behind the preempted frame on the wire, every class 0 frame decided in its window
    * - ``egress_control``
      - paced line, 228 changes of ``pfc_req`` while frames run up to 60 class 7 openings: for the first 30
        inside express frames and not in the microsecond before an opening, for the last 30 at any time and
@@ -832,14 +838,16 @@ closed, reset to zero with nothing waiting, within hiCredit and loCredit).
 Every test also checks the gate states against the model and the occupancy of every launched frame. The
 ``alk_obuf`` flush is tested with the real buffer in ``obuf_flush``.
 
-The last four tests run the MAC as one line shared by both channels, paced by the transmit pacing of the
+The last five tests run the MAC as one line shared by both channels, paced by the transmit pacing of the
 interface specification, with preemption and a control frame for each change of ``pfc_req``. After every
 express frame it checks that the next first beat is possible no later than two cycles after the frame's
 duration from its deciding cycle. Each of these tests fails on a copy of the unit with its fix taken out:
 ``egress_pacing`` with the duration ceil((L + 20) / 8) + 1 (a class 7 frame 8 ns late),
 ``egress_fetch_lead`` without the 16-cycle lead (19 flushes, class 7 up to 38 ns late),
-``egress_control`` without counting the control frames (class 7 up to 30 ns late) and ``egress_flush_busy``
-without the flush behind a busy channel (no flush behind the preempted frame).
+``egress_control`` without counting the control frames (class 7 up to 30 ns late), ``egress_flush_busy``
+without the flush behind a busy channel (no flush behind the preempted frame) and ``egress_flush_long``
+without the discard of flushed beats at the core side of ``alk_port_tx`` (16 class 0 frames outside their
+window).
 The gate timing registered ahead was checked by running every ``tb_egress`` test with and without it and
 comparing the launch log (frame, channel and cycle of every launch). Of 7,504 launches in 24 tests, two
 differ, both in ``egress_epoch``: a frame due in the cycle after a step is decided one cycle later, because

@@ -20,8 +20,52 @@ module alk_port_tx_chan_chk (
     input logic        flush,
     input logic        drop_beat,
     input logic [2:0]  drop_frames_reg,
-    input logic [2:0]  drop_tokens_reg
+    input logic [2:0]  drop_tokens_reg,
+    input logic [1:0]  flush_frames,
+    input logic        s_valid,
+    input logic        s_last,
+    input logic        discard,
+    input logic        last_pend_reg,
+    input logic        data_wr_ready,
+    input logic [3:0]  write_frame_reg
 );
+
+  // frame numbers the MAC side flushed; a number is cleared when a launch reuses it
+  logic [15:0] flushed_frames;
+  logic [3:0]  frame_count;
+
+  always_ff @(posedge mac_clk) begin
+    if (port_rst_mac) begin
+      flushed_frames <= '0;
+      frame_count    <= '0;
+    end else if (launch) begin
+      flushed_frames[frame_count] <= 1'b0;
+      frame_count <= frame_count + 4'd1;
+    end else if (flush) begin
+      for (int i = 0; i < 3; i++) if (i < flush_frames) flushed_frames[4'(frame_count + i)] <= 1'b1;
+      frame_count <= frame_count + 4'(flush_frames);
+    end
+  end
+
+  // the core side discards only beats of flushed frames, and keeps their last beat
+  a_discard_flushed :
+  assert property (@(posedge clk_core) disable iff (port_rst_core)
+      s_valid && s_ready && discard |-> flushed_frames[write_frame_reg])
+  else $error("beat of a frame that was not flushed discarded at the core side");
+
+  a_pend_blocks_intake :
+  assert property (@(posedge clk_core) disable iff (port_rst_core) last_pend_reg |-> !s_ready)
+  else $error("beat taken while the last beat of a discarded frame waits");
+
+  a_pend_pushed :
+  assert property (@(posedge clk_core) disable iff (port_rst_core)
+      last_pend_reg && data_wr_ready |=> !last_pend_reg)
+  else $error("last beat of a discarded frame not pushed with room in the queue");
+
+  a_discard_last_kept :
+  assert property (@(posedge clk_core) disable iff (port_rst_core)
+      s_valid && s_ready && discard && s_last |=> last_pend_reg)
+  else $error("last beat of a discarded frame lost");
 
   logic in_frame;
 
@@ -187,7 +231,14 @@ bind alk_port_tx_chan alk_port_tx_chan_chk u_chk (
     .flush         (flush),
     .drop_beat     (drop_beat),
     .drop_frames_reg(drop_frames_reg),
-    .drop_tokens_reg(drop_tokens_reg)
+    .drop_tokens_reg(drop_tokens_reg),
+    .flush_frames  (flush_frames),
+    .s_valid       (s_valid),
+    .s_last        (s_last),
+    .discard       (discard),
+    .last_pend_reg (last_pend_reg),
+    .data_wr_ready (data_wr_ready),
+    .write_frame_reg(write_frame_reg)
 );
 
 bind alk_port_tx alk_port_tx_chk u_chk (.*);

@@ -37,18 +37,51 @@ module alk_port_tx_chan (
   localparam DATA_ADDR_W = 5;
   localparam TOKEN_ADDR_W = 3;
   localparam TOKEN_DELAY = 4;
+  localparam FRAME_W = 4;
 
   // core side: beats into the crossing, and a token once the frame cannot underrun
   wire                   data_wr_ready;
+  wire                   take;
   wire                   push;
+  wire                   push_last;
+  wire [     BEAT_W-1:0] push_data;
   reg  [            2:0] beat_count_reg;
   reg                    token_sent_reg;
   reg  [TOKEN_DELAY-1:0] token_delay_reg;
   wire                   token_now;
 
-  assign s_ready = data_wr_ready && !port_rst_core;
-  assign push = s_valid && s_ready;
-  assign token_now = push && !token_sent_reg && (s_last || (beat_count_reg == 3'd7));
+  // flushed frames seen from the core: the frames from drop_low up to drop_next were flushed, and
+  // the beats of such a frame still coming from obuf are discarded here except its last one
+  wire [    FRAME_W-1:0] drop_low;
+  wire [    FRAME_W-1:0] drop_next;
+  reg  [    FRAME_W-1:0] write_frame_reg;
+  reg                    last_pend_reg;
+  wire                   discard;
+
+  assign discard = (write_frame_reg - drop_low) < (drop_next - drop_low);
+  assign s_ready = !port_rst_core && !last_pend_reg && (discard || data_wr_ready);
+  assign take = s_valid && s_ready;
+  assign push = (take && !discard) || (last_pend_reg && data_wr_ready);
+  assign push_last = last_pend_reg || s_last;
+  assign push_data = last_pend_reg ? {{UW{1'b0}}, 1'b1, {(KW + DW) {1'b0}}}
+      : {s_user, s_last, s_keep, s_data};
+  assign token_now = push && !token_sent_reg && (push_last || (beat_count_reg == 3'd7));
+
+  always @(posedge clk_core) begin
+    if (port_rst_core) begin
+      write_frame_reg <= {FRAME_W{1'b0}};
+      last_pend_reg   <= 1'b0;
+    end else begin
+      if (take && s_last) begin
+        write_frame_reg <= write_frame_reg + {{(FRAME_W - 1) {1'b0}}, 1'b1};
+      end
+      if (take && discard && s_last) begin
+        last_pend_reg <= 1'b1;
+      end else if (data_wr_ready) begin
+        last_pend_reg <= 1'b0;
+      end
+    end
+  end
 
   always @(posedge clk_core) begin
     if (port_rst_core) begin
@@ -57,7 +90,7 @@ module alk_port_tx_chan (
       token_delay_reg <= {TOKEN_DELAY{1'b0}};
     end else begin
       if (push) begin
-        if (s_last) begin
+        if (push_last) begin
           beat_count_reg <= 3'd0;
           token_sent_reg <= 1'b0;
         end else begin
@@ -94,7 +127,7 @@ module alk_port_tx_chan (
       .wr_rst  (port_rst_core),
       .wr_valid(push),
       .wr_ready(data_wr_ready),
-      .wr_data ({s_user, s_last, s_keep, s_data}),
+      .wr_data (push_data),
       .rd_clk  (mac_clk),
       .rd_rst  (port_rst_mac),
       .rd_valid(data_rd_valid),
@@ -140,6 +173,60 @@ module alk_port_tx_chan (
           - {2'd0, token_drop};
     end
   end
+
+  // Frames of the channel are numbered in the order obuf sends them. Every frame is either launched
+  // or flushed, so the flushed frames not yet passed by a launch are those from frame_low_reg up
+  // to frame_next_reg. Their beats are mostly still on the way while a preempted frame is held, so
+  // the range goes to the core side, which then discards them at the core rate. A stale range only
+  // names frames that were flushed, so the discard is safe at any delay.
+  reg  [FRAME_W-1:0] frame_low_reg;
+  reg  [FRAME_W-1:0] frame_next_reg;
+  reg  [FRAME_W-1:0] range_sent_low_reg;
+  reg  [FRAME_W-1:0] range_sent_next_reg;
+  wire               range_ready;
+  wire               range_send;
+
+  assign range_send = range_ready
+      && ((range_sent_low_reg != frame_low_reg) || (range_sent_next_reg != frame_next_reg));
+
+  always @(posedge mac_clk) begin
+    if (port_rst_mac) begin
+      frame_low_reg       <= {FRAME_W{1'b0}};
+      frame_next_reg      <= {FRAME_W{1'b0}};
+      range_sent_low_reg  <= {FRAME_W{1'b0}};
+      range_sent_next_reg <= {FRAME_W{1'b0}};
+    end else begin
+      if (launch) begin
+        frame_low_reg  <= frame_next_reg + {{(FRAME_W - 1) {1'b0}}, 1'b1};
+        frame_next_reg <= frame_next_reg + {{(FRAME_W - 1) {1'b0}}, 1'b1};
+      end else if (flush) begin
+        frame_next_reg <= frame_next_reg + {{(FRAME_W - 2) {1'b0}}, flush_frames};
+      end
+      if (range_send) begin
+        range_sent_low_reg  <= frame_low_reg;
+        range_sent_next_reg <= frame_next_reg;
+      end
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the range is a level, its arrival pulse is not needed
+  wire range_arrived;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  alk_cdc_bundle #(
+      .WIDTH(2 * FRAME_W)
+  ) u_range_cross (
+      .src_clk  (mac_clk),
+      .src_rst  (port_rst_mac),
+      .src_valid(range_send),
+      .src_ready(range_ready),
+      .src_data ({frame_low_reg, frame_next_reg}),
+      .dst_clk  (clk_core),
+      .dst_rst  (port_rst_core),
+      .dst_valid(range_arrived),
+      .dst_data ({drop_low, drop_next})
+  );
 
   // MAC side: one output register, reloaded on every accepted beat from launch to the last beat
   reg           sending_reg;
@@ -193,16 +280,16 @@ module alk_port_tx_chan (
     end
   end
 
-  assign m_tvalid     = out_valid_reg;
-  assign m_tdata      = out_data_reg;
-  assign m_tkeep      = out_keep_reg;
-  assign m_tlast      = out_last_reg;
-  assign frame_done   = accept && out_last_reg;
-  assign busy         = launch || sending_reg || out_valid_reg;
-  assign first_accept = accept && out_first_reg;
+  assign m_tvalid      = out_valid_reg;
+  assign m_tdata       = out_data_reg;
+  assign m_tkeep       = out_keep_reg;
+  assign m_tlast       = out_last_reg;
+  assign frame_done    = accept && out_last_reg;
+  assign busy          = launch || sending_reg || out_valid_reg;
+  assign first_accept  = accept && out_first_reg;
   assign first_waiting = launch || first_pend_reg || (out_valid_reg && out_first_reg);
-  assign frame_class  = out_user_reg[`ALK_TXU_CLASS];
-  assign frame_ptp    = out_user_reg[`ALK_TXU_PTP];
+  assign frame_class   = out_user_reg[`ALK_TXU_CLASS];
+  assign frame_ptp     = out_user_reg[`ALK_TXU_PTP];
 
   /* verilator lint_off UNUSEDSIGNAL */
   // the first flag of the sideband is only compared with the launch by the checker
