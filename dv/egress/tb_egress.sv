@@ -1046,6 +1046,7 @@ module tb_egress;
       "pacing": run_pacing();
       "fetch_lead": run_fetch_lead();
       "flush_busy": run_flush_busy();
+      "flush_long": run_flush_long();
       "control": run_control();
       default: begin
         errors++;

@@ -256,6 +256,74 @@
     end
   endtask
 
+  // The same case with a long second frame (300 to 400 bytes), so that most of its beats are still
+  // coming from obuf when it is returned. They must not hold back the class 0 frame once the
+  // preempted frame ends, which is late in the class 0 window.
+  task automatic run_flush_long();
+    longint t0;
+    longint opens[$];
+    int ids[$];
+    int late;
+    check_channel = 1;
+    line_model = 1;
+    queue_fetches = 1;
+    start_port(1'b1, 8'b0000_0011);
+    wait_drained(20);
+    t0 = r_at(mac_edges) + 4000;
+    for (int k = 0; k < 17; k++) begin
+      plan(t0 + k * 4000, 8'hfe, `ALK_GOP_SET);
+      plan(t0 + k * 4000 + 1000, 8'hfd, `ALK_GOP_SET);
+      plan(t0 + k * 4000 + 2000, 8'hfc, `ALK_GOP_SET);
+    end
+    plan(t0 + 17 * 4000, 8'hff, `ALK_GOP_SET);
+    for (int k = 0; k < 16; k++) begin
+      longint c;
+      c = t0 + (k + 1) * 4000;
+      opens.push_back(c + 1000);
+      fork
+        begin
+          wait_replica(c - 1300);
+          build_frame(1, 280 + $urandom % 41, k % 3 == 0);
+          wait_mac(4);
+          build_frame(1, 300 + $urandom % 101, 0);
+        end
+        begin
+          wait_replica(c + 30 + 2 * k);
+          build_frame(6, 1518, 0);
+        end
+        begin
+          wait_replica(c + 400);
+          build_frame(0, 256, k % 2);
+          ids.push_back(next_id - 1);
+        end
+      join
+    end
+    wait_replica(t0 + 18 * 4000);
+    wait_drained(100);
+    late = 0;
+    foreach (ids[k]) begin
+      longint limit;
+      limit = opens[k] + 1000 - (32 * frame_duration(256) + `ALK_TS_GUARD_FIFTHS) / 5;
+      if (!launch_r.exists(ids[k]) || launch_r[ids[k]] < opens[k] - `ALK_TS_GATE_LEAD_NS
+          || launch_r[ids[k]] > limit) begin
+        late++;
+        errors++;
+        $error("round %0d: class 0 frame %0d not decided in its window %0d to %0d ns", k, ids[k],
+               opens[k], limit);
+      end
+    end
+    $display("flush_long: %0d flushes, %0d of them behind a frame on the wire, %0d preemptions, %0d class 0 frames outside their window",
+             flushes_seen, busy_flushes, line_cuts, late);
+    if (line_cuts < 8) begin
+      errors++;
+      $error("%0d preemptions, the case was not reached", line_cuts);
+    end
+    if (busy_flushes < 8) begin
+      errors++;
+      $error("only %0d frames were flushed while the frame ahead of them was on the wire", busy_flushes);
+    end
+  endtask
+
   function automatic bit near_opening(input longint opens[$], input longint t, input longint lead);
     foreach (opens[w]) if (t > opens[w] - lead && t < opens[w] + 50) return 1;
     return 0;

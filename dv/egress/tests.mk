@@ -107,3 +107,9 @@ egress_control_FILES := dv/egress/tb_egress.f
 egress_control_TOP := tb_egress
 egress_control_SEED := 28
 egress_control_ARGS := +test=control
+
+TESTS += egress_flush_long
+egress_flush_long_FILES := dv/egress/tb_egress.f
+egress_flush_long_TOP := tb_egress
+egress_flush_long_SEED := 29
+egress_flush_long_ARGS := +test=flush_long

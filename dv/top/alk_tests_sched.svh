@@ -1290,11 +1290,14 @@ class alk_sched_tests;
   // The flush case: preemption on, classes 0 and 1 preemptable. A class 1 frame is fetched ahead of its
   // 1 us window, and an express 1518 B frame that arrives from 600 ns before the window to its start
   // holds the line, so the class 1 frame's final check fails and it must be returned and sent in a later
-  // window. Every class 0 frame, waiting for its own window, must start in it, and switching preemption
-  // off at the end must complete.
+  // window. Every class 0 frame must start in its own window, or in the first later one, where the frames
+  // already on the line leave it room, and switching preemption off at the end must complete.
   task gate_flush();
     bit [31:0] status;
     int lost;
+    int unsigned class0_ids[$];
+    real class0_cycle[int unsigned];
+    int windows_blocked = 0;
     alk_list_config cfgs[int];
     alk_list_config c;
     bit refused;
@@ -1323,8 +1326,8 @@ class alk_sched_tests;
       alk_frame x = frame_to(2, 1, 1518, 6);
       alk_frame p1 = frame_to(0, 1, $urandom_range(400, 64), 1);
       alk_frame p0 = frame_to(3, 1, 256, 0);
-      expect_start(p0, 1, cycle + 1000.0);
-      sched_latest[p0.id] = cycle + 2000.0 - alk_sched_model::frame_cycles(256) * 6.4;
+      class0_ids.push_back(p0.id);
+      class0_cycle[p0.id] = cycle;
       fork
         send_ending_at(2, x, cycle - 600.0 + 40.0 * k);
         send_ending_at(0, p1, cycle - 1500.0);
@@ -1340,11 +1343,58 @@ class alk_sched_tests;
     // frames on the preemptable channel were sent with preemption on
     gate_check.preempt_on[1] = 1;
     finish_gate_checks(check_start);
+    foreach (class0_ids[i]) begin
+      real open_at = class0_cycle[class0_ids[i]] + 1000.0;
+      int skipped = 0;
+      while (!flush_window_room(class0_ids[i], open_at) && skipped < 4) begin
+        open_at += 4000.0;
+        skipped++;
+      end
+      if (skipped > 0) windows_blocked++;
+      sched_port[class0_ids[i]] = 1;
+      sched_open[class0_ids[i]] = open_at;
+      sched_latest[class0_ids[i]] = open_at + 1000.0 - alk_sched_model::frame_cycles(256) * 6.4;
+    end
     check_starts(lost);
-    $display("flush: %0d channel flushes, class 0 worst start error %.2f ns, %0d late, %0d lost",
-             status[23:16], worst_start, sched_late, lost);
+    $display("flush: %0d channel flushes, class 0 worst start error %.2f ns, %0d late, %0d lost, %0d of 16 sent in a later window because the line was taken",
+             status[23:16], worst_start, sched_late, lost, windows_blocked);
     if (sched_late != 0 || lost != 0) fail("class 0 frames late or lost in their window");
   endtask
+
+  // Whether class 0 frame id could start in the class 0 window opening at open_at, by the rules of
+  // transmission selection and the frames on the line of port 1. The frame cannot be decided before
+  // the preemptable frame ahead of it has ended (a preempted one included), nor before every express
+  // frame decided ahead of it has ended by its prediction, D cycles from its decision two cycles
+  // before its first offered beat. It must then end 11 ns before the close. The 2 ns cover the
+  // replica's error and its rounding to whole ns, within which either outcome is allowed.
+  function bit flush_window_room(int unsigned id, real open_at);
+    real close_at = open_at + 1000.0;
+    real first = -1.0;
+    real earliest = open_at;
+    bit moved = 1;
+    foreach (env.tx[1].frames[i])
+      if (alk_frame::tag_of(env.tx[1].frames[i].data) == id) first = env.tx[1].frames[i].first_ptp;
+    foreach (env.tx[1].frames[i]) begin
+      alk_capture c = env.tx[1].frames[i];
+      if (c.channel != 1 || alk_frame::tag_of(c.data) == id) continue;
+      if (first >= 0.0 && c.first_ptp >= first) continue;
+      if (c.first_ptp < close_at && c.last_ptp > open_at && c.last_ptp - 6.4 > earliest)
+        earliest = c.last_ptp - 6.4;
+    end
+    while (moved) begin
+      moved = 0;
+      foreach (env.tx[1].frames[i]) begin
+        alk_capture c = env.tx[1].frames[i];
+        real decided = c.offered_ptp - 12.8;
+        real free_at = decided + alk_sched_model::frame_cycles(c.data.size()) * 6.4;
+        if (c.channel == 0 && decided < earliest && free_at > earliest) begin
+          earliest = free_at;
+          moved = 1;
+        end
+      end
+    end
+    return earliest + alk_sched_model::frame_cycles(256) * 6.4 + 11.0 < close_at - 2.0;
+  endfunction
 
   // Class 0 closed for 200 us. The MAC domain of port 1 alone is reset 50 us into the interval. No
   // class 0 frame may start before the interval ends, and class 3 must send once the port is back.
