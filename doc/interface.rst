@@ -170,11 +170,18 @@ queues and sent later, and the start times under Schedules are not met while it 
 
 Each change of ``pfc_req``, that is a cycle in which its value differs from the cycle before, makes the MAC
 send one control frame of 64 bytes with the new value (PFC frames, or a PAUSE frame in PAUSE mode). Control
-frames are sent in the order of their changes. A control frame never preempts a frame. It starts in the first
-cycle in which a first beat could be accepted by the rule above with no frame in progress on the line in
-either channel (a preempted frame is in progress until its last fragment ends), and it goes ahead of every
-frame whose first beat the MAC has not yet accepted. On the line it is paced as a 64-byte frame, eight cycles
-of data followed by the gap.
+frames are sent in the order of their changes. A control frame never preempts a frame, but it is express
+traffic, so it can go between the fragments of a preempted frame. It starts in the first cycle in which a
+first beat could be accepted by the rule above with no fragment on the line, and it goes ahead of every frame
+whose first beat the MAC has not yet accepted and of the rest of a preempted frame. On the line it is paced
+as a 64-byte frame, eight cycles of data followed by the gap. A preempted frame that ``tx_hold`` keeps
+waiting, through a long express window for example, therefore never holds back a control frame.
+
+A control frame waits only for the fragment on the line and for the control frames ahead of it. It starts at
+most 194 MAC cycles (1,241.6 ns, D of a 1518-byte frame) after its change, plus 12 cycles (76.8 ns) for each
+control frame still waiting or on the line at the change. Because ``pfc_req`` holds every value for at least
+24 cycles, at most eight control frames can be ahead, and an XOFF leaves the MAC at most 1,856 ns after its
+change.
 
 Transmission selection counts each control frame as 12 MAC cycles (D of a 64-byte frame) of the line, from
 the cycle after the change on, so a frame decided after the change never overruns its close because of it.

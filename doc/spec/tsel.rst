@@ -616,13 +616,15 @@ MAC control frames
 ==================
 
 Each change of ``mac_pfc_req`` makes the MAC send a 64-byte control frame ahead of every frame whose first
-beat it has not accepted, once no frame is in progress on the line (Transmit pacing, interface
-specification). From the cycle after the change, the launcher counts 12 cycles (D of a 64-byte frame) per
+beat it has not accepted, once no fragment is on the line, also between the fragments of a preempted frame
+(Transmit pacing, interface specification). From the cycle after the change, the launcher counts 12 cycles (D of a 64-byte frame) per
 control frame in the express backlog, at most 127 cycles. The next frame that starts on either channel goes
 after the control frames counted so far, so they are added to that frame's time on the line (the express
 frame takes them when both start in one cycle) and the count clears. With no frame started, the count goes
 down by one in each cycle in which neither channel has a frame on the line by its prediction and the
-preemptable channel is not busy, which is never earlier than the MAC sends them. The time a frame of a
+preemptable channel is not busy, which is never earlier than the MAC sends them. While a preempted frame is
+held, the MAC sends them between its fragments before the count runs down, so the count is then longer than
+the line needs, which only makes the checks that use it stricter until the next start clears it. The time a frame of a
 shaped class counts as sending does not include the control frames.
 
 A frame decided before the change whose first beat the MAC has not yet taken is delayed by the control
@@ -834,20 +836,27 @@ closed, reset to zero with nothing waiting, within hiCredit and loCredit).
        at most one per microsecond
      - worst start error 3 ns, and 111 ns with changes at any time (a control frame and a returned frame,
        limit 6.4 + 70.4 ns + 6.4 ns per 8 bytes of the longest frame, 800 bytes)
+   * - ``egress_control_held``
+     - paced line with preemption, 1518-byte class 0 frames cut by a Set-And-Hold-MAC event and held for
+       8 us in each of 6 rounds, class 7 express frames and 5 changes of ``pfc_req`` in every hold
+     - every control frame between the fragments of the held frame, worst 29 cycles from its change
+       (limit 194 cycles plus 12 for each control frame ahead)
 
 Every test also checks the gate states against the model and the occupancy of every launched frame. The
 ``alk_obuf`` flush is tested with the real buffer in ``obuf_flush``.
 
-The last five tests run the MAC as one line shared by both channels, paced by the transmit pacing of the
+The last six tests run the MAC as one line shared by both channels, paced by the transmit pacing of the
 interface specification, with preemption and a control frame for each change of ``pfc_req``. After every
 express frame it checks that the next first beat is possible no later than two cycles after the frame's
-duration from its deciding cycle. Each of these tests fails on a copy of the unit with its fix taken out:
+duration from its deciding cycle, and for every control frame that it starts within the worst delay of the
+interface specification. Each of these tests fails on a copy of the unit with its fix taken out:
 ``egress_pacing`` with the duration ceil((L + 20) / 8) + 1 (a class 7 frame 8 ns late),
 ``egress_fetch_lead`` without the 16-cycle lead (19 flushes, class 7 up to 38 ns late),
 ``egress_control`` without counting the control frames (class 7 up to 30 ns late), ``egress_flush_busy``
 without the flush behind a busy channel (no flush behind the preempted frame) and ``egress_flush_long``
 without the discard of flushed beats at the core side of ``alk_port_tx`` (16 class 0 frames outside their
-window).
+window). ``egress_control_held`` fails with a line that keeps control frames behind a preempted frame until
+it ends (control frames up to 1,285 cycles after their change).
 The gate timing registered ahead was checked by running every ``tb_egress`` test with and without it and
 comparing the launch log (frame, channel and cycle of every launch). Of 7,504 launches in 24 tests, two
 differ, both in ``egress_epoch``: a frame due in the cycle after a step is decided one cycle later, because

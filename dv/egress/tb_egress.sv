@@ -508,8 +508,9 @@ module tb_egress;
   // One line for both channels, paced by the transmit pacing of the interface specification: the
   // bytes owed for preamble, data, gap and cut fragments, a first beat only after a cycle that ends
   // with at most 4 owed, express frames first, and a 64-byte control frame for each change of
-  // pfc_req once no frame is in progress. Every next first beat must be possible no later than two
-  // cycles after the launcher's duration of the frame before it.
+  // pfc_req once no fragment is on the line, also between the fragments of a preempted frame. Every
+  // next first beat must be possible no later than two cycles after the launcher's duration of the
+  // frame before it.
   bit line_model = 0;
   logic [1:0] line_ready = 2'b00;
   int line_owed = 0;
@@ -529,6 +530,13 @@ module tb_egress;
   bit line_check_free = 1;
   longint line_cycle = 0;
 
+  // each waiting control frame's change cycle and the control frames ahead of it then
+  longint line_change_cycle[$];
+  int line_change_ahead[$];
+  int line_control_late = 0;
+  longint line_control_worst = 0;
+  int line_controls_between = 0;
+
   always @(posedge mac_clk) begin
     bit moved_e;
     bit moved_p;
@@ -542,6 +550,8 @@ module tb_egress;
       line_fragment = 0;
       line_control_left = 0;
       line_controls_waiting = 0;
+      line_change_cycle.delete();
+      line_change_ahead.delete();
       line_pfc_seen = pfc_req;
       line_free_by = -1;
       line_ready = 2'b00;
@@ -585,7 +595,11 @@ module tb_egress;
         line_fragment = 0;
         line_cuts++;
       end
-      if (pfc_req != line_pfc_seen) line_controls_waiting++;
+      if (pfc_req != line_pfc_seen) begin
+        line_change_cycle.push_back(line_cycle);
+        line_change_ahead.push_back(line_controls_waiting + (line_control_left > 0));
+        line_controls_waiting++;
+      end
       line_pfc_seen = pfc_req;
       line_owed = (line_owed > 8) ? line_owed - 8 : 0;
 
@@ -593,7 +607,18 @@ module tb_egress;
       if (line_express) line_ready = 2'b01;
       else if (line_fragment) line_ready = 2'b10;
       else if (line_control_left > 0 || line_owed > 4) line_ready = 2'b00;
-      else if (line_controls_waiting > 0 && !line_preempt) begin
+      else if (line_controls_waiting > 0) begin
+        longint waited;
+        int limit;
+        waited = line_cycle + 1 - line_change_cycle.pop_front();
+        limit = frame_duration(1518) + frame_duration(64) * line_change_ahead.pop_front();
+        if (waited > line_control_worst) line_control_worst = waited;
+        if (waited > limit) begin
+          line_control_late++;
+          errors++;
+          $error("control frame starts %0d cycles after its change, limit %0d", waited, limit);
+        end
+        if (line_preempt) line_controls_between++;
         line_controls_waiting--;
         line_controls_sent++;
         line_control_left = 8;
@@ -1047,6 +1072,7 @@ module tb_egress;
       "fetch_lead": run_fetch_lead();
       "flush_busy": run_flush_busy();
       "flush_long": run_flush_long();
+      "control_held": run_control_held();
       "control": run_control();
       default: begin
         errors++;

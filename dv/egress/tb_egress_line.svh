@@ -324,6 +324,66 @@
     end
   endtask
 
+  // Preemption on, class 0 preemptable. Class 0 frames of 1518 bytes keep the line busy when a
+  // Set-And-Hold-MAC event holds the MAC for 8 us, in which class 7 express frames run now and then,
+  // so the class 0 frame on the line is cut and stays preempted. Every change of pfc_req in the hold
+  // must give its control frame within the worst delay of the interface, which the line model
+  // checks, so the control frames go between the fragments of the held frame.
+  task automatic run_control_held();
+    longint t0;
+    int changes;
+    check_channel = 1;
+    line_model = 1;
+    start_port(1'b1, 8'b0000_0001);
+    wait_drained(20);
+    t0 = r_at(mac_edges) + 4000;
+    for (int w = 0; w < 6; w++) begin
+      plan(t0 + w * 12000, 8'hff, `ALK_GOP_HOLD);
+      plan(t0 + w * 12000 + 8000, 8'hff, `ALK_GOP_RELEASE);
+    end
+    changes = 0;
+    for (int w = 0; w < 6; w++) begin
+      longint h;
+      h = t0 + w * 12000;
+      fork
+        begin
+          wait_replica(h - 1500 + $urandom % 200);
+          build_frame(0, 1518, 0);
+          build_frame(0, 1518, 0);
+        end
+        begin
+          for (int i = 0; i < 6; i++) begin
+            wait_replica(h + 500 + i * 1200 + $urandom % 300);
+            build_frame(7, 64 + $urandom % 400, i % 2);
+          end
+        end
+        begin
+          for (int i = 0; i < 5; i++) begin
+            wait_replica(h + 700 + i * 1400 + $urandom % 400);
+            @(posedge mac_clk);
+            #0.02;
+            pfc_req = pfc_req ^ NC'(1 << ($urandom % NC));
+            changes++;
+          end
+        end
+      join
+    end
+    wait_replica(t0 + 6 * 12000 + 2000);
+    wait_drained(100);
+    $display("control_held: %0d request changes, %0d control frames, %0d of them between the fragments of a held frame, worst delay %0d cycles, %0d late (limit %0d cycles plus %0d for each control frame ahead)",
+             changes, line_controls_sent, line_controls_between, line_control_worst,
+             line_control_late, frame_duration(1518), frame_duration(64));
+    if (line_controls_sent != changes) begin
+      errors++;
+      $error("%0d control frames for %0d changes", line_controls_sent, changes);
+    end
+    if (line_controls_between < 20) begin
+      errors++;
+      $error("only %0d control frames went between fragments, the case was not reached",
+             line_controls_between);
+    end
+  endtask
+
   function automatic bit near_opening(input longint opens[$], input longint t, input longint lead);
     foreach (opens[w]) if (t > opens[w] - lead && t < opens[w] + 50) return 1;
     return 0;

@@ -113,3 +113,9 @@ egress_flush_long_FILES := dv/egress/tb_egress.f
 egress_flush_long_TOP := tb_egress
 egress_flush_long_SEED := 29
 egress_flush_long_ARGS := +test=flush_long
+
+TESTS += egress_control_held
+egress_control_held_FILES := dv/egress/tb_egress.f
+egress_control_held_TOP := tb_egress
+egress_control_held_SEED := 30
+egress_control_held_ARGS := +test=control_held

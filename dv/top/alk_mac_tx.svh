@@ -290,10 +290,10 @@ class alk_mac_tx;
 
       mid_frame = (express_frame != null || preempt_frame != null);
 
-      // A waiting control frame starts once the line is free and no preempted frame is left to finish.
-      // It goes ahead of every frame not yet accepted, and never preempts.
-      if (line == LINE_IDLE && control_cycle == 0 && owed <= 4 && control_wait.size() > 0 &&
-          preempt_frame == null) begin
+      // A waiting control frame starts once no fragment is on the line, also between the fragments of a
+      // preempted frame. It goes ahead of every frame not yet accepted and of the rest of a preempted
+      // one, and never preempts.
+      if (line == LINE_IDLE && control_cycle == 0 && owed <= 4 && control_wait.size() > 0) begin
         alk_control_frame c = control_wait.pop_front();
         c.start_ptp = ptp.at(last_edge);
         controls.push_back(c);
@@ -310,10 +310,6 @@ class alk_mac_tx;
       end else if (control_cycle > 0 || owed > 4 || stopped) begin
         vif.txe_tready <= 0;
         vif.txp_tready <= 0;
-      end else if (control_wait.size() > 0) begin
-        // only the rest of a preempted frame may go ahead of a waiting control frame
-        vif.txe_tready <= 0;
-        vif.txp_tready <= (preempt_frame != null) && !(vif.tx_hold && preempt_enable);
       end else if (vif.txe_tvalid || preempt_frame == null && !vif.txp_tvalid) begin
         vif.txe_tready <= 1;
         vif.txp_tready <= 0;

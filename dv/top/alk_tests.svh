@@ -1,6 +1,7 @@
 `include "alk_tests_psfp.svh"
 `include "alk_tests_gates.svh"
 `include "alk_tests_counters.svh"
+`include "alk_tests_tx.svh"
 `include "alk_tests_steps.svh"
 `include "alk_tests_resets.svh"
 
@@ -75,6 +76,9 @@ class alk_tests;
         end else if (alk_reset_tests::known(name)) begin
           alk_reset_tests resets = new(env);
           resets.run(name, frames);
+        end else if (alk_tx_tests::known(name)) begin
+          alk_tx_tests tx = new(env);
+          tx.run(name, frames);
         end else begin
           $error("unknown test %s", name);
           errors++;

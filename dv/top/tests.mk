@@ -380,3 +380,9 @@ top_reset_first_FILES := $(TOP_TB_FILES)
 top_reset_first_TOP   := tb_top
 top_reset_first_SEED  := 85
 top_reset_first_ARGS  := +test=reset_first
+
+TESTS += top_control_held
+top_control_held_FILES := $(TOP_TB_FILES)
+top_control_held_TOP   := tb_top
+top_control_held_SEED  := 131
+top_control_held_ARGS  := +test=control_held
