@@ -185,13 +185,20 @@ change.
 
 Transmission selection counts each control frame as 12 MAC cycles (D of a 64-byte frame) of the line, from
 the cycle after the change on, so a frame decided after the change never overruns its close because of it.
-A frame can still be delayed by up to 11 cycles (70.4 ns) for each control frame that goes ahead of it:
+A frame can still be delayed by up to 11 cycles (70.4 ns) for each control frame that goes ahead of it and
+was not counted at its decision, that is for each change from its decision to the acceptance of its first
+beat. These are two to four cycles when nothing is ahead of the frame on the line, but a frame decided while
+control frames are still ahead of it waits longer, and more than one change can then fall in that time.
+Such a frame can end up to 70.4 ns after its gate closes for each of these changes. The delays cannot be
+avoided by transmission selection, because a control frame goes ahead of every frame not yet accepted, a
+launched frame cannot be withdrawn (AXI4-Stream), and ``pfc_req`` is never held back, so that an XOFF leaves
+as early as possible. The cases are these:
 
-* A change in the two to four cycles from a frame's decision to the acceptance of its first beat delays
-  that frame. It can then end up to 70.4 ns after its gate closes, and if it is a scheduled frame decided at
-  its gate opening, it starts up to 70.4 ns late.
-* A change while the last frame before a gate opening is on the line puts the control frame after it, at
-  the opening, and the scheduled frame waiting for it starts up to 70.4 ns late.
+* A frame waiting for its gate starts within 6.4 ns of the opening plus 70.4 ns for each change from the
+  decision of the last frame before the opening to its own first accepted beat. A change before that
+  decision was counted for that frame, which therefore ended before the opening together with its control
+  frames. A later change delays either that frame past its close or, once it has started, the waiting
+  frame at the opening.
 * A change after a frame was fetched ahead and before it is decided can leave the frame too little time
   before its close. The frame is returned to its queue and sent later, and its beats, which still reach the
   transmit channel, are dropped there at 8 bytes per MAC cycle ahead of the next frame of the channel. Only

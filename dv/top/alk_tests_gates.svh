@@ -67,15 +67,15 @@ class alk_gate_pfc_tests extends alk_sched_tests;
   endfunction
 
   // The delay the interface allows a class 7 frame of port p waiting for its opening at open_at: a control
-  // frame delay for each change from its decision to its first beat, for each change while the last frame
-  // before the opening was on the line, and for a change shortly before a channel flush that may have
-  // returned a frame fetched ahead of it, with 6.4 ns for every 8 bytes of that frame, taken as the longest
-  // frame the port sent from the flush to a cycle of the gate list after this frame.
+  // frame delay for each change from its decision to its first beat, for each change from the decision of
+  // the last frame before the opening to its own decision, and for a change shortly before a channel flush
+  // that may have returned a frame fetched ahead of it, with 6.4 ns for every 8 bytes of that frame, taken
+  // as the longest frame the port sent from the flush to a cycle of the gate list after this frame.
   function real start_allowance(int p, alk_capture c, real open_at, real cycle, ref int cases[3]);
     alk_control_frame list[$];
     alk_capture previous = null;
     int in_decision;
-    int on_line = 0;
+    int after_previous = 0;
     int returned = 0;
     real flushed_at = 0.0;
     real allowance;
@@ -88,7 +88,7 @@ class alk_gate_pfc_tests extends alk_sched_tests;
     foreach (list[i]) begin
       real t = list[i].change_ptp;
       if (t >= c.offered_ptp - DecisionLead - 0.5) continue;
-      if (previous != null && t >= previous.first_ptp - 0.5 && t <= previous.last_ptp + 0.5) on_line++;
+      if (previous != null && t >= previous.offered_ptp - DecisionLead - 0.5) after_previous++;
       else
         foreach (flush_time[k])
           if (flush_time[k] >= open_at - DropWindow && flush_time[k] <= c.first_ptp + FlushShown &&
@@ -97,7 +97,7 @@ class alk_gate_pfc_tests extends alk_sched_tests;
             flushed_at = flush_time[k] - FlushShown;
           end
     end
-    allowance = ControlDelay * (in_decision + on_line);
+    allowance = ControlDelay * (in_decision + after_previous);
     if (returned) begin
       int longest = 0;
       foreach (env.tx[p].frames[i])
@@ -108,7 +108,7 @@ class alk_gate_pfc_tests extends alk_sched_tests;
       allowance += ControlDelay + 6.4 * ((longest + 7) / 8);
     end
     if (in_decision > 0) cases[0]++;
-    if (on_line > 0) cases[1]++;
+    if (after_previous > 0) cases[1]++;
     if (returned) cases[2]++;
     return allowance;
   endfunction
@@ -271,7 +271,7 @@ class alk_gate_pfc_tests extends alk_sched_tests;
              worst_start, sched_late, lost);
     $display("gate and PFC: %0d class 7 frames may start late, %0d %s, %0d %s, %0d by a returned frame",
              excused, cases[0], "by a change after their decision", cases[1],
-             "by one while the frame before was on the line", cases[2]);
+             "by one after the decision of the frame before", cases[2]);
     $display("gate and PFC: %0d gaps of three idle cycles ahead of a waiting frame on port 1, %0d channel flushes",
              env.tx[1].worst_gaps, flush_time.size());
     if (sched_late != 0 || lost != 0) fail("class 7 frames late or lost");
