@@ -154,10 +154,11 @@ FIFO.
 
 Beats are dropped from the FIFO at one per MAC cycle. The range reaches the core side within one round
 trip of the bundle crossing after the flush, a few MAC cycles, and from then on each flushed frame adds
-only its last beat. A flush therefore delays the next frame of the channel by at most one MAC cycle for
-each of the 32 beats the FIFO holds and each beat written before the range arrived, counted from the end
-of the frame on the wire when the flush came behind one (a preemptable frame preempted by an express
-frame, for example).
+only its last beat. A flush therefore delays the next frame of the channel by one MAC cycle for each beat
+of the flushed frames written before the range arrived and one for each of their last beats, counted from
+the end of the frame on the wire when the flush came behind one (a preemptable frame preempted by an
+express frame, for example). While that frame is held, no more than the 32 beats the FIFO holds can be
+written.
 
 Egress time stamps
 ==================
