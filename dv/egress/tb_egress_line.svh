@@ -256,6 +256,134 @@
     end
   endtask
 
+  // The same case with a long second frame (300 to 400 bytes), so that most of its beats are still
+  // coming from obuf when it is returned. They must not hold back the class 0 frame once the
+  // preempted frame ends, which is late in the class 0 window.
+  task automatic run_flush_long();
+    longint t0;
+    longint opens[$];
+    int ids[$];
+    int late;
+    check_channel = 1;
+    line_model = 1;
+    queue_fetches = 1;
+    start_port(1'b1, 8'b0000_0011);
+    wait_drained(20);
+    t0 = r_at(mac_edges) + 4000;
+    for (int k = 0; k < 17; k++) begin
+      plan(t0 + k * 4000, 8'hfe, `ALK_GOP_SET);
+      plan(t0 + k * 4000 + 1000, 8'hfd, `ALK_GOP_SET);
+      plan(t0 + k * 4000 + 2000, 8'hfc, `ALK_GOP_SET);
+    end
+    plan(t0 + 17 * 4000, 8'hff, `ALK_GOP_SET);
+    for (int k = 0; k < 16; k++) begin
+      longint c;
+      c = t0 + (k + 1) * 4000;
+      opens.push_back(c + 1000);
+      fork
+        begin
+          wait_replica(c - 1300);
+          build_frame(1, 280 + $urandom % 41, k % 3 == 0);
+          wait_mac(4);
+          build_frame(1, 300 + $urandom % 101, 0);
+        end
+        begin
+          wait_replica(c + 30 + 2 * k);
+          build_frame(6, 1518, 0);
+        end
+        begin
+          wait_replica(c + 400);
+          build_frame(0, 256, k % 2);
+          ids.push_back(next_id - 1);
+        end
+      join
+    end
+    wait_replica(t0 + 18 * 4000);
+    wait_drained(100);
+    late = 0;
+    foreach (ids[k]) begin
+      longint limit;
+      limit = opens[k] + 1000 - (32 * frame_duration(256) + `ALK_TS_GUARD_FIFTHS) / 5;
+      if (!launch_r.exists(ids[k]) || launch_r[ids[k]] < opens[k] - `ALK_TS_GATE_LEAD_NS
+          || launch_r[ids[k]] > limit) begin
+        late++;
+        errors++;
+        $error("round %0d: class 0 frame %0d not decided in its window %0d to %0d ns", k, ids[k],
+               opens[k], limit);
+      end
+    end
+    $display("flush_long: %0d flushes, %0d of them behind a frame on the wire, %0d preemptions, %0d class 0 frames outside their window",
+             flushes_seen, busy_flushes, line_cuts, late);
+    if (line_cuts < 8) begin
+      errors++;
+      $error("%0d preemptions, the case was not reached", line_cuts);
+    end
+    if (busy_flushes < 8) begin
+      errors++;
+      $error("only %0d frames were flushed while the frame ahead of them was on the wire", busy_flushes);
+    end
+  endtask
+
+  // Preemption on, class 0 preemptable. Class 0 frames of 1518 bytes keep the line busy when a
+  // Set-And-Hold-MAC event holds the MAC for 8 us, in which class 7 express frames run now and then,
+  // so the class 0 frame on the line is cut and stays preempted. Every change of pfc_req in the hold
+  // must give its control frame within the worst delay of the interface, which the line model
+  // checks, so the control frames go between the fragments of the held frame.
+  task automatic run_control_held();
+    longint t0;
+    int changes;
+    check_channel = 1;
+    line_model = 1;
+    start_port(1'b1, 8'b0000_0001);
+    wait_drained(20);
+    t0 = r_at(mac_edges) + 4000;
+    for (int w = 0; w < 6; w++) begin
+      plan(t0 + w * 12000, 8'hff, `ALK_GOP_HOLD);
+      plan(t0 + w * 12000 + 8000, 8'hff, `ALK_GOP_RELEASE);
+    end
+    changes = 0;
+    for (int w = 0; w < 6; w++) begin
+      longint h;
+      h = t0 + w * 12000;
+      fork
+        begin
+          wait_replica(h - 1500 + $urandom % 200);
+          build_frame(0, 1518, 0);
+          build_frame(0, 1518, 0);
+        end
+        begin
+          for (int i = 0; i < 6; i++) begin
+            wait_replica(h + 500 + i * 1200 + $urandom % 300);
+            build_frame(7, 64 + $urandom % 400, i % 2);
+          end
+        end
+        begin
+          for (int i = 0; i < 5; i++) begin
+            wait_replica(h + 700 + i * 1400 + $urandom % 400);
+            @(posedge mac_clk);
+            #0.02;
+            pfc_req = pfc_req ^ NC'(1 << ($urandom % NC));
+            changes++;
+          end
+        end
+      join
+    end
+    wait_replica(t0 + 6 * 12000 + 2000);
+    wait_drained(100);
+    $display("control_held: %0d request changes, %0d control frames, %0d of them between the fragments of a held frame, worst delay %0d cycles, %0d late (limit %0d cycles plus %0d for each control frame ahead)",
+             changes, line_controls_sent, line_controls_between, line_control_worst,
+             line_control_late, frame_duration(1518), frame_duration(64));
+    if (line_controls_sent != changes) begin
+      errors++;
+      $error("%0d control frames for %0d changes", line_controls_sent, changes);
+    end
+    if (line_controls_between < 20) begin
+      errors++;
+      $error("only %0d control frames went between fragments, the case was not reached",
+             line_controls_between);
+    end
+  endtask
+
   function automatic bit near_opening(input longint opens[$], input longint t, input longint lead);
     foreach (opens[w]) if (t > opens[w] - lead && t < opens[w] + 50) return 1;
     return 0;
