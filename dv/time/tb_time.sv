@@ -244,7 +244,7 @@ module tb_time;
           ns_now -= longint'(NS_PER_SEC);
           model_sec += 1;
         end
-        model_sub = (longint unsigned'(ns_now) << 32) | (model_sub & 64'hffffffff);
+        model_sub = ($unsigned(ns_now) << 32) | (model_sub & 64'hffffffff);
         model_epoch++;
         model_step_pending = 0;
         model_guard = 32;
