@@ -662,17 +662,18 @@
     end
   endtask
 
+  // runt, error, verdict, drop, reason, length, then the expected change of each receive counter
+  typedef struct {
+    bit       runt;
+    bit       error;
+    bit       verdict;
+    bit       drop;
+    bit [3:0] reason;
+    int       length;
+    longint   delta[7];
+  } rx_case_t;
+
   task automatic test_runts();
-    // runt, error, verdict, drop, reason, length, then the expected change of each receive counter
-    typedef struct {
-      bit       runt;
-      bit       error;
-      bit       verdict;
-      bit       drop;
-      bit [3:0] reason;
-      int       length;
-      longint   delta[7];
-    } rx_case_t;
     rx_case_t cases[$];
     longint unsigned expected[N][7];
     bit [63:0] value;
