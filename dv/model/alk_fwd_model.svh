@@ -6,6 +6,9 @@ endclass
 
 class alk_fdb_event;
   realtime t;
+
+  // a static write racing lookups may be seen from this time on, and certainly from t
+  realtime t_early = -1.0;
   int port;
   bit certain;
   bit is_static;
@@ -162,6 +165,17 @@ class alk_fwd_model;
     history(key(mac, vid)).add(e);
   endfunction
 
+  // a static entry written while frames to it are looked up, the command sent at t_early and done at t
+  function void add_static_racing(bit [47:0] mac, int vid, bit [15:0] mask, realtime t_early, realtime t);
+    alk_fdb_event e = new();
+    e.t = t;
+    e.t_early = t_early;
+    e.is_static = 1;
+    e.certain = 1;
+    e.mask = mask;
+    history(key(mac, vid)).add(e);
+  endfunction
+
   function void remove_entry(bit [47:0] mac, int vid, realtime t);
     alk_fdb_event e = new();
     e.t = t;
@@ -252,6 +266,8 @@ class alk_fwd_model;
             base = m;
             static_held = e.is_static;
             possible.delete();
+          end else if (e.t_early >= 0 && e.t_early < f.start_time + lookup_max) begin
+            possible.push_back(m);
           end
         end else if (static_held) begin
           // learning never changes a static entry

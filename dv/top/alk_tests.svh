@@ -3,6 +3,8 @@
 `include "alk_tests_counters.svh"
 `include "alk_tests_steps.svh"
 `include "alk_tests_resets.svh"
+`include "alk_tests_burst.svh"
+`include "alk_tests_collide.svh"
 
 class alk_tests;
   alk_env env;
@@ -75,6 +77,15 @@ class alk_tests;
         end else if (alk_reset_tests::known(name)) begin
           alk_reset_tests resets = new(env);
           resets.run(name, frames);
+        end else if (alk_burst_tests::known(name)) begin
+          alk_burst_tests bursts = new(env);
+          bursts.run(name, frames);
+        end else if (alk_collide_tests::known(name)) begin
+          alk_collide_tests collide = new(env);
+          collide.run(name, frames);
+        end else if (alk_collide_psfp_tests::known(name)) begin
+          alk_collide_psfp_tests collide = new(env);
+          collide.run(name, frames);
         end else begin
           $error("unknown test %s", name);
           errors++;

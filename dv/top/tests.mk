@@ -380,3 +380,58 @@ top_reset_first_FILES := $(TOP_TB_FILES)
 top_reset_first_TOP   := tb_top
 top_reset_first_SEED  := 85
 top_reset_first_ARGS  := +test=reset_first
+
+TESTS += top_burst_open16
+top_burst_open16_FILES := $(TOP_TB_FILES_16)
+top_burst_open16_TOP   := tb_top
+top_burst_open16_SEED  := 101
+top_burst_open16_ARGS  := +test=burst_open
+top_burst_open16_BUILD := vlt16
+
+TESTS += top_collide_learn_insert
+top_collide_learn_insert_FILES := $(TOP_TB_FILES)
+top_collide_learn_insert_TOP   := tb_top
+top_collide_learn_insert_SEED  := 102
+top_collide_learn_insert_ARGS  := +test=collide_learn_insert
+
+TESTS += top_collide_write_lookup
+top_collide_write_lookup_FILES := $(TOP_TB_FILES)
+top_collide_write_lookup_TOP   := tb_top
+top_collide_write_lookup_SEED  := 103
+top_collide_write_lookup_ARGS  := +test=collide_write_lookup
+
+TESTS += top_collide_irq_clear
+top_collide_irq_clear_FILES := $(TOP_TB_FILES)
+top_collide_irq_clear_TOP   := tb_top
+top_collide_irq_clear_SEED  := 104
+top_collide_irq_clear_ARGS  := +test=collide_irq_clear
+
+TESTS += top_collide_counter_clear
+top_collide_counter_clear_FILES := $(TOP_TB_FILES)
+top_collide_counter_clear_TOP   := tb_top
+top_collide_counter_clear_SEED  := 105
+top_collide_counter_clear_ARGS  := +test=collide_counter_clear
+
+TESTS += top_collide_table_busy
+top_collide_table_busy_FILES := $(TOP_TB_FILES)
+top_collide_table_busy_TOP   := tb_top
+top_collide_table_busy_SEED  := 106
+top_collide_table_busy_ARGS  := +test=collide_table_busy
+
+TESTS += top_collide_step_set
+top_collide_step_set_FILES := $(TOP_TB_FILES)
+top_collide_step_set_TOP   := tb_top
+top_collide_step_set_SEED  := 107
+top_collide_step_set_ARGS  := +test=collide_step_set
+
+TESTS += top_collide_gcl_pending
+top_collide_gcl_pending_FILES := $(TOP_TB_FILES)
+top_collide_gcl_pending_TOP   := tb_top
+top_collide_gcl_pending_SEED  := 108
+top_collide_gcl_pending_ARGS  := +test=collide_gcl_pending
+
+TESTS += top_collide_blocked
+top_collide_blocked_FILES := $(TOP_TB_FILES)
+top_collide_blocked_TOP   := tb_top
+top_collide_blocked_SEED  := 109
+top_collide_blocked_ARGS  := +test=collide_blocked
