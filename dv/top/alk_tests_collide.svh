@@ -184,8 +184,9 @@ class alk_collide_tests extends alk_sched_tests;
   endtask
 
   // Port 0 sends 64 to 128 B frames at line rate to a static station while software inserts it again
-  // and again, alternating its mask between port 1 and ports 2 and 3. Every frame must leave on exactly
-  // one of the two masks, the one before the insert or the one after it.
+  // and again, alternating its mask between port 1 and ports 2 and 3. A frame whose lookup may meet an
+  // insert must leave on exactly one of the two masks, the one before the insert or the one after it,
+  // and every other frame on the mask in force.
   task write_lookup(int writes);
     bit [47:0] mac = {8'h02, 8'h00, 8'hB0, 8'h00, 8'h01, 8'h00};
     bit sending = 1;
@@ -221,7 +222,9 @@ class alk_collide_tests extends alk_sched_tests;
         if (status[3:2] != CodeOk) fail($sformatf("insert %0d answered %0d", k, status[3:2]));
       end
       env.model.add_static_racing(mac, 1, mask, sent_at, $realtime);
-      env.core_cycles($urandom_range(600, 100));
+
+      // frames between the writes see one entry for certain
+      env.core_cycles($urandom_range(3000, 1200));
     end
     sending = 0;
     env.drain();
