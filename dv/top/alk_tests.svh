@@ -4,6 +4,8 @@
 `include "alk_tests_tx.svh"
 `include "alk_tests_steps.svh"
 `include "alk_tests_resets.svh"
+`include "alk_tests_burst.svh"
+`include "alk_tests_collide.svh"
 
 class alk_tests;
   alk_env env;
@@ -79,6 +81,15 @@ class alk_tests;
         end else if (alk_tx_tests::known(name)) begin
           alk_tx_tests tx = new(env);
           tx.run(name, frames);
+        end else if (alk_burst_tests::known(name)) begin
+          alk_burst_tests bursts = new(env);
+          bursts.run(name, frames);
+        end else if (alk_collide_tests::known(name)) begin
+          alk_collide_tests collide = new(env);
+          collide.run(name, frames);
+        end else if (alk_collide_psfp_tests::known(name)) begin
+          alk_collide_psfp_tests collide = new(env);
+          collide.run(name, frames);
         end else begin
           $error("unknown test %s", name);
           errors++;
