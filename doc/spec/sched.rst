@@ -298,7 +298,8 @@ beat as a constant:
 
     T = ``sched_now``\ (S - 17) + 60 ns
 
-60 ns is exactly 32 core periods of 1.875 ns. T differs from ``sched_now`` in cycle S + 15 only by the rate
+The slot carries ``sched_epoch`` of the same cycle S - 17, so a time set in the cycles after the capture
+leaves the slot in the epoch of its time. 60 ns is exactly 32 core periods of 1.875 ns. T differs from ``sched_now`` in cycle S + 15 only by the rate
 offset over 32 cycles (12 ps at 200 ppm) and by the integer rounding of ``sched_now``, so by at most 1 ns.
 Because every slot's T is taken the same number of cycles before its beat, the slot times are spaced
 exactly by the true slot length, 15 ns times the rate, and rounding down to whole nanoseconds does not
@@ -444,6 +445,12 @@ with the library.
        progress at the landing follows in the next epoch with a ``restart``, and every slot on both sides
        of the step is checked. Before the walker kept the cut cycle across the ``restart``, the windows
        still to come before the step were lost and their slots showed the window before them.
+   * - ``sched_walk_set``
+     - The same list, then a time set of 5 ms forward that lands one cycle after a slot's time is taken.
+       The cycles of the old epoch are dropped, a ``restart`` comes alone, and the list continues from the
+       view time of the set in the new epoch. The slots between the set and that point must have no
+       window. Before the epoch was taken in the same cycle as the time, the slot whose time was taken
+       just before the set lost its window.
    * - ``sched_table_refuse``, ``sched_table_refuse_4``
      - Every refusal of the table write, reads of both banks across a swap, and no change by a refused
        write.

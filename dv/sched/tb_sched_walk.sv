@@ -162,6 +162,11 @@ module tb_sched_walk #(
   longint step_time;
   longint step_by;
   bit presented;
+  // a time set: the old time at which it lands, its value, and the restart that follows it
+  bit setting;
+  longint set_time;
+  longint set_value;
+  int set_restart_in;
   longint check_from;
   longint check_until;
   longint slots_checked;
@@ -388,7 +393,8 @@ module tb_sched_walk #(
       wend = (run_index == durations[run_list].size() - 1) ? c.stop :
           wstart + durations[run_list][run_index];
       // only whole windows, neither cut by the cycle end nor by the start of the check
-      if (wend <= c.stop && wstart >= c.from && wstart > check_from + 60) begin
+      if (wend <= c.stop && wstart >= c.from && wstart > check_from + 60 &&
+          !(c.epoch < epoch && set_value != 0 && wend > set_time)) begin
         real slot_ns = 15.0 * (1.0 + ppm * 1.0e-6);
         int lo = int'($floor(real'(wend - wstart) / slot_ns));
         int hi = int'($ceil(real'(wend - wstart) / slot_ns));
@@ -487,6 +493,13 @@ module tb_sched_walk #(
       stepping = 1'b0;
       epoch++;
     end
+    // a set lands at a chosen slot phase, between the capture of a slot's time and phase 5
+    if (setting && time_fs / FS_PER_NS >= set_time && cyc % SLOT == 1) begin
+      time_fs = set_value * FS_PER_NS;
+      setting = 1'b0;
+      epoch++;
+      set_restart_in = 3;
+    end
     sched_now <= 64'(time_fs / FS_PER_NS);
     sched_epoch <= 4'(epoch);
     step_pending <= stepping;
@@ -499,7 +512,18 @@ module tb_sched_walk #(
     end
     slot_phase <= rst ? 3'd0 : 3'(cyc % SLOT);
     restart <= 1'b0;
-    if (!rst && handed < timeline.size() && timeline[handed].restart && stepping &&
+    if (set_restart_in > 0) set_restart_in--;
+
+    // after a set the cycles of the old epoch are dropped, and the new epoch waits for the restart,
+    // which comes alone
+    while (!rst && handed < timeline.size() && timeline[handed].epoch < epoch) handed++;
+    if (set_restart_in == 1) begin
+      restart <= 1'b1;
+      cycle_valid <= 1'b0;
+    end else if (!rst && handed < timeline.size() &&
+                 (timeline[handed].epoch > epoch && !stepping || set_restart_in > 0)) begin
+      cycle_valid <= 1'b0;
+    end else if (!rst && handed < timeline.size() && timeline[handed].restart && stepping &&
         time_fs / FS_PER_NS + LOOKAHEAD_NS < step_time) begin
       cycle_valid <= 1'b0;
     end else if (!rst && handed < timeline.size()) begin
@@ -606,6 +630,10 @@ module tb_sched_walk #(
     stepping = 1'b0;
     step_time = 0;
     presented = 1'b0;
+    setting = 1'b0;
+    set_time = 0;
+    set_value = 0;
+    set_restart_in = 0;
     step_fs = 1_875_000 + 1_875 * ppm / 1000;
     base = 1_000_000_000_000 + longint'($urandom_range(999_999));
     time_fs = base * FS_PER_NS;
@@ -687,6 +715,39 @@ module tb_sched_walk #(
         $display("step at %0d by %0d ns", step_time, step_by);
         run_schedule(timeline[$].stop - 100);
         if (stepped_slots < 100) fail($sformatf("%0d slots checked after the step", stepped_slots));
+      end
+      "set": begin
+        // the same list before and after a set of 5 ms forward; the new epoch starts at the view time
+        // of the set, and the slots in between have no window
+        longint cycle_time;
+        longint from;
+        int old_cycles;
+        load_list(0, 12, 100, 300);
+        swap_banks();
+        cycle_time = list_sum(0) + 40;
+        t0 = sched_now + 3000;
+        check_from = sched_now + 200;
+        set_time = t0 + 6 * cycle_time + cycle_time / 3;
+        set_value = set_time + 5_000_000;
+        single_timeline(t0, t0, cycle_time, 12);
+        old_cycles = timeline.size();
+        from = set_value + LOOKAHEAD_NS;
+        for (int k = 0; k < 6; k++) begin
+          cycle_t c;
+          c.start = t0 + ((from - t0) / cycle_time + k) * cycle_time;
+          c.stop = c.start + cycle_time;
+          c.from = (k == 0) ? from : c.start;
+          c.list = 0;
+          c.epoch = 1;
+          c.restart = 0;
+          timeline.push_back(c);
+        end
+        setting = 1'b1;
+        while (setting) @(posedge clk);
+        $display("set at %0d to %0d ns", set_time, set_value);
+        run_schedule(timeline[$].stop - 100);
+        if (stepped_slots < 100) fail($sformatf("%0d slots checked after the set", stepped_slots));
+        if (old_cycles == 0) fail("no cycle before the set");
       end
       "full": begin
         load_list(0, 1024, 32, 64);

@@ -176,3 +176,9 @@ sched_walk_step_forward_FILES := $(WALK_TB_FILES)
 sched_walk_step_forward_TOP   := tb_sched_walk
 sched_walk_step_forward_SEED  := 47
 sched_walk_step_forward_ARGS  := +test=step +offset=1900
+
+TESTS += sched_walk_set
+sched_walk_set_FILES := $(WALK_TB_FILES)
+sched_walk_set_TOP   := tb_sched_walk
+sched_walk_set_SEED  := 48
+sched_walk_set_ARGS  := +test=set

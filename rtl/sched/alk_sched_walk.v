@@ -321,7 +321,10 @@ module alk_sched_walk #(
         next_time_reg  <= after_step_reg ? step_reg : {lead_hi_reg, lead_lo_reg};
         next_epoch_reg <= after_step_reg ? cap_step_epoch_reg : cap_epoch_reg;
       end
-      default: begin
+
+      // the epoch is captured with the time, so a time set between two phases cannot give an old
+      // slot time the new epoch
+      3'd7: begin
         cap_now_reg        <= sched_now;
         cap_epoch_reg      <= sched_epoch;
         cap_pending_reg    <= step_pending;
@@ -330,6 +333,8 @@ module alk_sched_walk #(
         cap_step_epoch_reg <= step_epoch;
         slot_time_reg      <= next_time_reg;
         slot_epoch_reg     <= next_epoch_reg;
+      end
+      default: begin
       end
     endcase
   end
