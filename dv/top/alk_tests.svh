@@ -3,6 +3,7 @@
 `include "alk_tests_counters.svh"
 `include "alk_tests_steps.svh"
 `include "alk_tests_resets.svh"
+`include "alk_tests_timeset.svh"
 
 class alk_tests;
   alk_env env;
@@ -75,6 +76,9 @@ class alk_tests;
         end else if (alk_reset_tests::known(name)) begin
           alk_reset_tests resets = new(env);
           resets.run(name, frames);
+        end else if (alk_timeset_tests::known(name)) begin
+          alk_timeset_tests timeset = new(env);
+          timeset.run(name, frames);
         end else begin
           $error("unknown test %s", name);
           errors++;

@@ -380,3 +380,9 @@ top_reset_first_FILES := $(TOP_TB_FILES)
 top_reset_first_TOP   := tb_top
 top_reset_first_SEED  := 85
 top_reset_first_ARGS  := +test=reset_first
+
+TESTS += top_commit_timeset
+top_commit_timeset_FILES := $(TOP_TB_FILES)
+top_commit_timeset_TOP   := tb_top
+top_commit_timeset_SEED  := 121
+top_commit_timeset_ARGS  := +test=commit_timeset
