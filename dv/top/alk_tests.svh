@@ -6,6 +6,7 @@
 `include "alk_tests_resets.svh"
 `include "alk_tests_burst.svh"
 `include "alk_tests_collide.svh"
+`include "alk_tests_timeset.svh"
 
 class alk_tests;
   alk_env env;
@@ -90,6 +91,9 @@ class alk_tests;
         end else if (alk_collide_psfp_tests::known(name)) begin
           alk_collide_psfp_tests collide = new(env);
           collide.run(name, frames);
+        end else if (alk_timeset_tests::known(name)) begin
+          alk_timeset_tests timeset = new(env);
+          timeset.run(name, frames);
         end else begin
           $error("unknown test %s", name);
           errors++;

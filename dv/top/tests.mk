@@ -440,3 +440,8 @@ top_collide_blocked_FILES := $(TOP_TB_FILES)
 top_collide_blocked_TOP   := tb_top
 top_collide_blocked_SEED  := 109
 top_collide_blocked_ARGS  := +test=collide_blocked
+TESTS += top_commit_timeset
+top_commit_timeset_FILES := $(TOP_TB_FILES)
+top_commit_timeset_TOP   := tb_top
+top_commit_timeset_SEED  := 121
+top_commit_timeset_ARGS  := +test=commit_timeset
