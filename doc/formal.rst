@@ -38,7 +38,7 @@ build and the bound checkers that assert it as concurrent SVA in every top-level
      - ``alk_sched_walk_chk`` (window of every slot), ``alk_sched_chk`` (one-to-one grants and selects,
        reserved pairs connected, select follows grant), ``alk_xbar_chk``
    * - Every admitted frame leaves exactly once, in order within each input, output and class.
-     - not proved (see Not proved)
+     - not proved (see Not proved), ``ibuf_voq`` for one VOQ not yet decided
      - scoreboards of the unit and top-level testbenches
    * - No frame of a closed class starts, and no frame starts that cannot finish before its gate closes,
        unless it is preemptable and held.
@@ -164,6 +164,14 @@ Proofs
        of the event in force by the launcher's rule, the last event whose time T has R + 16 >= T.
      - Bounded, 26 cycles from reset for the invariant, 20 for the gate states.
 
+Equivalent mutants
+------------------
+
+``make formal`` also proves three of the four rows of the mutant table that survive their tests
+(``formal/mutant-M07``, ``formal/mutant-M15`` and ``formal/mutant-M32``). Each is a miter of the product
+module against a mutated copy made in the build folder, described with the table in
+``dv/mutants/README.rst``. The miter of M12 at 64 cells did not finish, so M12 is not proved.
+
 Run time
 --------
 
@@ -286,8 +294,10 @@ input of the MAC domain free in every cycle, except as listed below. The gate st
 is stated on are the unit's own (``gate_state``). Task ``model`` ties them to the events, so together the
 invariant holds for the events themselves. One pushed event, chosen freely by the solver, is watched
 with the event after it, which covers every event. D is computed in the wrapper from the length that the
-status showed when the frame was fetched. The solver is Bitwuzla through ``smtbmc``, which reached these
-depths where the bit-level ``abc bmc3`` stalled at step 16. Reads of the 17-entry register arrays beyond
+status showed when the frame was fetched. The bounded tasks run Bitwuzla through ``smtbmc``, which reached these
+depths where the bit-level ``abc bmc3`` stalled at step 16, Yices had not finished step 18 of ``base`` after
+5 minutes and Boolector step 16 after 10. The cover task runs Yices, which reaches the five cover statements
+at the same steps as Bitwuzla in about 40 s instead of 16 minutes. Reads of the 17-entry register arrays beyond
 their end, which the units never make, read as zero.
 
 .. list-table::
@@ -434,12 +444,21 @@ Not proved
 ==========
 
 * The second invariant, that every admitted frame leaves exactly once and in order within each input,
-  output and class, through the input buffer, scheduler, crossbar and output buffer together. It needs
-  both buffers at reduced size. The output buffer fixes its 512 cells (``NUM_CELLS``, ``CELL_AW`` and
-  ``COUNT_W`` are local parameters of ``alk_obuf``), and its free list is built by a sweep of one cycle
-  per cell, which a bounded search from reset cannot pass at the product size. The input buffer's 1,024
-  cells and 2,048 descriptors are local parameters of ``alk_ibuf`` as well. The scoreboards of the unit
-  and top-level testbenches check the invariant in simulation.
+  output and class, through the input buffer, scheduler, crossbar and output buffer together. Both buffers
+  now take their sizes as parameters (``CELLS`` and ``DESCS`` of ``alk_ibuf``, ``NUM_CELLS`` of
+  ``alk_obuf``, every width derived from them, the product's sizes as defaults), so the chain can be built
+  small. The output buffer cannot go below 64 cells, because the count width of ``alk_obuf_space`` must
+  hold a maximum frame of 32 cells. No proof of the chain was run. The first link, the VOQ lists of the
+  input buffer, has the proof ``ibuf_voq``, which is not decided and is not part of ``make formal``. It
+  builds ``alk_ibuf_voq`` with 4 ports, 8 descriptors and 16 cells, grants only at slot phase 7 to a VOQ
+  that holds a frame, and watches one VOQ, chosen freely, and one frame of it, chosen freely at its
+  enqueue. It asserts that no more frames leave the VOQ than entered it, that the watched frame leaves in
+  its turn with its own descriptor, and that its cells follow its first cell up to its last with no other
+  frame of the VOQ in between. The cover statements reach the second frame of the VOQ leaving in its turn
+  at step 27 and a two-cell second frame ending at step 34. The bounded task (``abc bmc3``, and the same
+  with Yices) checked steps 0 to 32 in a few seconds and had not decided step 33 after 3 minutes, and
+  property directed reachability had not converged after 90 s, when each was stopped. The scoreboards of
+  the unit and top-level testbenches check the invariant in simulation, and no bound assertion states it.
 * The output buffer as a whole. Cell conservation through the link RAM and the frame order of the class
   queues depend on the free list held in a 512-entry RAM that is built by a 513-cycle sweep, which the
   bounded search cannot reach. The space counters are proved alone, and the cell-count assertions of the

@@ -50,11 +50,11 @@ module alk_fdb_access_equiv #(
   wire [                 1:0] mutant_bank_way;
   wire [ `ALK_MACE_VALID+1:0] mutant_bank_entry;
 
-  wire [               OUT_W-1:0] gold_other;
-  wire [               OUT_W-1:0] mutant_other;
-  reg  [       `ALK_TBL_OP_W-1:0] op_reg;
-  reg                             busy_reg;
-  reg                             init_reg = 1'b1;
+  wire [           OUT_W-1:0] gold_other;
+  wire [           OUT_W-1:0] mutant_other;
+  reg  [   `ALK_TBL_OP_W-1:0] op_reg;
+  reg                         busy_reg;
+  reg                         init_reg = 1'b1;
 
   alk_fdb_access #(
       .SET_W(SET_W)

@@ -49,13 +49,16 @@ module alk_time_scale_equiv #(
   // lemmas for the induction, every other register of the two copies equal
   always @(*) begin
     if (!init_reg) begin
-      a_digit : assert (gold.digit_reg == mutant.digit_reg && gold.stage_digit_reg == mutant.stage_digit_reg);
+      a_digit :
+      assert (gold.digit_reg == mutant.digit_reg && gold.stage_digit_reg == mutant.stage_digit_reg);
       a_valid : assert (gold.stage_valid_reg == mutant.stage_valid_reg);
       a_hold : assert (gold.hold_reg == mutant.hold_reg);
-      a_parts : assert (gold.low_part_reg == mutant.low_part_reg && gold.high_part_reg == mutant.high_part_reg);
+      a_parts :
+      assert (gold.low_part_reg == mutant.low_part_reg && gold.high_part_reg == mutant.high_part_reg);
       a_acc : assert (gold.acc_reg == mutant.acc_reg);
       a_first : assert (rst || since_reset_reg > 4'd4 || since_reset_reg == {1'b0, gold.digit_reg});
-      a_staged : assert (rst || since_reset_reg == 4'd0 || since_reset_reg > 4'd5 ||
+      a_staged :
+      assert (rst || since_reset_reg == 4'd0 || since_reset_reg > 4'd5 ||
                          (gold.stage_valid_reg && since_reset_reg == {1'b0, gold.stage_digit_reg} + 4'd1));
       a_result : assert (rst || since_reset_reg < SETTLE || gold.result_reg == mutant.result_reg);
     end
