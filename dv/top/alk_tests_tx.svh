@@ -105,8 +105,10 @@ class alk_tx_tests extends alk_sched_tests;
     end
     $display("control held: %0d control frames on port 1, %0d of them between the fragments of a held frame, worst delay %.1f ns, %0d late",
              env.tx[1].controls.size(), between, worst, late);
-    if (env.tx[1].control_wait.size() != 0) fail($sformatf("%0d control frames never sent", env.tx[1].control_wait.size()));
+    if (env.tx[1].control_wait.size() != 0)
+      fail($sformatf("%0d control frames never sent", env.tx[1].control_wait.size()));
     if (late != 0) fail("control frames later than the interface allows");
-    if (between < rounds) fail($sformatf("only %0d control frames between fragments, the case was not reached", between));
+    if (between < rounds)
+      fail($sformatf("only %0d control frames between fragments, the case was not reached", between));
   endtask
 endclass
