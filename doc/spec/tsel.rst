@@ -720,11 +720,14 @@ Limits
 
 * A MAC control frame for a change of ``pfc_req`` in the cycles from a frame's decision to its first
   accepted beat delays that frame by up to 70.4 ns. A launched frame cannot be withdrawn (AXI4-Stream), so
-  the guard band does not cover that delay.
+  the guard band does not cover that delay. A frame decided while counted control frames are still ahead of
+  it waits longer for its first beat, so more than one such change can reach it, and a frame waiting for
+  its gate behind it is delayed as well (Transmit pacing, interface specification).
 * An express frame that is fetched after a preemptable frame has started preempts it, so that frame can end
   after its close. A frame fetched behind it is flushed at once, but beats of it that had already entered
   the channel FIFO are dropped only after the preempted frame ends, one per MAC cycle, and the next frame of
-  the channel waits for them.
+  the channel waits for them. Beats that ``alk_obuf`` sends after the flush has reached the core side of
+  ``alk_port_tx`` never enter the FIFO.
 * The guard band relies on the replica drifting less than 0.4 ns over a frame against the nominal 6.4 ns per
   cycle.
 
