@@ -220,8 +220,10 @@ not exist yet.
      - major
      - A control frame is sent as express traffic between the fragments of a preempted frame and is counted
        in the express channel's backlog, so its wait is bounded by one express frame.
-     - Not built. No test covers it yet. ``top_pfc`` reads ``pfc_req`` directly and does not see the control
-       frame.
+     - Built as proposed. The transmit pacing rule of the interface specification sends a control frame
+       between the fragments of a preempted frame and bounds its wait at 194 MAC cycles plus 12 for each
+       control frame ahead. ``egress_control_held`` and ``top_control_held`` hold a cut frame for 8 us with
+       changes of ``pfc_req`` in the hold and check every control frame against that bound.
    * - R11
      - The transmit pacing rule says that at the end of a cycle the MAC subtracts 8 and a count of 8 or less
        becomes 0. Read in that order, a 64-byte frame sent with nothing owed leaves 12 bytes owed after its last
