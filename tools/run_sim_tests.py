@@ -397,9 +397,12 @@ class VerilatorBuild:
         self.build_log = log_path
 
     def run_one(self, test):
+        data = os.path.join(self.coverage, test.name + ".dat")
         cmd = ([os.path.join(self.dir, "tb_top")] + test.args.split()
-               + ["+verilator+seed+" + test.seed,
-                  "+verilator+coverage+file+" + os.path.join(self.coverage, test.name + ".dat")])
+               + ["+verilator+seed+" + test.seed, "+verilator+coverage+file+" + data])
+        # coverage counts a run only by the data it writes this time
+        if os.path.exists(data):
+            os.remove(data)
         if not self.built:
             test.code = "build"
             write_log(test, " ".join(cmd), [("build", "build %s failed, see %s" % (self.build, self.build_log))])
