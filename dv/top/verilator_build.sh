@@ -1,16 +1,18 @@
 #!/usr/bin/env bash
 # usage: verilator_build.sh PORTS DIR, builds DIR/tb_top for NUM_PORTS = PORTS (4 or 16)
+#        verilator_build.sh unit DIR FILES TOP, builds DIR/tb_top of a unit testbench
 set -euo pipefail
 
-ports=${1:?ports}
+mode=${1:?ports or unit}
 dir=${2:?build folder}
 jobs=${VERILATOR_JOBS:-2}
 
-case "$ports" in
-  4) defines=() ;;
-  16) defines=(+define+TB_NUM_PORTS=16) ;;
+case "$mode" in
+  4) sources=(--top-module tb_top -f dv/top/tb_top.f dv/coverage/alk_cover.sv) ;;
+  16) sources=(--top-module tb_top +define+TB_NUM_PORTS=16 -f dv/top/tb_top.f dv/coverage/alk_cover.sv) ;;
+  unit) sources=(--top-module "${4:?top}" -f "${3:?file list}") ;;
   *)
-    echo "verilator_build.sh: PORTS must be 4 or 16, not $ports" >&2
+    echo "verilator_build.sh: PORTS must be 4 or 16, or unit, not $mode" >&2
     exit 2
     ;;
 esac
@@ -21,12 +23,15 @@ rm -f "$dir/tb_top"
 # The sequential blocks of the whole switch become functions of over 10,000 statements, and the
 # compiler's optimizer is far worse than linear on those (five minutes for one of them). Splitting
 # them at 1,000 statements brings each file down to seconds at the default optimization.
-verilator --binary --timing --assert \
+# Modules are not inlined, so that the per-port units are compiled once and not once per port.
+verilator --cc --exe --build --timing --assert \
   -Wno-fatal -Wno-lint -Wno-style \
-  --coverage-line --coverage-user \
-  --output-split 20000 --output-split-cfuncs 1000 \
-  -j "$jobs" \
-  --top-module tb_top "${defines[@]}" -f dv/top/tb_top.f dv/coverage/alk_cover.sv \
+  --coverage-line --coverage-user dv/coverage/tb_coverage.vlt \
+  --output-split 20000 --output-split-cfuncs 1000 -fno-inline \
+  -j "$jobs" --prefix Vtb \
+  "${sources[@]}" dv/top/tb_main.cpp \
   -Mdir "$dir/obj" -o tb_top
 
-cp "$dir/obj/tb_top" "$dir/tb_top"
+# a reader that waits for the executable never sees it half written
+cp "$dir/obj/tb_top" "$dir/tb_top.new"
+mv "$dir/tb_top.new" "$dir/tb_top"
