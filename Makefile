@@ -79,10 +79,16 @@ test-long:
 	@$(MAKE) --no-print-directory test LONG=1
 
 # line and branch coverage of the Verilator runs, with the cover points of the test plan
-coverage: manifest
-	@python3 dv/coverage/coverage.py --manifest $(BUILD)/tests.txt --build $(BUILD)
+# Under make ci it takes the builds and data of make test, whose end COVERAGE_AFTER marks. It writes its
+# own copy of the manifest, because make test may be rewriting the shared one at the same time.
+coverage:
+	@mkdir -p $(BUILD)/coverage
+	@rm -f $(BUILD)/coverage/tests.txt
+	@$(foreach t,$(TESTS),echo "$(t)|$($(t)_FILES)|$($(t)_TOP)|$($(t)_SEED)|$($(t)_ARGS)|$($(t)_RANDOM_INIT)|$($(t)_TIMEOUT)|$($(t)_BUILD)" >> $(BUILD)/coverage/tests.txt;)
+	@python3 dv/coverage/coverage.py --manifest $(BUILD)/coverage/tests.txt --build $(BUILD) \
+	  $(if $(COVERAGE_AFTER),--after $(COVERAGE_AFTER))
 
-CI_TARGETS := test formal mutants lint elab
+CI_TARGETS := test formal mutants lint elab coverage
 
 ci:
 	@bash dv/ci_checks.sh $(CI_TARGETS)

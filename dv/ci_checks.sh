@@ -13,8 +13,13 @@ if [ "${1:-}" = --one ]; then
     formal) sleep 5 ;;
     *) sleep 10 ;;
   esac
+  # coverage reuses the Verilator builds and data of make test when both run
+  after=()
+  if [ "$target" = coverage ] && [[ " ${CI_TARGET_LIST:-} " == *" test "* ]]; then
+    after=(COVERAGE_AFTER=build/ci/test.time)
+  fi
   start=$(date +%s)
-  make --no-print-directory "$target" FORMAL_JOBS= > "build/ci/$target.log" 2>&1
+  make --no-print-directory "$target" FORMAL_JOBS= "${after[@]}" > "build/ci/$target.log" 2>&1
   status=$?
   if [ "$status" -ne 0 ] && ! grep -qE '^FAIL ' "build/ci/$target.log"; then
     echo "FAIL ci/$target (make exited with $status)" >> "build/ci/$target.log"
@@ -26,6 +31,7 @@ if [ "${1:-}" = --one ]; then
 fi
 
 jobs=${CI_JOBS:-$(nproc)}
+export CI_TARGET_LIST="$*"
 log=build/ci.log
 rm -f build/ci/*.log build/ci/*.time
 echo "cores: $jobs" | tee "$log"

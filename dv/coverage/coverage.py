@@ -3,7 +3,9 @@
 
 import argparse
 import os
+import re
 import subprocess
+import threading
 import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
@@ -118,19 +120,54 @@ def build(name, folder):
     os.makedirs(folder, exist_ok=True)
     if "@" in name:
         files, top = name.split("@")
-        cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "--coverage-line", "--coverage-user", "--output-split", "20000",
-               "--output-split-cfuncs", "1000", "-j", "2", "--top-module", top, "-f", files,
-               "-Mdir", os.path.join(folder, "obj"), "-o", "tb_top"]
+        cmd = ["bash", "dv/top/verilator_build.sh", "unit", folder, files, top]
     elif name.startswith("vlt") and name[3:].isdigit():
         cmd = ["bash", "dv/top/verilator_build.sh", name[3:], folder]
     else:
         return False
     with open(os.path.join(folder, "build.log"), "w") as log:
         result = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT)
-    if result.returncode == 0 and "@" in name:
-        os.replace(os.path.join(folder, "obj", "tb_top"), binary)
     return result.returncode == 0 and os.path.exists(binary)
+
+
+def wait_for_build(folder, since, after):
+    """Under make ci the builds of make test are shared: wait until the one in folder is newer than
+    since, or until make test has ended (the file after exists)."""
+    binary = os.path.join(folder, "tb_top")
+    while True:
+        if os.path.exists(binary) and os.path.getmtime(binary) > since:
+            return
+        if os.path.exists(after):
+            return
+        time.sleep(5)
+
+
+class Slots:
+    """Cores for the runs: the one make started this process with, and a token of make's job server
+    for every further run, so that make ci keeps to its budget."""
+
+    def __init__(self):
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        self.fifo = None
+        if match:
+            try:
+                self.fifo = (os.open(match.group(1), os.O_RDONLY), os.open(match.group(1), os.O_WRONLY))
+            except OSError:
+                self.fifo = None
+        self.own = threading.Lock()
+
+    def take(self):
+        if self.fifo is None or self.own.acquire(blocking=False):
+            return None
+        return os.read(self.fifo[0], 1)
+
+    def give(self, token):
+        if self.fifo is None:
+            return
+        if token is None:
+            self.own.release()
+        else:
+            os.write(self.fifo[1], token)
 
 
 def run_test(test, build_dir, cov_dir, log_dir):
@@ -164,7 +201,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--manifest", required=True)
     parser.add_argument("--build", default="build")
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--after", default="",
+                        help="file that appears when make test ends; its builds and data are then waited for")
     parser.add_argument("--runs", default=os.path.join(HERE, "runs.txt"))
     parser.add_argument("--exclusions", default=os.path.join(HERE, "exclusions.txt"))
     parser.add_argument("--known", default="dv/known_failures.txt")
@@ -174,6 +213,7 @@ def main():
                         help="merge the data files already in the coverage folder, run nothing")
     opts = parser.parse_args()
 
+    started = time.time()
     failures = []
     cov_dir = os.path.join(opts.build, "coverage")
     log_dir = os.path.join(cov_dir, "logs")
@@ -199,35 +239,64 @@ def main():
     selected = [test for test in manifest + extra
                 if not opts.only or test["name"] in opts.only.split(",")]
     builds = sorted({test["build"] for test in selected})
+    shared = {test["build"] for test in manifest}
     for name in builds:
         folder = build_folder(opts.build, name)
+        if opts.after and name in shared:
+            wait_for_build(folder, started, opts.after)
         if not build(name, folder):
             print("FAIL coverage: build %s (%s)" % (name, os.path.join(folder, "build.log")))
             return 1
 
-    # a run of make test counts when its data file is newer than its build
+    # the runs of make test in a Verilator build are never run again under make ci
+    reused = []
     pending = []
     for test in manifest:
-        dat = os.path.join(cov_dir, test["name"] + ".dat")
-        binary = os.path.join(build_folder(opts.build, test["build"]), "tb_top")
-        if os.path.exists(dat) and os.path.getmtime(dat) > os.path.getmtime(binary):
-            print("reuse %s" % dat)
+        if opts.after:
+            reused.append(test)
         else:
-            pending.append(test)
+            dat = os.path.join(cov_dir, test["name"] + ".dat")
+            binary = os.path.join(build_folder(opts.build, test["build"]), "tb_top")
+            if os.path.exists(dat) and os.path.getmtime(dat) > os.path.getmtime(binary):
+                reused.append(test)
+            else:
+                pending.append(test)
     pending += extra
     if opts.only:
         wanted = set(opts.only.split(","))
         pending = [test for test in pending if test["name"] in wanted]
+        reused = [test for test in reused if test["name"] in wanted]
 
+    slots = Slots()
+
+    def one(test):
+        token = slots.take()
+        try:
+            return run_test(test, opts.build, cov_dir, log_dir)
+        finally:
+            slots.give(token)
+
+    extra_names = {test["name"] for test in extra}
     with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        results = pool.map(lambda test: run_test(test, opts.build, cov_dir, log_dir), pending)
-        for name, passed, code, elapsed, has_data in results:
+        for name, passed, code, elapsed, has_data in pool.map(one, pending):
             state = "passed" if passed else "failed (exit %s)" % code
             print("run %s %s %.0fs" % (name, state, elapsed), flush=True)
             if not has_data:
                 failures.append("%s wrote no coverage data" % name)
-            elif not passed and name in [test["name"] for test in extra] and name not in known:
+            elif not passed and name in extra_names and name not in known:
                 failures.append("%s failed" % name)
+
+    # data of make test, written after its build
+    if opts.after:
+        while not os.path.exists(opts.after):
+            time.sleep(5)
+    for test in reused:
+        dat = os.path.join(cov_dir, test["name"] + ".dat")
+        binary = os.path.join(build_folder(opts.build, test["build"]), "tb_top")
+        if os.path.exists(dat) and os.path.exists(binary) and os.path.getmtime(dat) > os.path.getmtime(binary):
+            print("reuse %s" % dat)
+        else:
+            failures.append("%s of make test wrote no coverage data" % test["name"])
 
     # merge over runs, instances and builds
     line_hits = {}
