@@ -453,13 +453,54 @@ class alk_sched_tests;
       if (sched_latest.exists(id) ? (c.first_ptp > sched_latest[id] || error < -6.4) :
                                     (error > 6.4 || error < -6.4)) begin
         sched_late++;
-        if (sched_late <= 20)
+        if (sched_late <= 20) begin
           $error("scheduled frame %0d on port %0d starts at %.2f, %.2f ns from its gate opening at %.1f", id,
                  p, c.first_ptp, error, sched_open[id]);
+          if (i > 0) line_before(env.tx[p].frames[i-1]);
+        end
       end
     end
     lost = 0;
     foreach (sched_open[id]) if (!seen.exists(id)) lost++;
+  endfunction
+
+  // the frame that left the port just before a late one
+  function void line_before(alk_capture c);
+    $display("  after frame %0d of class %0d, %0d B on channel %0d, from %.2f to %.2f", alk_frame::tag_of(c.data),
+             pcp_of(c.data), c.data.size(), c.channel, c.first_ptp, c.last_ptp);
+  endfunction
+
+  static function int pcp_of(const ref byte unsigned data[]);
+    if (data.size() < 16 || {data[12], data[13]} != 16'h8100) return 0;
+    return data[14][7:5];
+  endfunction
+
+  // Best-effort line use of each port from the transmit monitor: every frame that is not a scheduled
+  // one counts its bytes plus 8 of preamble and 12 of gap, taken as one run of 0.8 ns a byte from its
+  // first beat and clipped to the interval. Fragment overheads are not counted.
+  function void be_utilization(real from_ptp, real to_ptp, output real mean);
+    real sum = 0.0;
+    string line = "";
+    for (int p = 0; p < num_ports; p++) begin
+      real bytes = 0.0;
+      real share;
+      foreach (env.tx[p].frames[i]) begin
+        alk_capture c = env.tx[p].frames[i];
+        int unsigned id = alk_frame::tag_of(c.data);
+        real start = c.first_ptp;
+        real stop = c.first_ptp + 0.8 * (c.data.size() + 20);
+        if (sched_open.exists(id)) continue;
+        if (start < from_ptp) start = from_ptp;
+        if (stop > to_ptp) stop = to_ptp;
+        if (stop > start) bytes += (stop - start) / 0.8;
+      end
+      share = 100.0 * bytes * 0.8 / (to_ptp - from_ptp);
+      sum += share;
+      line = {line, $sformatf(" %0d:%.2f", p, share)};
+    end
+    mean = sum / num_ports;
+    $display("best-effort utilization over %.1f us, per port (%%):%s", (to_ptp - from_ptp) / 1000.0, line);
+    $display("best-effort utilization: mean %.2f%%", mean);
   endfunction
 
   // schedules
@@ -1137,6 +1178,8 @@ class alk_sched_tests;
     int per_stream = (total + streams - 1) / streams;
     int lost;
     real check_start;
+    real check_end;
+    real utilization;
     realtime traffic_start;
     localparam longint Cycle = 1600;
     localparam longint GateOffset = 900;
@@ -1207,6 +1250,7 @@ class alk_sched_tests;
       wait_ptp(real'(change + (first_cycle + per_stream + 2) * Cycle));
     end
     $display("use case 1: scheduled traffic took %.1f us", ($realtime - traffic_start) / 1000.0);
+    check_end = ptp_now();
     stop_feeders();
     be_fit = 0;
     env.drain();
@@ -1216,6 +1260,7 @@ class alk_sched_tests;
     $display("use case 1 (%s): %0d scheduled frames, worst start error %.2f ns, %0d late, %0d lost",
              preempt ? "preemption" : "guard band", sched_open.size(), worst_start, sched_late, lost);
     $display("use case 1: %0d best-effort frames offered", be_sent);
+    be_utilization(check_start, check_end, utilization);
     if (sched_late != 0 || lost != 0) fail("scheduled frames late or lost");
   endtask
 
