@@ -14,7 +14,7 @@ tsel_gate_TASKS  := base model cover
 resv_walk_TASKS  := base cover
 
 # rows of the mutant table shown equivalent, each proved against the product
-FORMAL_MUTANTS := M07 M15 M32
+FORMAL_MUTANTS := M07 M12 M15 M32
 
 FORMAL_CHECKS := $(addprefix formal/,$(FORMAL_PROOFS))
 MUTANT_CHECKS := $(addprefix formal/mutant-,$(FORMAL_MUTANTS))
