@@ -13,7 +13,8 @@ Each proof has a wrapper in ``dv/formal`` that instantiates the unit, constrains
 neighbouring units promise and states the properties as immediate assertions, the only form the proof flow
 reads. The same properties are written as concurrent assertions for the simulator, either in the unit's bound
 checker under ``dv/checkers`` or, where the checker lacked them, in a bound module under ``dv/formal``
-(``alk_sched_props.sv``, ``alk_obuf_props.sv``, ``alk_lib_props.sv``, ``alk_tsel_gate_props.sv``).
+(``alk_sched_props.sv``, ``alk_obuf_props.sv``, ``alk_lib_props.sv``, ``alk_tsel_gate_props.sv``,
+``alk_ibuf_voq_props.sv``).
 Lemmas that only strengthen an induction (pointer distance, the tracked FIFO entry in memory, the room kept
 after a ready) stay in the wrappers. Every wrapper except ``resv_walk`` starts in reset and leaves reset
 free afterwards, so a reset in any later cycle is covered as well. Cover statements in every wrapper show
@@ -39,7 +40,8 @@ build and the bound checkers that assert it as concurrent SVA in every top-level
        reserved pairs connected, select follows grant), ``alk_xbar_chk``
    * - Every admitted frame leaves exactly once, in order within each input, output and class.
      - not proved (see Not proved), ``ibuf_voq`` for one VOQ not yet decided
-     - scoreboards of the unit and top-level testbenches
+     - scoreboards of the unit and top-level testbenches, ``alk_ibuf_voq_props`` (order and whole frames
+       of every VOQ)
    * - No frame of a closed class starts, and no frame starts that cannot finish before its gate closes,
        unless it is preemptable and held.
      - ``tsel_gate``, and ``tsel_step`` with steps, epochs and configuration changes (not yet decided)
@@ -167,10 +169,10 @@ Proofs
 Equivalent mutants
 ------------------
 
-``make formal`` also proves three of the four rows of the mutant table that survive their tests
-(``formal/mutant-M07``, ``formal/mutant-M15`` and ``formal/mutant-M32``). Each is a miter of the product
-module against a mutated copy made in the build folder, described with the table in
-``dv/mutants/README.rst``. The miter of M12 at 64 cells did not finish, so M12 is not proved.
+``make formal`` also proves the four rows of the mutant table that survive their tests
+(``formal/mutant-M07``, ``formal/mutant-M12``, ``formal/mutant-M15`` and ``formal/mutant-M32``). Each is a
+miter of the product module against a mutated copy made in the build folder, described with the table in
+``dv/mutants/README.rst``.
 
 Run time
 --------
@@ -180,34 +182,53 @@ Run time
 with the tests and mutants instead. The proofs listed in ``FORMAL_FIRST`` start first, because their tasks
 are the longest and each runs on one core. A task that reaches its time limit fails.
 
-The processor time of each task, run one at a time on a machine shared with other jobs:
+The processor time of each task, user and system time of the task alone under ``/usr/bin/time``, measured
+on a machine whose load average from other jobs stayed near 18 on 8 cores:
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 20 60 20
 
    * - Proof
      - Tasks and their processor time
+     - Total
    * - ``tsel_gate``
-     - ``base`` 13 minutes and ``cover`` 15 minutes (side by side on two cores), ``model`` 23 s
+     - ``base`` 621 s, ``model`` 21 s, ``cover`` 38 s
+     - 680 s
    * - ``resv_walk``
-     - ``base`` 164 s and 264 s in two runs, ``cover`` 208 s
+     - ``base`` 330 s (90 s of it system time), ``cover`` 181 s
+     - 511 s
    * - ``sched``
-     - ``base`` 125 s, ``step`` 170 s, ``cover`` 93 s
-   * - ``port_reset``
-     - ``prove`` 3 s, ``cover`` 52 s
+     - ``base`` 127 s, ``step`` 144 s, ``cover`` 22 s
+     - 293 s
    * - ``async_fifo``
-     - ``rx_bmc`` 30 s, ``tx_bmc`` 13 s, ``rx_cover`` 19 s
+     - ``rx_bmc`` 40 s, ``tx_bmc`` 17 s, ``rx_cover`` 25 s
+     - 82 s
+   * - ``port_reset``
+     - ``prove`` 3 s, ``cover`` 59 s
+     - 62 s
    * - ``obuf_space``
-     - ``base`` 26 s, ``cover`` 7 s
+     - ``base`` 30 s, ``cover`` 8 s
+     - 38 s
    * - ``xbar``
-     - ``prove`` 3 s, ``cover`` 1 s
+     - ``prove`` 4 s, ``cover`` 1 s
+     - 5 s
    * - ``fifo``
      - ``prove`` 1 s, ``cover`` 1 s
+     - 2 s
+   * - ``mutant-M07`` to ``mutant-M32``
+     - M07 145 s, M12 64 s, M15 3 s, M32 5 s
+     - 217 s
 
-All tasks together need about 50 minutes of processor time, over the aim of 15 minutes on two cores. Of that
-``tsel_gate`` takes about 28, so its ``base`` and ``cover`` tasks set the shortest possible time of ``make
-formal`` on any number of cores, and ``resv_walk`` about 8.
+All tasks together need about 31 minutes of processor time, 28 of them for the proofs and 4 for the equivalent
+mutants. That is over the aim of 15 minutes on two cores. The cover tasks of ``tsel_gate`` and ``sched`` run
+Yices, which took 38 s and 22 s where Bitwuzla took about 16 minutes and Boolector 93 s. Other engines were
+tried on the long tasks and were slower: Yices and Boolector on ``tsel_gate`` ``base`` (see Assumptions),
+Yices on the cover task of ``resv_walk`` (step 50 undecided after 5 minutes, Bitwuzla passes in 181 s),
+Boolector on ``resv_walk`` ``base`` (step 50 after 10 minutes), and property directed reachability in place of
+the two tasks of ``sched`` (frame 17 after 5 minutes). The induction of ``sched`` needs its full length of 27
+steps, so its depth cannot be cut. ``tsel_gate`` ``base`` alone sets the shortest possible time of ``make
+formal`` on any number of cores, about 10 minutes.
 
 The time limits of the tasks are wall time. In a ``make ci`` on 8 cores of a machine whose load average
 from other jobs stayed near 55, every task of ``sched`` reached its limit of 540 s and ``tsel_gate``
@@ -433,6 +454,9 @@ Results
        the window drops in the cycle of the step and so shows the old states for that cycle, and a step
        announced after a frame had started. The cover statement ``c_step_in_span`` (a step inside a
        started frame's span) has not been run.
+   * - ``ibuf_voq``
+     - not decided
+     - Not part of ``make formal`` (see Not proved). The bounded task checked steps 0 to 32.
    * - ``port_reset``
      - proved
      - An earlier handshake let the MAC half raise a second acknowledge for one request after a local MAC
@@ -458,7 +482,10 @@ Not proved
   at step 27 and a two-cell second frame ending at step 34. The bounded task (``abc bmc3``, and the same
   with Yices) checked steps 0 to 32 in a few seconds and had not decided step 33 after 3 minutes, and
   property directed reachability had not converged after 90 s, when each was stopped. The scoreboards of
-  the unit and top-level testbenches check the invariant in simulation, and no bound assertion states it.
+  the unit and top-level testbenches check the invariant in simulation. ``alk_ibuf_voq_props`` states the
+  properties of ``ibuf_voq`` as concurrent assertions for every VOQ of every input buffer, against a
+  queue of the descriptors enqueued to each, and is bound in every top-level test. It fired on a copy of
+  the RTL with the length of the sent descriptor changed.
 * The output buffer as a whole. Cell conservation through the link RAM and the frame order of the class
   queues depend on the free list held in a 512-entry RAM that is built by a 513-cycle sweep, which the
   bounded search cannot reach. The space counters are proved alone, and the cell-count assertions of the
