@@ -85,6 +85,15 @@ except the event window of transmission selection.
      - 1 (2 records)
      - The walker keeps its record FIFO full with the 10,240 ns lookahead, so two records show the full
        FIFO as well as eight.
+   * - ``DESCS`` and ``CELL_W`` of ``alk_ibuf_voq`` (``ibuf_voq``)
+     - 2,048 and 10
+     - 8 and 4
+     - Eight descriptors hold two frames in the watched VOQ and others beside it. The cell numbers are
+       only carried.
+   * - ``NUM_CELLS`` of ``alk_obuf_queue`` (mutant M12)
+     - 512
+     - 64
+     - The smallest size whose count width holds a maximum frame of 32 cells.
    * - Events in the gate window of ``alk_tsel_gate`` (``tsel_step``)
      - 17
      - 6

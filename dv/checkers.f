@@ -16,3 +16,4 @@ dv/formal/alk_sched_props.sv
 dv/formal/alk_obuf_props.sv
 dv/checkers/alk_tsel_walker_chk.sv
 dv/formal/alk_tsel_gate_props.sv
+dv/formal/alk_ibuf_voq_props.sv
