@@ -577,7 +577,10 @@ A channel fetches when, in addition:
 The fit at the fetch is judged after at least 16 MAC cycles (102.4 ns), even when the channel is idle,
 because the first beats of a fetched frame reach the channel 8 to 10 cycles after the fetch. A frame
 fetched with less margin would no longer fit when its beats arrive. It would be flushed, and the beats still
-coming from ``alk_obuf`` would hold back the next frame of the channel while they are dropped.
+coming from ``alk_obuf`` would hold back the next frame of the channel while they are dropped. Behind a
+backlog of 16 cycles or more the fit is judged after the backlog plus one cycle. R is rounded to whole ns,
+so C - R moves by up to 1 ns against the cycles counted, and a frame that fitted by less at its fetch could
+fail its final check, or the check behind a busy channel, and be flushed with nothing holding the line.
 
 The backlog is the predicted time until the channel is free: what remains of the frame on the wire, counted
 in D, plus D of each fetched frame not yet launched, and on the express channel the MAC control frames still
@@ -816,6 +819,10 @@ closed, reset to zero with nothing waiting, within hiCredit and loCredit).
      - 40 windows, each with a 900 to 1100-byte frame that arrives up to 117 ns before the last instant
        at which it fits before class 7 opens
      - worst start error 3 ns, no flush
+   * - ``egress_fetch_margin``
+     - 30 rounds of a 1518-byte frame on the line and a 624-byte frame behind it, the close swept over
+       15 ns around the last instant at which the second one fits when its backlog reaches 32 cycles
+     - no flush, 4 of the 30 sent ahead of their close
    * - ``egress_flush_busy``
      - paced line with preemption, a class 1 frame of 300 to 360 bytes preempted by a 1518-byte express
        frame and a second class 1 frame queued behind it, class 0 waiting for the next window, 16 rounds,
@@ -832,12 +839,13 @@ closed, reset to zero with nothing waiting, within hiCredit and loCredit).
 Every test also checks the gate states against the model and the occupancy of every launched frame. The
 ``alk_obuf`` flush is tested with the real buffer in ``obuf_flush``.
 
-The last four tests run the MAC as one line shared by both channels, paced by the transmit pacing of the
+The last five tests run the MAC as one line shared by both channels, paced by the transmit pacing of the
 interface specification, with preemption and a control frame for each change of ``pfc_req``. After every
 express frame it checks that the next first beat is possible no later than two cycles after the frame's
 duration from its deciding cycle. Each of these tests fails on a copy of the unit with its fix taken out:
 ``egress_pacing`` with the duration ceil((L + 20) / 8) + 1 (a class 7 frame 8 ns late),
 ``egress_fetch_lead`` without the 16-cycle lead (19 flushes, class 7 up to 38 ns late),
+``egress_fetch_margin`` without the cycle in hand behind a backlog (2 flushes),
 ``egress_control`` without counting the control frames (class 7 up to 30 ns late) and ``egress_flush_busy``
 without the flush behind a busy channel (no flush behind the preempted frame).
 The gate timing registered ahead was checked by running every ``tb_egress`` test with and without it and

@@ -756,6 +756,7 @@ module tb_egress;
 
 `include "tb_egress_gate.svh"
 `include "tb_egress_line.svh"
+`include "tb_egress_fit.svh"
 
   // test steps
   task automatic wait_mac(input int cycles);
@@ -1047,6 +1048,7 @@ module tb_egress;
       "fetch_lead": run_fetch_lead();
       "flush_busy": run_flush_busy();
       "control": run_control();
+      "fetch_margin": run_fetch_margin();
       default: begin
         errors++;
         $error("unknown test %s", test_name);

@@ -107,3 +107,9 @@ egress_control_FILES := dv/egress/tb_egress.f
 egress_control_TOP := tb_egress
 egress_control_SEED := 28
 egress_control_ARGS := +test=control
+
+TESTS += egress_fetch_margin
+egress_fetch_margin_FILES := dv/egress/tb_egress.f
+egress_fetch_margin_TOP := tb_egress
+egress_fetch_margin_SEED := 29
+egress_fetch_margin_ARGS := +test=fetch_margin

@@ -277,8 +277,10 @@ module alk_tsel_launch (
       // backlog; a control frame goes ahead of a preemptable frame not yet on the wire
       wire    [BW-1:0] ahead = (ch == 0) ? backlog[0]
           : backlog[1] + (chan_busy[1] ? backlog[0] : {{(BW - XW) {1'b0}}, control_reg});
-      // the first beats of a frame reach the channel some cycles after its fetch
-      wire    [BW-1:0] fetch_after = (ahead < FETCH_LEAD) ? FETCH_LEAD : ahead;
+      // The first beats of a frame reach the channel some cycles after its fetch. Behind a longer
+      // backlog the fetch keeps one cycle in hand, because R is rounded to whole ns and a frame
+      // that fitted by less could fail a later check and be flushed.
+      wire    [BW-1:0] fetch_after = (ahead < FETCH_LEAD) ? FETCH_LEAD : ahead + 1'b1;
 
       // strict priority over the classes that may send: the highest one that may have a frame
       // decides, and an unknown status makes the channel wait rather than send a lower class first
