@@ -781,6 +781,7 @@ module tb_egress;
 
 `include "tb_egress_gate.svh"
 `include "tb_egress_line.svh"
+`include "tb_egress_fit.svh"
 
   // test steps
   task automatic wait_mac(input int cycles);
@@ -1074,6 +1075,7 @@ module tb_egress;
       "flush_long": run_flush_long();
       "control_held": run_control_held();
       "control": run_control();
+      "fetch_margin": run_fetch_margin();
       default: begin
         errors++;
         $error("unknown test %s", test_name);

@@ -119,3 +119,8 @@ egress_control_held_FILES := dv/egress/tb_egress.f
 egress_control_held_TOP := tb_egress
 egress_control_held_SEED := 30
 egress_control_held_ARGS := +test=control_held
+TESTS += egress_fetch_margin
+egress_fetch_margin_FILES := dv/egress/tb_egress.f
+egress_fetch_margin_TOP := tb_egress
+egress_fetch_margin_SEED := 29
+egress_fetch_margin_ARGS := +test=fetch_margin
