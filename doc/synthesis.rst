@@ -45,7 +45,7 @@ Reports
 
 For each build the summary gives cells, registers, area, the macros by type and, per clock, the worst
 static slack and the number of failing endpoints. The failing endpoints are grouped by the units of their
-start and end point. The static timing takes wide nets that are left to layout as they stand, so it
+start and end point, from the 1,000 latest endpoints of each clock. The static timing takes wide nets that are left to layout as they stand, so it
 overstates the delay of nets with a very large fan-out. The layout estimate of synthesis buffers them as
 layout will, and its latest paths are listed last with their module. The estimate is the figure that
 decides whether a build meets its clock.
@@ -53,64 +53,165 @@ decides whether a build meets its clock.
 Measured results
 ================
 
-Both builds were synthesized with the settings of ``make synth`` (libraries, constraints, file lists and
-options) on a shared machine, with every failing endpoint listed instead of the first 200. The 16-port run
-of ``make synth`` itself was stopped by the memory limit of the machine while simulations shared it, so
-its figures come from that listing. The input buffer, the MAC table and the RAM wrappers were those of
-this document's revision, and the other units were at an earlier revision.
+Both builds were synthesized on the RTL of this revision with the settings of ``make synth`` and two
+threads each. Other simulation and synthesis jobs shared the eight cores and the 24 GiB of the machine
+throughout, so wall times are a guide only. The 16-port step of one ``make synth`` was ended by the
+machine's memory limit after 9 minutes, and that build was then run again by itself with
+``make synth/ports-16``, still beside the other jobs. The 4-port netlist of ``make synth`` is identical, byte for byte, to
+that of a run of ``make synth/ports-4`` on the same RTL, whose wall time and peak memory are given. Slacks
+are in ps.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - Cells
+     - Cells, registers
      - Area (um2)
      - Macros
-     - Static timing, core clock
+     - Core clock, static (failing endpoints)
+     - MAC clocks, worst static
      - Layout estimate, core clock
-     - Wall time, peak memory
+     - Synthesis step, whole target, peak memory
    * - 4 ports
-     - 544,893
-     - 328,060
-     - 48 of 256x256, 18 of 256x32, 190 of 512x8, 288 register files 128x64
-     - missed by 137 ps, 10 endpoints
-     - missed by 30 ps
-     - 6 min 50 s, 1.7 GB
+     - 943,986, 228,156
+     - 458,372
+     - 787: 50 of 256x256, 26 of 256x32, 1 of 256x128, 12 of 256x64, 250 of 512x8, 448 register files
+       128x64
+     - -138 (976)
+     - +22, none failing
+     - met, 52 ps to spare
+     - 224 s, 5 min 8 s, 2.97 GB
    * - 16 ports
-     - 2,522,567
-     - 1,244,378
-     - 192 of 256x256, 18 of 256x32, 190 of 512x8, 1,152 register files 128x64
-     - missed by 75 ps, 449 endpoints
-     - missed by 61 ps
-     - 16 min 55 s, 7.0 GB
+     - 3,704,996, 870,422
+     - 1,506,485
+     - 1,901: 194 of 256x256, 26 of 256x32, 1 of 256x128, 4 of 256x64, 310 of 512x8, 1,366 register
+       files 128x64
+     - -207 (1,143)
+     - -100 on port 12 (3) and -61 on port 5 (2), every other MAC clock +28 or more
+     - missed by 25 ps
+     - 760 s, 19 min 46 s, 10.3 GB
 
-Every MAC clock has more than 2,000 ps of slack in both builds. No endpoint of the MAC table or of the
-input buffer misses the core clock in static timing in either build. The paths that missed it in the
-previous run were restructured as the unit specifications describe, with these results in the 16-port
-build.
+The failing endpoints of the core clock in the 4-port build are listed below by start and end, with the
+worst slack and the number of endpoints. Only those that start at the ``rst_core`` input run between
+units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start and end
+     - Worst
+     - Endpoints
+     - Cause
+   * - ``alk_tsel_walker_exec``, accumulated entry end to itself
+     - -138
+     - 56
+     - an 11-bit add, the carry select of two upper parts and the saturation to the largest offset, which
+       fans out to all 34 bits, in one cycle
+   * - ``alk_tsel_walker_exec`` state to the cycle registers of the list timer
+     - -129
+     - 28
+     - the decode of the state drives the enables of the cycle registers through chains of
+       single-strength cells
+   * - ``alk_psfp_meter_calc``, last update time to the products, and the coupled overflow
+     - -92
+     - 25
+     - the time difference and the first carry-save levels, which met the clock by 18 ps with the policer
+       alone
+   * - ``alk_time`` master, fraction carry and set time to the seconds
+     - -90
+     - 4
+     - step seconds select behind the wrap count of the step sums
+   * - ``alk_ibuf_free`` init flag to the receive stage of the input buffer
+     - -61
+     - 795
+     - one flag on the write enables of the stage's flops
+   * - ``rst_core`` to the step offset magnitude of the time unit
+     - -46
+     - 14
+     - the core reset tree, about 1,000 ps to the unit
+   * - ``alk_time_loop`` epoch to the loop corrections
+     - -43
+     - 12
+     - epoch compare on the enables of the correction registers
+   * - ``alk_obuf_space`` released class to the guaranteed space counts
+     - -34
+     - 42
+     - class decode on the enables of eight counters
+
+In the 16-port build 1,000 of the 1,143 failing core endpoints were listed. Of these, 501 start at the
+``rst_core`` input (worst -207, into the list timers of transmission selection and the scheduler, the
+register block and the time unit), 166 are the guaranteed space counts of the output buffers (-52), 122
+the walker's accumulated end (-174), 73 the meter products of the policer (-120) and 27 the remainder of
+the time unit's cycle-start calculator (-132). One set runs between units: 110 endpoints from the read
+pointer of the commit crossing of the transmit port to the rewind records of the output buffer's queue
+(-193), a path that meets in the 4-port build. MAC clocks 5 and 12 miss in the replica of the time unit,
+from the fraction to the seconds of a step (-61 and -100). By the layout estimate the 16-port build
+misses by 25 ps, on the walker's accumulated end.
+
+Most of these endpoints sit behind a net of large fan-out, which static timing takes as synthesis left it,
+as chains of single-strength cells that each drive 20 or more loads with slews of 200 to 400 ps. The
+layout estimate buffers these nets and meets the clock in the 4-port build. The walker's accumulated end
+is the path of real logic that is left, and the one that the estimate of the 16-port build misses. Keeping the saturation out of that cycle, as a flag held beside the accumulated end,
+would close it, and that change is not yet made.
+
+Paths closed in the whole build
+-------------------------------
+
+Before these changes the 4-port build missed the core clock by 155 ps in static timing on 426 endpoints
+and by 2 ps by the layout estimate, and every MAC clock met with 169 ps or more. No failing endpoint ran
+between two units except from ``rst_core``, so the misses from the scheduler to the policer and from the
+time replica to transmission selection that an earlier revision showed were not seen in it. The paths
+below were changed in the RTL and each change was checked in a run of the whole 4-port build.
 
 .. list-table::
    :header-rows: 1
 
    * - Path
+     - Cause
+     - Change
      - Before
      - After
-   * - MAC table, request select of a bank to the address and enables of its 78 macros
-     - -1,077 ps
-     - met, the address is registered with one copy for every eight macros
-   * - Input buffer, cell count of the admitted frame to the head flags and counters of 128 queues
-     - -983 ps
-     - met, the count is registered before the enqueue and the queue counters take it a cycle later
+   * - ``alk_time`` fraction carry of the master to the ns and seconds of a step
+     - three 34-bit sums rippling from the carry, then the wrap count and the select of the seconds
+     - sums formed in a 16-bit and an 18-bit part, the upper part for both carries
+     - -155 (38)
+     - the ns met, the seconds -90 (2)
+   * - ``alk_tsel_walker_exec`` start of the cycle to the offset of its start point
+     - 32-bit subtract of the upper half with the borrow, then the clamp, in one state
+     - upper half formed in 16-bit parts for both borrows in the state before, clamp on registers
+     - -110 (23), and -2 by the estimate
+     - met
+   * - ``alk_list_timer_seq`` core reset to the end offset
+     - the reset on the enable of 64 flops that are only read in the next state
+     - end offset loaded outside the reset branch
+     - -102 (34)
+     - met
+   * - ``alk_obuf_queue`` class of a released queue to the discard counters
+     - select of the frame and commit counts, subtract and four-term add in one cycle
+     - frames left in the released queue counted a cycle later
+     - -100 (12)
+     - met
+   * - ``alk_psfp_gate_look`` slot head to the state in force
+     - head index arithmetic in front of eight slot selects
+     - slots in search order decoded to one-hot words as the head is taken
+     - -75 (36), in the run after the first four changes
+     - met
+   * - ``alk_tsel_walker_exec`` accumulated entry end
+     - 34-bit add and saturation in one cycle
+     - two, then three parts with carry select
+     - -72 (20)
+     - -102, then -138, not closed
 
-The remaining static misses of the 16-port build lie in the register write decode of the management
-interface, in the core reset input to the receive and transmit channels, in the class space counters of
-the output buffer and in the time loop. By the layout estimate only paths of the time unit miss, in the
-16-port build from the phase offset of port 0's loop to the error stage of the other ports' loops, because
-synthesis had merged the loops' equal copies of the offset. The copies are now held in each loop's own
-mark cycles and cannot be merged. The 16-port build has not been run again since.
+After the first four changes a run gave -102 ps on 191 endpoints and met the estimate by 6 ps. The last
+two changes gave the figures of the table above. The input buffer's init flag, which had met, then
+failed on 795 endpoints, because synthesis buffered that net anew when the netlist changed elsewhere.
+Synthesis gives the same netlist for the same RTL and settings, so these moves come from the changes, not
+from the runs.
 
 Units alone
 -----------
+
+The figures of this section were measured on earlier revisions and were not run again on this one.
 
 The scheduler, the register block and the time unit are also synthesized each as its own top with
 ``make synth-units`` (``syn/units.mk``), in the 16-port build with the macro RAMs and the libraries of
@@ -525,7 +626,7 @@ interval sums and the walk's next event time.
 Continuous integration
 ======================
 
-CI does not run ``make synth``. Both builds together take about 10 minutes on two cores, which fits the
-120-minute budget beside the other targets (about 15 minutes), so the target can join CI once the core
-clock is met. Layout, the equivalence checks of routed netlists and the netlist simulation are run by
+CI does not run ``make synth``. On two threads the 4-port build takes about 5 minutes in 3 GB and the
+16-port build about 20 minutes in 10.3 GB, so the target can join CI once the core clock is met, on a machine that has that
+memory free. Layout, the equivalence checks of routed netlists and the netlist simulation are run by
 ``make pnr`` and ``make gate-sim`` outside CI, as the Layout page describes.
