@@ -271,26 +271,25 @@ The input buffer was laid out once, before the pin edge blockage, and left 7,954
 the flow stopped at the extraction. It was not laid out again. A variant of the blockage that left M5 open at the clock pins gave more
 of them in the output buffer (10 against 5), so it was not kept.
 
-``make gate-sim`` fails. The netlist of the 4-port build (939,087 cells) compiles and starts in a few
-minutes, but from the end of reset ``tx_hold`` is unknown on every port and ``s_rx_tready`` later turns
-unknown, so the test stops before any frame is sent. The cause is the core half of ``alk_port_reset``,
-whose state register has no reset and leaves an unknown value in RTL simulation only through the default
-branch of its case statement. In the netlist the next state of an unknown state is unknown, so
-``port_rst_core`` and ``port_rst_mac`` never become known. In a diagnostic run outside the suite, with
-only that register of each port set at time zero, the same test passed on the netlist: 168 frames in,
-177 copies out, no error, and 36 to 51 frames sent on each port.
+``make gate-sim`` passes. The 4-port netlist of this revision (943,986 cells) leaves reset with every
+control output known, and the ``unicast`` test on seed 11 passes on it: 168 frames in, 161 forwarded, 7 dropped as
+the model predicts, 177 copies out, no error, and 36 to 51 frames sent on each port. With the netlist of
+``make synth`` kept (``GATE_KEEP_NETLIST=1``) the simulation took 5 minutes and 2.1 GB on a shared
+machine. Before, the core half
+of ``alk_port_reset`` had no reset on its state register, so ``port_rst_core`` and ``port_rst_mac`` stayed
+unknown in the netlist and ``tx_hold`` and ``s_rx_tready`` with them. ``rst_core`` now sets that state, as
+the Port reset section of the Common library page describes.
 
 Scope
 =====
 
-The whole 4-port build was not laid out. Synthesis of this revision gives it 939,087 cells and 733 macros,
+The whole 4-port build was not laid out. Synthesis of this revision gives it 943,986 cells and 787 macros,
 and the policer alone (110,558 cells, 137 macros) peaked at 3.3 GB in the flow, so the whole build would
 need some 28 GB, more than the 24 GiB of the machine that also runs simulations. The requirements allow
 a build past 40,000 cells to be laid out unit by unit.
 
 The paths between units are therefore timed only in the synthesis of the whole build (``make synth``),
 never on a layout. So are ``alk_port_reset`` and the glue of ``alk_switch``, which belong to no unit.
-The synthesis of the whole 4-port build for ``make gate-sim`` missed the core clock by 509 ps in static
-timing on 763 endpoints, of which the 200 latest run from the slot phase of the scheduler's matcher to the
-row register of the policer's gate-list pool. It missed the MAC clock of port 2 by 236 ps on 124
-endpoints, from the replica of the time unit to the launch queue of transmission selection.
+In the synthesis of the whole 4-port build of this revision the core clock misses by 138 ps in static
+timing and meets by the layout estimate, and no failing endpoint runs between units except from the core
+reset input, as the Measured results of the Synthesis page list. Every MAC clock meets.
