@@ -272,13 +272,12 @@ the flow stopped at the extraction. It was not laid out again. A variant of the 
 of them in the output buffer (10 against 5), so it was not kept.
 
 ``make gate-sim`` passes. The 4-port netlist of this revision (943,986 cells) leaves reset with every
-control output known, and the ``unicast`` test on seed 11 passes on it: 168 frames in, 161 forwarded, 7 dropped as
-the model predicts, 177 copies out, no error, and 36 to 51 frames sent on each port. With the netlist of
-``make synth`` kept (``GATE_KEEP_NETLIST=1``) the simulation took 5 minutes and 2.1 GB on a shared
-machine. Before, the core half
-of ``alk_port_reset`` had no reset on its state register, so ``port_rst_core`` and ``port_rst_mac`` stayed
-unknown in the netlist and ``tx_hold`` and ``s_rx_tready`` with them. ``rst_core`` now sets that state, as
-the Port reset section of the Common library page describes.
+control output known, and the ``unicast`` test on seed 11 passes on it: 168 frames in, 161 forwarded, 7
+dropped as the model predicts, 177 copies out, no error, and 36 to 51 frames sent on each port. With the
+netlist of ``make synth`` kept (``GATE_KEEP_NETLIST=1``) the simulation took 5 minutes and 2.1 GB on a
+shared machine. Before, the core half of ``alk_port_reset`` had no reset on its state register, so
+``port_rst_core`` and ``port_rst_mac`` stayed unknown in the netlist and ``tx_hold`` and ``s_rx_tready``
+with them. ``rst_core`` now sets that state, as the Port reset section of the Common library page describes.
 
 Scope
 =====
