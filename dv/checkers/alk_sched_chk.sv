@@ -86,7 +86,6 @@ module alk_sched_chk #(
     want_valid = '0;
     want_in    = '0;
     want_class = '0;
-    map_clash  = 1'b0;
     for (int o = 0; o < N; o++) begin
       for (int i = 0; i < N; i++) begin
         if (resv_map[o*N+i]) begin
@@ -101,12 +100,26 @@ module alk_sched_chk #(
             end
           end
         end
-        for (int k = 0; k < N; k++) begin
-          if (resv_map[o*N+i] && resv_map[o*N+k] && k != i) map_clash = 1'b1;
-          if (resv_map[o*N+i] && resv_map[k*N+i] && k != o) map_clash = 1'b1;
-        end
       end
     end
+  end
+
+  // a second reserved input on one output, or a second output on one input
+  logic [N-1:0] map_row;
+  logic [N-1:0] map_seen;
+  logic [N-1:0] map_twice;
+
+  always_comb begin
+    map_clash = 1'b0;
+    map_seen  = '0;
+    map_twice = '0;
+    for (int o = 0; o < N; o++) begin
+      map_row = resv_map[o*N+:N];
+      if ((map_row & (map_row - 1'b1)) != '0) map_clash = 1'b1;
+      map_twice = map_twice | (map_seen & map_row);
+      map_seen  = map_seen | map_row;
+    end
+    if (map_twice != '0) map_clash = 1'b1;
   end
 
   always_ff @(posedge clk) begin

@@ -187,18 +187,22 @@ module alk_sched_walk_chk #(
   end
 
   // every reserved input and output at most once
-  logic map_clash;
+  logic         map_clash;
+  logic [N-1:0] map_row;
+  logic [N-1:0] map_seen;
+  logic [N-1:0] map_twice;
 
   always_comb begin
     map_clash = 1'b0;
+    map_seen  = '0;
+    map_twice = '0;
     for (int o = 0; o < N; o++) begin
-      for (int i = 0; i < N; i++) begin
-        for (int k = 0; k < N; k++) begin
-          if (resv_map[o*N+i] && resv_map[o*N+k] && k != i) map_clash = 1'b1;
-          if (resv_map[o*N+i] && resv_map[k*N+i] && k != o) map_clash = 1'b1;
-        end
-      end
+      map_row = resv_map[o*N+:N];
+      if ((map_row & (map_row - 1'b1)) != '0) map_clash = 1'b1;
+      map_twice = map_twice | (map_seen & map_row);
+      map_seen  = map_seen | map_row;
     end
+    if (map_twice != '0) map_clash = 1'b1;
   end
 
   a_window_in_force :

@@ -14,12 +14,19 @@ module alk_fifo_props #(
 
   // entries in push order
   logic [WIDTH-1:0] expected[$];
-  logic [WIDTH-1:0] head;
+  logic [WIDTH-1:0] head /*verilator public_flat_rd*/;
+  logic             filled /*verilator public_flat_rd*/;
+  logic [WIDTH-1:0] read_data /*verilator public_flat_rd*/;
 
   wire push = wr_valid && wr_ready;
   wire pop = rd_valid && rd_ready;
 
-  assign head = (expected.size() != 0) ? expected[0] : '0;
+  // The assertion reads the queue and the FIFO's array through these signals only, kept as signals of
+  // their own, because Verilator would otherwise copy the whole queue and array into its sampled values
+  // in every cycle.
+  assign filled    = expected.size() != 0;
+  assign head      = filled ? expected[0] : '0;
+  assign read_data = rd_data;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -31,8 +38,8 @@ module alk_fifo_props #(
   end
 
   a_order :
-  assert property (@(posedge clk) disable iff (rst) pop |-> expected.size() != 0 && rd_data == head)
-  else $error("alk_fifo read %0h, %0h was next", rd_data, head);
+  assert property (@(posedge clk) disable iff (rst) pop |-> filled && read_data == head)
+  else $error("alk_fifo read %0h, %0h was next", read_data, head);
 
 endmodule
 
@@ -56,6 +63,12 @@ module alk_async_fifo_props #(
   logic [WIDTH-1:0] written[1 << (ADDR_W + 1)];
   logic [ ADDR_W:0] wr_index;
   logic [ ADDR_W:0] rd_index;
+  logic [WIDTH-1:0] written_head /*verilator public_flat_rd*/;
+  logic [WIDTH-1:0] read_data /*verilator public_flat_rd*/;
+
+  // one entry of each array sampled, not the whole arrays
+  assign written_head = written[rd_index];
+  assign read_data    = rd_data;
 
   always_ff @(posedge wr_clk) begin
     if (wr_rst) wr_index <= '0;
@@ -72,8 +85,8 @@ module alk_async_fifo_props #(
 
   a_order :
   assert property (@(posedge rd_clk) disable iff (wr_rst || rd_rst)
-      rd_valid |-> rd_data == written[rd_index])
-  else $error("alk_async_fifo head %0h, %0h was written there", rd_data, written[rd_index]);
+      rd_valid |-> read_data == written_head)
+  else $error("alk_async_fifo head %0h, %0h was written there", read_data, written_head);
 
 endmodule
 
