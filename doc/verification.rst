@@ -617,58 +617,110 @@ Verilator builds
 ================
 
 The top-level testbench, bound checkers included, also builds with Verilator. ``dv/top/verilator_build.sh
-PORTS DIR`` builds it optimized for 4 or 16 ports into ``DIR/tb_top``, with assertions, line, branch and
-user coverage. A test runs in such a build when its entry in ``tests.mk`` sets ``NAME_BUILD`` to ``vlt4`` or
-``vlt16``, and it is run as::
+PORTS DIR`` builds it for 4 or 16 ports into ``DIR/tb_top``, with assertions, line, branch and user
+coverage, and ``verilator_build.sh unit DIR FILES TOP`` builds a unit testbench the same way. A test runs in
+such a build when its entry in ``tests.mk`` sets ``NAME_BUILD`` to ``vlt4`` or ``vlt16``, and it is run as::
 
    build/vltN/tb_top +test=NAME ... +verilator+seed+SEED +verilator+coverage+file+build/coverage/NAME.dat
 
 ``top_unicast_vlt`` runs ``top_unicast`` in the 4-port build. The tests whose names end in 16 and the two
 use case 1 runs run in the 16-port build. ``make test-long`` runs use case 1 in the simulator.
 
+The executable has its own main loop (``dv/top/tb_main.cpp``). An error or a failed assertion ends the run
+at the end of its time step, and the run then writes its coverage data and exits with status 1, so a failing
+test still counts its lines. Line and branch counters are placed on ``rtl/`` only
+(``dv/coverage/tb_coverage.vlt``), while the cover properties of the testbench and the checkers stay.
+
+Where a run spends its time
+---------------------------
+
+``perf`` was recorded over ``top_unicast_vlt`` in the 4-port build and ``top_line_rate16`` in the 16-port
+build, both as built before the changes below. The two profiles agree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Share of the run
+     - 4 ports
+     - 16 ports
+   * - Sequential and combinational logic of the design and the checkers (Verilator's active and NBA regions)
+     - 76%
+     - 73%
+   * - Sampled values and assertion control lookups of the concurrent assertions
+     - 8%
+     - 10%
+   * - Copies of the FIFO checker's whole queue into its sampled value, every cycle
+     - 5%
+     - 7%
+   * - Testbench classes and the scheduling of their coroutines
+     - 5%
+     - 5%
+   * - Library, allocation and the kernel
+     - 6%
+     - 5%
+
+Within the logic, about a quarter belongs to the checkers, most of it the state of the concurrent
+assertions with delays. The largest single item of the 16-port build, about 3%, was the pair of loops over
+every output, input and third port that the scheduler checkers used to find a doubly reserved port. Note
+that Verilator evaluates the register updates of a clocked block in the active region whenever the testbench
+has timing, so the active region is not a sign of combinational loops.
+
+Two checker changes follow from this and leave every assertion as it was. The FIFO order checkers read
+their queue, their array and the FIFO's read data through signals of their own, kept public so that
+Verilator samples those signals and not the whole queue and arrays behind them. The scheduler checkers find
+a doubly reserved port from a row and a column summary of the reservation map, in one pass over the
+outputs. The C++ optimization level was left at ``-Os``, because the logic is spread over thousands of small
+functions and no one file dominates the profile. The testbench classes take too small a share to repay
+changes. The share of the coverage counters, which sit inside the logic, was not measured apart from it.
+
 Build time
 ----------
 
 Verilator orders the sequential logic of the whole switch into a few functions of 7,000 to 15,000
 statements. The C++ compiler is far worse than linear on functions of that size. One of them took 301 s
-of CPU time at ``-Os``, 18 s at ``-O1`` and 4 s at ``-O0``, which is why the build once took over 20 minutes
-and was then compiled at ``-O0``. The build script splits every function at 1,000 statements
-(``--output-split-cfuncs 1000``) and keeps the default optimization (``-Os`` for the evaluation code). The
-largest file, 1.9 MB of C++, then compiles in 9 s, and in 7 s at ``-O1``. The whole 4-port build at
-``-O1`` took 231 s of CPU time against 213 s at ``-Os`` on the same loaded machine, so the default was kept.
-Hierarchical Verilation of the per-port units was tried and is refused by Verilator 5.052 whenever the
-testbench has delays (``--lib-create with --timing``).
+of CPU time at ``-Os``, 18 s at ``-O1`` and 4 s at ``-O0``. The build script splits every function at 1,000
+statements (``--output-split-cfuncs 1000``) and keeps the default optimization (``-Os`` for the evaluation
+code). Modules are not inlined (``-fno-inline``), so the code of a per-port unit is compiled once and shared
+by its instances, where it was compiled once per port. Hierarchical
+Verilation of the per-port units was tried and is refused by Verilator 5.052 whenever the testbench has
+delays (``--lib-create with --timing``).
 
-The figures below were measured with ``-j 2`` on a shared machine whose load stayed far above its core
-count, so CPU time is given and the wall time on two free cores is estimated from it.
+The figures below were measured with ``/usr/bin/time -v`` on a shared machine whose load stayed far above its
+core count (load average 25 to 37 on 8 cores), so CPU time is given, and it is higher than on a quiet machine.
+Before and after were measured under the same load.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - C++
-     - Verilation (CPU)
-     - Total CPU
-     - Two free cores, about
-   * - ``vlt4``
-     - 56 MB
-     - 19 s
-     - 213 s
-     - 2 minutes
-   * - ``vlt16``
-     - 200 MB
-     - 75 s
-     - 823 s
-     - 7 minutes
+     - C++ before
+     - C++ after
+     - CPU before
+     - CPU after
+   * - ``vlt4`` (``-j 1``)
+     - 68 MB
+     - 44 MB
+     - 371 s
+     - 339 s and 342 s (two builds)
+   * - ``vlt16`` (``-j 2``)
+     - 236 MB
+     - 130 MB
+     - 1,137 s
+     - 824 s
+
+On a quieter machine the 16-port build took 823 s of CPU time before these changes, so about 600 s can be
+expected after them. That is still over the aim of 400 s. Of the 130 MB of C++ left, 41 MB is
+initialization code compiled without optimization, and the largest parts of the evaluation code are the
+logic outside the modules kept apart (14 MB), the gate control list engine (12 MB) and the matcher (7 MB).
 
 Run time
 --------
 
-CPU time of single runs, each on one core, with coverage on. ``top_uc1_guard16`` ran its 2,000 scheduled
-frames (409 us of scheduled traffic) and stopped at its first late frame, before the default error limit
-was raised for it. ``top_uc1_preempt16`` passed, with a worst start error of -3.73 ns and no late or lost
-frame among its 2,000. A whole run of use case 1 takes about 15 minutes of one core, far more than the few
-minutes wanted.
+CPU time of single runs, each on one core, with coverage on. Before and after were run side by side under
+the same load. The checker changes did not make the runs measurably faster, and the runs of the 16-port
+build without inlining took up to 5% longer.
+A run of the 4-port build still takes longer than the same test in the simulator (``top_unicast`` took 15 s
+there, against 23 s for ``top_unicast_vlt`` on the quieter machine).
 
 .. list-table::
    :header-rows: 1
@@ -676,43 +728,27 @@ minutes wanted.
    * - Test
      - Build
      - Simulated
-     - CPU
+     - CPU before
+     - CPU after
    * - ``top_unicast_vlt``
      - ``vlt4``
      - 122 us
-     - 23 s
-   * - ``top_learning``
-     - ``vlt4``
-     - 159 us
-     - 28 s
-   * - ``top_pfc``
-     - ``vlt4``
-     - 338 us
-     - 44 s
-   * - ``top_line_rate``
-     - ``vlt4``
-     - 87 us
-     - 12 s
-   * - ``top_unicast16``
-     - ``vlt16``
-     - 85 us
-     - 72 s
+     - 28.6 s
+     - 30.0 s
    * - ``top_line_rate16``
      - ``vlt16``
      - 81 us
-     - 68 s
-   * - ``top_hotspot16``
+     - 150.0 s
+     - 152.7 s
+   * - ``top_uc1_preempt16`` with ``+frames=200``
      - ``vlt16``
-     - 152 us
-     - 200 s
-   * - ``top_uc1_guard16``
-     - ``vlt16``
-     - 696 us
-     - 866 s
-   * - ``top_uc1_preempt16``
-     - ``vlt16``
-     - 691 us
-     - 859 s
+     - 220 us
+     - 301.8 s
+     - 316.0 s
+
+Earlier figures from a quieter machine give the scale of the other runs: ``top_unicast16`` 72 s,
+``top_hotspot16`` 200 s and each use case 1 run of 2,000 scheduled frames (about 690 us) about 860 s. A
+whole run of use case 1 therefore takes about 15 minutes of one core, far more than the few minutes wanted.
 
 Coverage
 ========
@@ -720,15 +756,19 @@ Coverage
 ``make coverage`` merges the coverage data of every Verilator run of ``make test`` (each kept in
 ``build/coverage/NAME.dat``) with the runs listed in ``dv/coverage/runs.txt``. These put every other 4-port
 top-level test through the 4-port build and run the unit testbenches of the policer, the list timer, the
-cycle-start calculator and the counter RAM, each built with Verilator from its own file list. The register
-block testbench (``tb_csr``) stops Verilator 5.052 with an internal error on the structure type declared
-inside one of its tasks, and the time unit testbench (``tb_time``) uses a cast to ``longint unsigned`` that
-Verilator does not parse, so neither is run. Lines and branches are counted over ``rtl/`` only, merged over
-instances, runs and both builds, and reported per unit and in total in ``build/coverage/report.txt``, with
-the largest runs of missed lines and every cover point with the runs that hit it. The target fails when
-lines or branches are below 90% in total, when a build fails, or when a run writes no data. Every exclusion
-is listed with its reason in ``dv/coverage/exclusions.txt``. A line is one of the source lines that Verilator
-gives a coverage point, and a branch is one arm of an ``if`` or of a conditional operator.
+cycle-start calculator, the counter RAM, the register block and the time unit, each built with Verilator from
+its own file list. Lines and branches are counted over ``rtl/`` only, merged over instances, runs and both
+builds, and reported per unit and in total in ``build/coverage/report.txt``, with the largest runs of missed
+lines and every cover point with the runs that hit it. Every exclusion is listed with its reason in
+``dv/coverage/exclusions.txt``. A line is one of the source lines that Verilator gives a coverage point, and a
+branch is one arm of an ``if`` or of a conditional operator.
+
+``make ci`` runs ``make coverage`` beside ``make test``. It then runs only the runs of ``runs.txt``, in the
+4-port build that ``make test`` makes, and takes the data of the Verilator runs of ``make test`` once that
+target has ended, without running them again. Run alone, ``make coverage`` reuses the data of a ``make test``
+that is newer than its build and runs the rest. A test that fails still writes its data, so the known
+failures count. The target fails when lines or branches are below 90% in total, when a build fails, when a
+run it needs wrote no data, or when a run of ``runs.txt`` that is not a known failure fails.
 
 Cover points
 ------------
@@ -777,9 +817,16 @@ Coverage results
 Measured by one ``make coverage`` after a ``make test`` of the landed RTL, over every run of the target:
 the Verilator runs of ``make test`` and the runs of ``dv/coverage/runs.txt``. Lines and branches are the
 coverage points that Verilator counts, so they are fewer than the lines of the source. The target fails
-although both totals are above 90%, because two runs wrote no data: ``top_gate_flush`` stops at its first
-error, and ``top_psfp_uc5``, which passes in the simulator, reaches the testbench watchdog at 3,000 us in the
-Verilator build, for a cause not yet found. The MAC table's branches are the only unit figure below 90%.
+although both totals are above 90%, because two runs wrote no data: ``top_gate_flush`` stopped at its first
+error, before a failing run wrote its data, and ``top_psfp_uc5``, which passes in the simulator, reaches the
+testbench watchdog in the Verilator build. The table was measured before the register block and time unit
+testbenches joined the runs. The MAC table's branches are the only unit figure below 90%.
+
+``top_psfp_uc5`` in the 4-port Verilator build commits its stream gates at 79.8 us and then offers no further
+frame up to the watchdog (1,200 us in the run that showed it). At that point every receive model is idle
+and only the learning and meter calibration frames were sent, so the test waits between the commit and its
+first conforming frame (``wait_gates`` and ``clear_counters``), either for the last change time of its
+model or for a register access that does not complete. The cause is not yet found.
 
 .. list-table::
    :header-rows: 1
