@@ -680,47 +680,44 @@ Verilator orders the sequential logic of the whole switch into a few functions o
 statements. The C++ compiler is far worse than linear on functions of that size. One of them took 301 s
 of CPU time at ``-Os``, 18 s at ``-O1`` and 4 s at ``-O0``. The build script splits every function at 1,000
 statements (``--output-split-cfuncs 1000``) and keeps the default optimization (``-Os`` for the evaluation
-code). Modules are not inlined (``-fno-inline``), so the code of a per-port unit is compiled once and shared
-by its instances, where it was compiled once per port. Hierarchical
-Verilation of the per-port units was tried and is refused by Verilator 5.052 whenever the testbench has
-delays (``--lib-create with --timing``).
+code). Hierarchical Verilation of the per-port units was tried and is refused by Verilator 5.052 whenever
+the testbench has delays (``--lib-create with --timing``). Keeping every module apart (``-fno-inline``) was
+tried as well. The code of a per-port unit is then compiled once and shared by its instances, which took the
+16-port build from 236 MB of C++ to 130 MB and over a quarter off its CPU time, but the runs grew slower by
+about a fifth in the 4-port build and 5% in the 16-port build, which costs more than it saves in ``make
+test``. Modules are therefore inlined as before.
 
 The figures below were measured with ``/usr/bin/time -v`` on a shared machine whose load stayed far above its
-core count (load average 25 to 37 on 8 cores), so CPU time is given, and it is higher than on a quiet machine.
-Before and after were measured under the same load.
+core count (load average 13 to 37 on 8 cores), so CPU time is given, and it is higher than on a quiet machine.
+Figures in one row were measured under the same load. The build script as it stands (modules inlined, with
+the checker changes and the counters on ``rtl/`` only) was measured for 4 ports only.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - C++ before
-     - C++ after
      - CPU before
-     - CPU after
+     - CPU now
+     - CPU without inlining
    * - ``vlt4`` (``-j 1``)
-     - 68 MB
-     - 44 MB
      - 371 s
-     - 339 s and 342 s (two builds)
+     - 334 s
+     - 339 s and 342 s
    * - ``vlt16`` (``-j 2``)
-     - 236 MB
-     - 130 MB
      - 1,137 s
+     - not measured
      - 824 s
 
-On a quieter machine the 16-port build took 823 s of CPU time before these changes, so about 600 s can be
-expected after them. That is still over the aim of 400 s. Of the 130 MB of C++ left, 41 MB is
-initialization code compiled without optimization, and the largest parts of the evaluation code are the
-logic outside the modules kept apart (14 MB), the gate control list engine (12 MB) and the matcher (7 MB).
+On a quieter machine the 16-port build took 823 s of CPU time before these changes. The aim of 400 s is not
+met. Of the 130 MB of C++ of the 16-port build without inlining, 41 MB is initialization code compiled
+without optimization, and the largest parts of the evaluation code are the logic outside the modules kept
+apart (14 MB), the gate control list engine (12 MB) and the matcher (7 MB).
 
 Run time
 --------
 
-CPU time of single runs, each on one core, with coverage on. Before and after were run side by side under
-the same load. The checker changes did not make the runs measurably faster, and the runs of the 16-port
-build without inlining took up to 5% longer.
-A run of the 4-port build still takes longer than the same test in the simulator (``top_unicast`` took 15 s
-there, against 23 s for ``top_unicast_vlt`` on the quieter machine).
+CPU time of single runs, each on one core, with coverage on. The runs of one row were made side by side under
+the same load, the 4-port ones twice.
 
 .. list-table::
    :header-rows: 1
@@ -729,26 +726,33 @@ there, against 23 s for ``top_unicast_vlt`` on the quieter machine).
      - Build
      - Simulated
      - CPU before
-     - CPU after
+     - CPU now
+     - CPU without inlining
    * - ``top_unicast_vlt``
      - ``vlt4``
      - 122 us
-     - 28.6 s
-     - 30.0 s
+     - 28.6 s, 29.3 s
+     - 24.8 s
+     - 30.0 s, 30.9 s
    * - ``top_line_rate16``
      - ``vlt16``
      - 81 us
      - 150.0 s
+     - not measured
      - 152.7 s
    * - ``top_uc1_preempt16`` with ``+frames=200``
      - ``vlt16``
      - 220 us
      - 301.8 s
+     - not measured
      - 316.0 s
 
-Earlier figures from a quieter machine give the scale of the other runs: ``top_unicast16`` 72 s,
-``top_hotspot16`` 200 s and each use case 1 run of 2,000 scheduled frames (about 690 us) about 860 s. A
-whole run of use case 1 therefore takes about 15 minutes of one core, far more than the few minutes wanted.
+The checker changes and the counters on ``rtl/`` only together took about 15% off the 4-port run. The aim of
+halving the 16-port runs is not met, and a run of the 4-port build still takes longer than the same test in
+the simulator (``top_unicast`` took 15 s there, against 23 s for ``top_unicast_vlt`` on a quieter machine
+before these changes). Earlier figures from a quieter machine give the scale of the other runs:
+``top_unicast16`` 72 s, ``top_hotspot16`` 200 s and each use case 1 run of 2,000 scheduled frames (about 690
+us) about 860 s, so a whole run of use case 1 takes about 15 minutes of one core.
 
 Coverage
 ========

@@ -23,11 +23,10 @@ rm -f "$dir/tb_top"
 # The sequential blocks of the whole switch become functions of over 10,000 statements, and the
 # compiler's optimizer is far worse than linear on those (five minutes for one of them). Splitting
 # them at 1,000 statements brings each file down to seconds at the default optimization.
-# Modules are not inlined, so that the per-port units are compiled once and not once per port.
 verilator --cc --exe --build --timing --assert \
   -Wno-fatal -Wno-lint -Wno-style \
   --coverage-line --coverage-user dv/coverage/tb_coverage.vlt \
-  --output-split 20000 --output-split-cfuncs 1000 -fno-inline \
+  --output-split 20000 --output-split-cfuncs 1000 \
   -j "$jobs" --prefix Vtb \
   "${sources[@]}" dv/top/tb_main.cpp \
   -Mdir "$dir/obj" -o tb_top
