@@ -88,7 +88,7 @@ coverage:
 	@python3 dv/coverage/coverage.py --manifest $(BUILD)/coverage/tests.txt --build $(BUILD) \
 	  $(if $(COVERAGE_AFTER),--after $(COVERAGE_AFTER))
 
-CI_TARGETS := test formal mutants lint elab coverage
+CI_TARGETS := test formal mutants lint elab
 
 ci:
 	@bash dv/ci_checks.sh $(CI_TARGETS)

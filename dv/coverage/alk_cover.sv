@@ -128,7 +128,8 @@ module alk_sched_cover #(
     end
   end
 
-  // the window's cell became eligible in the slot before the window opened
+  // the window's cell became eligible in the slot before the window opened. A burst needs every
+  // input but the output's own, since a frame never leaves by the port it came in on.
   logic early_arrival;
   logic burst_at_open;
 
@@ -144,7 +145,7 @@ module alk_sched_cover #(
       automatic logic every_input = 1'b1;
       for (int i = 0; i < N; i++) begin
         if (pair_resv[o*N+i] && !resv_last[o*N+i]) opens = 1'b1;
-        if (!pair_any[o*N+i]) every_input = 1'b0;
+        if (i != o && !pair_any[o*N+i]) every_input = 1'b0;
       end
       if (opens && every_input) burst_at_open = 1'b1;
     end
