@@ -773,9 +773,10 @@ lines and every cover point with the runs that hit it. Every exclusion is listed
 ``dv/coverage/exclusions.txt``. A line is one of the source lines that Verilator gives a coverage point, and a
 branch is one arm of an ``if`` or of a conditional operator.
 
-``make ci`` runs ``make coverage`` beside ``make test``. It then runs only the runs of ``runs.txt``, in the
-4-port build that ``make test`` makes, and takes the data of the Verilator runs of ``make test`` once that
-target has ended, without running them again. Run alone, ``make coverage`` reuses the data of a ``make test``
+``make ci`` does not run ``make coverage``, because the runs of ``runs.txt`` do not fit the two-core budget of CI
+beside the tests and proofs. With ``COVERAGE_AFTER`` set, as ``dv/ci_checks.sh`` sets it when both targets
+run, it runs only the runs of ``runs.txt``, in the 4-port build that ``make test`` makes, and takes the data
+of the Verilator runs of ``make test`` once that target has ended, without running them again. Run alone, ``make coverage`` reuses the data of a ``make test``
 that is newer than its build and runs the rest. A test that fails still writes its data, so the known
 failures count. The target fails when lines or branches are below 90% in total, when a build fails, when a
 run it needs wrote no data, or when a run of ``runs.txt`` that is not a known failure fails.
