@@ -426,9 +426,9 @@ the model's gate states and earliest start. The policing tests run the policing 
      - All 16 ports at 100% best-effort load of 64 to 1,518 B frames and 2,000 scheduled frames on eight
        streams, once with the guard band and once with preemption; start error and loss printed.
      - Use case 1, review finding 6
-     - Run in the 16-port Verilator build. The preemption run passes (2,000 scheduled frames, worst start
-       error -3.73 ns, none late or lost). The guard band run fails, listed: 8 of its 2,000 scheduled frames
-       started late, six of them a whole 1.6 us cycle late, on ports 3 and 15, and none was lost
+     - Run in the 16-port Verilator build. Both pass: 2,000 scheduled frames each, worst start error
+       -3.71 ns with the guard band and -3.73 ns with preemption, none late or lost. The guard band run
+       failed before the launcher kept a cycle in hand behind a backlog (``egress_fetch_margin``)
    * - ``top_gate_guard``
      - A 1,518 B best-effort frame that would overlap a window, held back by the guard band, and with
        preemption started and preempted through hold.
@@ -542,9 +542,8 @@ for the test's rule, and the failure seen without them.
        The first two must be refused with their interrupts and leave the other request unchanged. The
        schedules must run their new lists from the landing of the third.
      - Concurrent commit and step
-     - Fails, listed. Its own checks pass, and without the register block's changes the step and the commit
-       were both taken, but the bound walker checker reports the window registers different from the window
-       in force for the slots around the backward step of 700 ns.
+     - Passes. It failed, with the bound walker checker reporting the slots around the backward step of
+       700 ns, until the walker finished the cut cycle after a step's restart (``sched_walk_step_back``).
    * - ``top_reset_first``
      - Each MAC domain alone and then the core alone are reset in mid-traffic, each MAC reset while a frame
        is on the wire both ways. A frame waits on the receive channel through every reset, and the receive

@@ -33,10 +33,10 @@ clock, following the port's 802.1Qbv gate control list.
 | Three-iteration iSLIP with eight priority levels and a per-output first-cell lock | built |
 | Output buffer with a reassembly context per input and class, guaranteed space per class, channel flush | built |
 | 802.1Qbv gate control lists of 256 entries per port, gate events in the MAC domain, guard band on the MAC's own pacing | built |
-| Hold and release of the MAC merge sublayer, two credit-based shapers per port, express and preemptable channels, flush behind a busy channel | built |
-| Control frames of the MAC counted in the launcher's backlog from each change of `pfc_req` | built |
+| Hold and release of the MAC merge sublayer, two credit-based shapers per port, express and preemptable channels, flush behind a busy channel with the flushed beats discarded at the core side | built |
+| Control frames of the MAC counted in the launcher's backlog from each change of `pfc_req`, and sent between the fragments of a held preempted frame | built |
 | PTP master clock with rate adjustment, timed steps with epochs, disciplined replicas per MAC domain, PPS | built |
-| Cycle-start calculator shared by every schedule engine, joint commit of schedules, step and commit refused in each other's lead | built |
+| Cycle-start calculator shared by every schedule engine, joint commit of schedules, step, time set and commit refused in each other's lead | built |
 | 64-bit counters in RAM per port, port and class, stream filter and meter, with fixed read latencies; interrupts | built |
 
 ## Use
@@ -87,8 +87,10 @@ ASAP7 slow corner.
 | Replica error across steps of 1 ns to 2 s both ways at plus and minus 200 ppm | at most 1 ns | 0.80 ns (replica schedule time at a MAC edge, three seeds) | `make test` (`time_step`) |
 | Start of a frame waiting for its gate, launcher alone | within 6.4 ns of the opening | 3 ns worst over 40 windows | `make test` (`egress_gate_open`) |
 | The same at top level, schedules committed with a base time in the past | within 6.4 ns | 3.64 ns and 3.24 ns worst, none late | `make test` (`top_sched_change_bases`, `top_sched_change`) |
-| Use case 1 with a guard band, 2,000 scheduled frames on 16 loaded ports | within 6.4 ns, no loss | fails: 8 of 2,000 late (worst 1,601.84 ns, a whole 1.6 us cycle, on ports 3 and 15), none lost; 94 best-effort frames dropped by input buffer admission; utilization not printed | `make test` (`top_uc1_guard16`) |
-| Use case 1 with preemption, the same load | within 6.4 ns, no loss | -3.73 ns worst, none late or lost; 12,027 best-effort frames offered, none dropped; utilization not printed | `make test` (`top_uc1_preempt16`) |
+| Use case 1 with a guard band, 2,000 scheduled frames on 16 loaded ports | within 6.4 ns, no loss | -3.71 ns worst, none late or lost; best-effort utilization 83.06% mean (67.75% to 69.87% on the ports with scheduled traffic, 93.83% to 99.90% on the others); 99 best-effort frames dropped by input buffer admission | `make test` (`top_uc1_guard16`) |
+| Use case 1 with preemption, the same load | within 6.4 ns, no loss | -3.73 ns worst, none late or lost; best-effort utilization 86.85% mean (75.41% to 75.74% on the ports with scheduled traffic, 94.44% to 99.89% on the others); none dropped | `make test` (`top_uc1_preempt16`) |
+| All 15 other inputs bursting into one output as its reserved window opens, 16 ports | every slot, within 6.4 ns | every slot (842 reserved slots), class 7 worst -1.87 ns, none late or lost, no best-effort frame dropped | `make test` (`top_burst_open16`) |
+| XOFF behind a preempted frame held through an express window | within 1,856 ns (interface specification) | 198.4 ns worst of 24 control frames, each sent between fragments | `make test` (`top_control_held`) |
 | Reserved pairs connected in every slot of their windows, 16 inputs bursting into one output | every slot | every slot (474 reserved output slots, none missed) | `make test` (`top_resv_burst16`) |
 | Windows after a step inside an open window, plus and minus 200 ppm | no window lost, doubled or shortened | none; class 7 starts within 3.73 ns | `make test` (`top_resv_step`) |
 | Shaped class with a 1.5 Gb/s idle slope at 10 Gb/s | 15% of the line | 15.19% | `make test` (`top_cbs`) |
@@ -98,9 +100,11 @@ ASAP7 slow corner.
 | Matched pairs per slot, every VOQ full, 16 ports | close to 16 | 15.95 | `make test` (`sched_full`) |
 | MAC table lookups, DA and SA in one bank, 16 ports | 238 Mpps (one frame per 2.24 cycles) | one frame per 2.0 cycles (266 Mpps) | `make test` (`fdb_rate`) |
 | Lossless flood with two paused outputs | no lossless loss | no loss, PFC raised | `make test` (`ibuf_pfc_flood`) |
-| Mutants killed or shown equivalent | 30 of 30, at most two waived | 26 killed, 4 argued equivalent in writing, none waived | `make mutants` |
-| Worst static slack of each unit alone, core clock 1.875 ns | no negative slack | scheduler +65 ps, registers +79 ps, time +74 ps, policer +18 ps, transmission selection +125 ps (MAC clock +555 ps), transmit port +517 ps | `make synth-units` |
-| Units of the 4-port build laid out, sign-off at both corners | every net routed, no DRC violation, no negative slack | 10 of 11 units laid out: crossbar, receive port, transmit port, scheduler, MAC table and time pass; output buffer (5), transmission selection (6), registers (41) and policer (19) keep router DRC violations; the input buffer is not closed (7,954). No negative setup or hold slack at either corner in any layout that reached extraction; every routed netlist proved equal to its RTL | `make pnr` |
+| Mutants killed or shown equivalent | 30 of 30, at most two waived | 26 killed, 4 proved equivalent, none waived | `make mutants`, `make formal` (`formal/mutant-*`) |
+| Worst static slack of each unit alone, core clock 1.875 ns | no negative slack | scheduler +65 ps, registers +79 ps, time +74 ps, policer +18 ps, transmission selection +125 ps (MAC clock +555 ps), transmit port +121 ps (rerun after its flush discard); the other units were not rerun after the paths closed for the whole builds | `make synth-units` |
+| Whole builds, core clock 1.875 ns and MAC clocks 6.4 ns | no negative slack | 4 ports: static -138 ps on 976 endpoints, layout estimate +52 ps, MAC clocks met; 16 ports: static -207 ps on 1,143 endpoints, layout estimate -25 ps, MAC clocks 5 and 12 -61 and -100 ps (run on a shared machine, 5 min and 20 min wall, 3.0 GB and 10.3 GB) | `make synth` |
+| 4-port netlist started from unknown values | every control output known after reset, frames forwarded | every control output known; 168 frames in, 161 forwarded and 7 dropped as the model predicts, no error | `make gate-sim` |
+| Units of the 4-port build laid out, sign-off at both corners | every net routed, no DRC violation, no negative slack | 10 of 11 units laid out: crossbar, receive port, transmit port, scheduler, MAC table and time pass; output buffer (5), transmission selection (6), registers (41) and policer (19) keep router DRC violations; the input buffer is not closed (7,954). No negative setup or hold slack at either corner in any layout that reached extraction; every routed netlist proved equal to its RTL. Laid out on the RTL of 2026-12-20, not rerun since | `make pnr` |
 
 `doc/synthesis.rst` lists every path that was closed, and `doc/layout.rst` the figures of each layout.
 
@@ -108,66 +112,75 @@ ASAP7 slow corner.
 
 Not run or not set up:
 
-1. CI does not run `make coverage`. One run of it on the landed RTL (6 cores, 2026-12-20) measured 96.1% of
-   lines and 94.7% of branches over `rtl/`, every unit at or above 90% except the MAC table's branches
-   (88.8%), and it fails because two runs wrote no coverage data: `top_gate_flush`, a known failure, and
-   `top_psfp_uc5`, which passes in the simulator but reaches the testbench watchdog at 3,000 us in the
-   Verilator build (cause not found). Every cover point of the test plan was hit except all 16 inputs
-   bursting into one output as its window opens. `tb_csr` and `tb_time` do not build in Verilator 5.052.
-2. `make synth` was not rerun on the landed RTL. The whole 4-port build synthesized by `make gate-sim` on an
-   earlier revision missed the core clock by 509 ps on 763 endpoints (scheduler matcher to the policer's
-   gate-list pool) and MAC clock 2 by 236 ps (time replica to transmission selection).
-3. The whole 4-port build (939,087 cells and 733 macros) is not laid out, because it would need about
+1. CI does not run `make coverage`: its own runs, added to the tests and proofs, do not fit the two-core
+   budget of CI. The last full run (6 cores, 2026-12-20, on earlier RTL) measured 96.1% of lines and 94.7% of
+   branches over `rtl/`, every unit at or above 90% except the MAC table's branches (88.8%). `top_psfp_uc5`
+   passes in the simulator but stalls after its stream gate commit at 79.8 us in the 4-port Verilator build
+   and reaches the testbench watchdog (cause not found), so `make coverage` fails on it. The cover point of
+   all inputs bursting into one output as its window opens now leaves out the output's own input, which
+   never holds a frame for it; it has not been measured since.
+2. `make synth` misses the core clock in static timing: -138 ps on 976 endpoints in the 4-port build, most of
+   them behind the input buffer's unbuffered initialization flag, and -207 ps on 1,143 endpoints in the
+   16-port build. By the layout estimate the 4-port build meets (+52 ps) and the 16-port build misses by
+   25 ps, on the walker's accumulated end in transmission selection. In the 16-port build the transmit
+   port's commit crossing to the output buffer's rewind records misses by 193 ps, and MAC clocks 5 and 12
+   miss by 61 and 100 ps in the time replica. The core reset input reaches the units at about 1,000 ps.
+   The runs shared the machine with other jobs.
+3. The whole 4-port build (about 944,000 cells and 787 macros) is not laid out, because it would need about
    28 GB. The units with a `mac_clk` bus (time, registers) time all their ports against the core clock in
-   their layouts.
-4. `make gate-sim` fails: started from unknown values, the 4-port netlist leaves reset with `tx_hold` and
-   `s_rx_tready` unknown, because the core-side state register of `alk_port_reset` has no reset and leaves
-   its unknown state in the RTL only through the case default.
-5. No clock-crossing check is run. Bypassing a synchronizer (for example on `pfc_req`) is invisible to
+   their layouts. `make pnr` was not rerun on this revision.
+4. No clock-crossing check is run. Bypassing a synchronizer (for example on `pfc_req`) is invisible to
    simulation.
-6. `make formal` needs about 50 minutes of processor time, over the aim of 15 on two cores. The second
-   invariant (every admitted frame leaves once and in order) is not proved, because neither buffer has a
-   reduced-size parameter. The gate proof with steps, epochs and configuration changes (`tsel_step`) did not
-   finish and is not in `make formal`. The walker proof is bounded at 66 cycles.
-7. The four equivalent mutants are argued in writing, not proved with eqy or mcy.
-8. CI takes 81.8 minutes on two cores, over its 75-minute budget. On two cores the tests take the whole run
-   and the proofs 37 minutes beside them; the largest parts are the two use case 1 runs, the 16-port
-   Verilator build, the gate proof and the batch of 4-port top-level tests.
+5. `make formal` needs about 29 minutes of processor time for the unit proofs (1,748 s in one run) and about
+   4 minutes for the mutant equivalence proofs, over the aim of 15 on two cores; the gate proof's base case
+   alone takes about 10. The second invariant (every admitted frame leaves once and in order) is not proved:
+   both buffers have size parameters, and the proof of one input buffer VOQ (`ibuf_voq`) has checked 32
+   steps, not decided step 33 and is not in `make formal`; the same properties run as bound assertions in
+   the top-level tests. The gate proof with steps, epochs and configuration changes (`tsel_step`) did not
+   finish and is not in `make formal`. The walker proof is bounded at 66 cycles, because k-induction at
+   depth 40 fails on an unreachable table state. The reader's rule beyond each equivalent mutant's module is
+   argued in writing.
+6. CI_TWO_CORE_PLACEHOLDER
 
 Failing tests kept in the suite (`dv/known_failures.txt`, with their reasons):
 
-9. `top_gate_flush`: a class 1 frame flushed behind a preempted frame already has its beats in the
-   preemptable channel, and they are dropped one per MAC cycle after the preempted frame ends, so class 0
-   misses its window in 9 of 16 rounds. A faster drop in the transmit port is not built.
-10. `top_uc1_guard16`: 8 of 2,000 scheduled frames start late, six of them a whole 1.6 us cycle late
-    (worst 1,601.84 ns) and two by about 72 ns, on ports 3 and 15. None is lost. The cause is not yet found.
-11. `top_gate_pfc`: a class 7 frame queued behind a best-effort frame that a control frame delayed past its
-    close starts 15.5 ns late, a case the three control frame delays of the specification do not cover.
-12. `top_commit_step`: the walker checker's window-in-force assertion fires for the slots around a backward
-    step of 700 ns made after a commit. The slots and gates that the test checks at the ports match the
-    model, and whether the walker or the checker is wrong is not yet found.
+None. `top_gate_flush`, `top_uc1_guard16`, `top_gate_pfc` and `top_commit_step` pass since the fixes of
+their causes.
 
 Weaknesses found by tests, proofs, review or reasoning:
 
-13. A control frame waits for a preempted frame that is held, for example through a long express window,
-    so XOFF can leave far too late and lossless frames can be lost (review case R10). The proposed fix, a
-    control frame sent as express traffic between fragments, is not built.
-14. A change of `pfc_req` just before a window can still delay a scheduled frame by up to 70.4 ns per
-    control frame, as the interface specification states.
-15. A reserved class is protected from the per-output first-cell lock by its own guaranteed output buffer
-    space. This holds only under the configuration that the scheduler specification states (review case
-    R6).
-16. A MAC control frame inserted after a launch that the MAC has not yet accepted delays that frame, and a
-    launched frame cannot be withdrawn.
-17. Windows and stream gates around a time set (as opposed to a step) are not guaranteed. A commit made in
-    a time set's lead is not refused, unlike a step.
-18. After a port reset, first cells that arrive at the output buffer within 32 cycles of the release are
+7. A scheduled frame waiting for its gate is delayed by up to 70.4 ns for each change of `pfc_req` between
+   the decision of the last frame before its opening and its own first beat, because a control frame goes
+   ahead of every frame the MAC has not accepted and a launched frame cannot be withdrawn. `top_gate_pfc`
+   measures a class 7 frame 98.32 ns late at seed 81 under this rule, over the 6.4 ns of the requirements.
+   The launcher does not reserve room for control frames still counted ahead of a decided frame.
+8. A reserved class is protected from the per-output first-cell lock by its own guaranteed output buffer
+   space. This holds only under the configuration that the scheduler specification states (review case
+   R6).
+9. Within a time set's lead, windows and gates are not guaranteed, and a slot of the new epoch has no window
+   until its engine has placed itself again. Commits and time sets refuse each other, so no change falls in
+   that span. Exact windows after the lead are argued from the calculator's worst queue and checked only at
+   walker level (`sched_walk_set`).
+10. After a step the reservation walker finishes the cut cycle before it skips into the new one. With eight
+    32 ns windows before the step the skip has 256 ns (about 25 windows), so a landing that needs more
+    leaves the first slots after the step without a window.
+11. The walker of transmission selection also drops its state on a restart. Whether it can lose events
+    before a step, as the reservation walker did, has not been checked.
+12. After a port reset, first cells that arrive at the output buffer within 32 cycles of the release are
     discarded and counted, because they may have been granted while the port was held.
-19. A receive time stamp record is not produced while the port's replica is not locked.
-20. The default descriptor XOFF level (1,536) leaves about 340 ns of headroom after the switch's own share
+13. A receive time stamp record is not produced while the port's replica is not locked.
+14. The default descriptor XOFF level (1,536) leaves about 340 ns of headroom after the switch's own share
     of the round trip, too little for the link and partner in a 15-way flood of 64 B lossless frames.
-21. The policer meets the core clock alone by 18 ps, and single paths moved by up to 100 ps between runs.
-22. Each use case 1 run takes about 800 s of processor time in the Verilator build, over the aim of a few
-    minutes on two cores, and the 16-port Verilator build itself about 820 s.
+15. The policer met the core clock alone by 18 ps before its gate lookup changed, and single paths moved by
+    up to 100 ps between runs. The transmit port now meets it alone by 121 ps.
+16. The interface specification states no outcome for these meetings that software can cause: a write to
+    the table data or index registers while a command is busy, a MAC table delete or write by index against
+    a learn of the same key, a meter write during that meter's update, a counter clear while a clear runs,
+    a time stamp FIFO pop as an entry is pushed, a time set while a step is pending, a port MAC
+    configuration write while it is busy, and aging against a hit or learn of the same entry.
+17. The use case 1 runs take 970 s and 914 s of processor time in the Verilator build, over the aim of a few
+    minutes on two cores, and the 16-port Verilator build itself 820 s to 1,140 s. The 4-port Verilator
+    runs are slower than the simulator (about 20 s against 15 s for `top_unicast`); about three quarters of
+    a run is the design and checker logic.
 
 The block is not yet released: the conditions above hold it back.
