@@ -74,7 +74,7 @@ test: manifest
 test-simulator:
 	@$(SIM_RUNNER) $(BUILD)/tests.txt --out $(BUILD)/test $(if $(ONLY),--only $(ONLY)) || echo test/simulator >> $(BUILD)/checks/failed
 
-# use case 1 in the simulator, over an hour of wall time per run
+# use case 1 in the simulator
 test-long:
 	@$(MAKE) --no-print-directory test LONG=1
 

@@ -628,8 +628,10 @@ such a build when its entry in ``tests.mk`` sets ``NAME_BUILD`` to ``vlt4`` or `
 
    build/vltN/tb_top +test=NAME ... +verilator+seed+SEED +verilator+coverage+file+build/coverage/NAME.dat
 
-``top_unicast_vlt`` runs ``top_unicast`` in the 4-port build. The tests whose names end in 16 and the two
-use case 1 runs run in the 16-port build. ``make test-long`` runs use case 1 in the simulator.
+``top_unicast_vlt`` runs ``top_unicast`` in the 4-port build. The tests whose names end in 16 run in the
+simulator in ``make test``, because it runs them about twice as fast as the 16-port build and needs no
+13-minute build, and ``make coverage`` runs them again in the 16-port build. ``make test-long`` runs both
+use case 1 runs in the 16-port build.
 
 The executable has its own main loop (``dv/top/tb_main.cpp``). An error or a failed assertion ends the run
 at the end of its time step, and the run then writes its coverage data and exits with status 1, so a failing

@@ -134,28 +134,24 @@ top_unicast16_FILES := $(TOP_TB_FILES_16)
 top_unicast16_TOP   := tb_top
 top_unicast16_SEED  := 20
 top_unicast16_ARGS  := +test=unicast +frames=6
-top_unicast16_BUILD := vlt16
 
 TESTS += top_line_rate16
 top_line_rate16_FILES := $(TOP_TB_FILES_16)
 top_line_rate16_TOP   := tb_top
 top_line_rate16_SEED  := 31
 top_line_rate16_ARGS  := +test=line_rate +frames=160
-top_line_rate16_BUILD := vlt16
 
 TESTS += top_hotspot16
 top_hotspot16_FILES := $(TOP_TB_FILES_16)
 top_hotspot16_TOP   := tb_top
 top_hotspot16_SEED  := 34
 top_hotspot16_ARGS  := +test=hotspot +frames=30
-top_hotspot16_BUILD := vlt16
 
 TESTS += top_learn_storm16
 top_learn_storm16_FILES := $(TOP_TB_FILES_16)
 top_learn_storm16_TOP   := tb_top
 top_learn_storm16_SEED  := 35
 top_learn_storm16_ARGS  := +test=learn_storm +frames=40
-top_learn_storm16_BUILD := vlt16
 
 TESTS += top_class_lanes
 top_class_lanes_FILES := $(TOP_TB_FILES)
@@ -204,7 +200,6 @@ top_resv_burst16_FILES := $(TOP_TB_FILES_16)
 top_resv_burst16_TOP   := tb_top
 top_resv_burst16_SEED  := 56
 top_resv_burst16_ARGS  := +test=resv_burst
-top_resv_burst16_BUILD := vlt16
 
 TESTS += top_resv_step
 top_resv_step_FILES := $(TOP_TB_FILES)
@@ -236,26 +231,26 @@ top_sched_change_cut_TOP   := tb_top
 top_sched_change_cut_SEED  := 67
 top_sched_change_cut_ARGS  := +test=sched_change_cut
 
-# use case 1 runs in the 16-port Verilator build in make test, and make test-long runs it in the
-# simulator, where it takes over an hour of wall time per run. Verilator stops at the first $error by
-# default, so its runs raise the error limit to reach the summary of late and lost frames.
+# use case 1 runs in the simulator in make test, about five minutes per run, and make test-long runs
+# it in the 16-port Verilator build. Verilator stops at the first $error by default, so its runs
+# raise the error limit to reach the summary of late and lost frames.
 TESTS += top_uc1_guard16
 TESTS_LONG += top_uc1_guard16
 top_uc1_guard16_FILES := $(TOP_TB_FILES_16)
 top_uc1_guard16_TOP   := tb_top
 top_uc1_guard16_SEED  := 60
-top_uc1_guard16_ARGS  := +test=uc1_guard +timeout_us=6000 $(if $(LONG),,+verilator+error+limit+100000)
-top_uc1_guard16_TIMEOUT := $(if $(LONG),8400,1800)
-top_uc1_guard16_BUILD := $(if $(LONG),,vlt16)
+top_uc1_guard16_ARGS  := +test=uc1_guard +timeout_us=6000 $(if $(LONG),+verilator+error+limit+100000)
+top_uc1_guard16_TIMEOUT := 1800
+top_uc1_guard16_BUILD := $(if $(LONG),vlt16)
 
 TESTS += top_uc1_preempt16
 TESTS_LONG += top_uc1_preempt16
 top_uc1_preempt16_FILES := $(TOP_TB_FILES_16)
 top_uc1_preempt16_TOP   := tb_top
 top_uc1_preempt16_SEED  := 61
-top_uc1_preempt16_ARGS  := +test=uc1_preempt +timeout_us=6000 $(if $(LONG),,+verilator+error+limit+100000)
-top_uc1_preempt16_TIMEOUT := $(if $(LONG),8400,1800)
-top_uc1_preempt16_BUILD := $(if $(LONG),,vlt16)
+top_uc1_preempt16_ARGS  := +test=uc1_preempt +timeout_us=6000 $(if $(LONG),+verilator+error+limit+100000)
+top_uc1_preempt16_TIMEOUT := 1800
+top_uc1_preempt16_BUILD := $(if $(LONG),vlt16)
 
 TESTS += top_gate_guard
 top_gate_guard_FILES := $(TOP_TB_FILES)
@@ -310,7 +305,6 @@ top_psfp_gate_edges16_FILES := $(TOP_TB_FILES_16)
 top_psfp_gate_edges16_TOP   := tb_top
 top_psfp_gate_edges16_SEED  := 73
 top_psfp_gate_edges16_ARGS  := +test=psfp_gate_edges +frames=20
-top_psfp_gate_edges16_BUILD := vlt16
 
 TESTS += top_psfp_line_rate
 top_psfp_line_rate_FILES := $(TOP_TB_FILES)
@@ -323,7 +317,6 @@ top_psfp_line_rate16_FILES := $(TOP_TB_FILES_16)
 top_psfp_line_rate16_TOP   := tb_top
 top_psfp_line_rate16_SEED  := 75
 top_psfp_line_rate16_ARGS  := +test=psfp_line_rate +frames=100
-top_psfp_line_rate16_BUILD := vlt16
 
 TESTS += top_psfp_short_gate
 top_psfp_short_gate_FILES := $(TOP_TB_FILES)
@@ -348,7 +341,6 @@ top_psfp_irq_learn16_FILES := $(TOP_TB_FILES_16)
 top_psfp_irq_learn16_TOP   := tb_top
 top_psfp_irq_learn16_SEED  := 79
 top_psfp_irq_learn16_ARGS  := +test=psfp_irq_learn +frames=40
-top_psfp_irq_learn16_BUILD := vlt16
 
 TESTS += top_gate_pfc
 top_gate_pfc_FILES := $(TOP_TB_FILES)
@@ -361,7 +353,6 @@ top_counter_latency16_FILES := $(TOP_TB_FILES_16)
 top_counter_latency16_TOP   := tb_top
 top_counter_latency16_SEED  := 83
 top_counter_latency16_ARGS  := +test=counter_latency +frames=100
-top_counter_latency16_BUILD := vlt16
 
 TESTS += top_sgate_step
 top_sgate_step_FILES := $(TOP_TB_FILES)
@@ -391,7 +382,6 @@ top_burst_open16_FILES := $(TOP_TB_FILES_16)
 top_burst_open16_TOP   := tb_top
 top_burst_open16_SEED  := 101
 top_burst_open16_ARGS  := +test=burst_open
-top_burst_open16_BUILD := vlt16
 
 TESTS += top_collide_learn_insert
 top_collide_learn_insert_FILES := $(TOP_TB_FILES)

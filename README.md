@@ -44,8 +44,8 @@ clock, following the port's 802.1Qbv gate control list.
 | Command | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the 16-port and 4-port builds |
-| `make test` | every unit and top-level test on fixed seeds with assertions on; each testbench is compiled once in the simulator, and the 16-port tests, both use case 1 runs and one 4-port test run in an optimized Verilator build |
-| `make test-long` | the two use case 1 acceptance runs in the simulator, over an hour each |
+| `make test` | every unit and top-level test on fixed seeds with assertions on; each testbench is compiled once in the simulator, and one 4-port test also runs in the Verilator build |
+| `make test-long` | the two use case 1 acceptance runs in the 16-port Verilator build |
 | `make elab` | structural check of the whole design for latches, loops, undriven and multiply driven nets |
 | `make mutants` | the mutant table against its tests (`dv/mutants/README.rst`) |
 | `make formal` | proofs at small sizes (`doc/formal.rst`) |
@@ -87,9 +87,9 @@ ASAP7 slow corner.
 | Replica error across steps of 1 ns to 2 s both ways at plus and minus 200 ppm | at most 1 ns | 0.80 ns (replica schedule time at a MAC edge, three seeds) | `make test` (`time_step`) |
 | Start of a frame waiting for its gate, launcher alone | within 6.4 ns of the opening | 3 ns worst over 40 windows | `make test` (`egress_gate_open`) |
 | The same at top level, schedules committed with a base time in the past | within 6.4 ns | 3.64 ns and 3.24 ns worst, none late | `make test` (`top_sched_change_bases`, `top_sched_change`) |
-| Use case 1 with a guard band, 2,000 scheduled frames on 16 loaded ports | within 6.4 ns, no loss | -3.71 ns worst, none late or lost; best-effort utilization 83.06% mean (67.75% to 69.87% on the ports with scheduled traffic, 93.83% to 99.90% on the others); 99 best-effort frames dropped by input buffer admission | `make test` (`top_uc1_guard16`) |
-| Use case 1 with preemption, the same load | within 6.4 ns, no loss | -3.73 ns worst, none late or lost; best-effort utilization 86.85% mean (75.41% to 75.74% on the ports with scheduled traffic, 94.44% to 99.89% on the others); none dropped | `make test` (`top_uc1_preempt16`) |
-| All 15 other inputs bursting into one output as its reserved window opens, 16 ports | every slot, within 6.4 ns | every slot (842 reserved slots), class 7 worst -1.87 ns, none late or lost, no best-effort frame dropped | `make test` (`top_burst_open16`) |
+| Use case 1 with a guard band, 2,000 scheduled frames on 16 loaded ports | within 6.4 ns, no loss | -3.76 ns worst, none late or lost; best-effort utilization 83.50% mean (67.90% to 70.33% on the ports with scheduled traffic, 95.33% to 99.89% on the others); 39 best-effort frames dropped by input buffer admission. In the 16-port Verilator build: -3.71 ns, none late or lost, 83.06% mean, 99 dropped by admission | `make test` (`top_uc1_guard16`), `make test-long` |
+| Use case 1 with preemption, the same load | within 6.4 ns, no loss | -3.75 ns worst, none late or lost; best-effort utilization 86.02% mean (74.69% to 75.64% on the ports with scheduled traffic, 91.20% to 99.91% on the others); none dropped. In the 16-port Verilator build: -3.73 ns, none late or lost, 86.85% mean, none dropped | `make test` (`top_uc1_preempt16`), `make test-long` |
+| All 15 other inputs bursting into one output as its reserved window opens, 16 ports | every slot, within 6.4 ns | every slot (869 reserved output slots, none missed), class 7 worst -3.60 ns, none late or lost, no best-effort frame dropped | `make test` (`top_burst_open16`) |
 | XOFF behind a preempted frame held through an express window | within 1,856 ns (interface specification) | 198.4 ns worst of 24 control frames, each sent between fragments | `make test` (`top_control_held`) |
 | Reserved pairs connected in every slot of their windows, 16 inputs bursting into one output | every slot | every slot (474 reserved output slots, none missed) | `make test` (`top_resv_burst16`) |
 | Windows after a step inside an open window, plus and minus 200 ppm | no window lost, doubled or shortened | none; class 7 starts within 3.73 ns | `make test` (`top_resv_step`) |
@@ -178,9 +178,10 @@ Weaknesses found by tests, proofs, review or reasoning:
     a learn of the same key, a meter write during that meter's update, a counter clear while a clear runs,
     a time stamp FIFO pop as an entry is pushed, a time set while a step is pending, a port MAC
     configuration write while it is busy, and aging against a hit or learn of the same entry.
-17. The use case 1 runs take 970 s and 914 s of processor time in the Verilator build, over the aim of a few
-    minutes on two cores, and the 16-port Verilator build itself 820 s to 1,140 s. The 4-port Verilator
-    runs are slower than the simulator (about 20 s against 15 s for `top_unicast`); about three quarters of
-    a run is the design and checker logic.
+17. The Verilator build is slower than the simulator. The use case 1 runs take about 600 s each in the
+    16-port Verilator build (`make test-long`), after a build of about 780 s, against 190 s to 250 s each in
+    the simulator, and the 4-port runs about 20 s against 15 s for `top_unicast`. About three quarters of a
+    Verilator run is the design and checker logic. `make test` therefore runs the 16-port tests in the
+    simulator, and `make coverage` runs them again in the Verilator build.
 
 The block is not yet released: the conditions above hold it back.
