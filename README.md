@@ -75,14 +75,14 @@ listed in `tools/README.rst`.
 ## Measured results
 
 Every figure below was measured by the named make target, in simulation by the named test on its fixed seed.
-Simulation figures come from the `.ci/run` of 2026-12-20 on the landed RTL. Synthesis figures are at the
+Simulation figures come from the `.ci/run` of 2026-12-21 on the landed RTL. Synthesis figures are at the
 ASAP7 slow corner.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores, 75 on 2 | 28.7 minutes on 6 cores (cores 2 to 7) and 81.8 minutes on 2 cores (cores 0 and 1) of one 8-core machine, both on 2026-12-20 side by side, each with 264 passed, 0 failed and 4 known failures; the two-core run misses its target | `.ci/run` |
+| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores, 75 on 2 | 15.6 minutes on 6 cores (cores 2 to 7) and 43.4 minutes on 2 cores (cores 0 and 1) of one 8-core machine, both on 2026-12-21 side by side, each with 290 passed and 0 failed (246 tests, no known failure) | `.ci/run` |
 | Egress utilization, 64 B frames at line rate, a random derangement of the outputs each round, 4 ports | at least 99%, no drops | 99.95% worst port, no drops | `make test` (`top_line_rate`) |
-| The same, 16 ports | at least 99%, no drops | 99.72% worst port, 99.88% mean, no drops | `make test` (`top_line_rate16`) |
+| The same, 16 ports | at least 99%, no drops | 99.80% worst port, 99.91% mean, no drops | `make test` (`top_line_rate16`) |
 | Receive and transmit time stamp error against the ideal clock | at most 1.875 ns | 0.522 ns and 0.524 ns | `make test` (`top_ptp_timestamps`) |
 | Replica error across steps of 1 ns to 2 s both ways at plus and minus 200 ppm | at most 1 ns | 0.80 ns (replica schedule time at a MAC edge, three seeds) | `make test` (`time_step`) |
 | Start of a frame waiting for its gate, launcher alone | within 6.4 ns of the opening | 3 ns worst over 40 windows | `make test` (`egress_gate_open`) |
@@ -96,7 +96,7 @@ ASAP7 slow corner.
 | Shaped class with a 1.5 Gb/s idle slope at 10 Gb/s | 15% of the line | 15.19% | `make test` (`top_cbs`) |
 | Policed 64 B frames at line rate on every port, all metered | no frame lost | none lost | `make test` (`top_psfp_line_rate`, `top_psfp_line_rate16`) |
 | Counter read latency with a statistics record in every cycle | bounded | port and class 11 cycles, stream and meter 10 | `make test` (`csr_counter_latency`) |
-| Stream and meter counter reads, 16 ports policed at line rate | bounded | 10 cycles in each of 117 reads | `make test` (`top_counter_latency16`) |
+| Stream and meter counter reads, 16 ports policed at line rate | bounded | 10 cycles in each of 116 reads | `make test` (`top_counter_latency16`) |
 | Matched pairs per slot, every VOQ full, 16 ports | close to 16 | 15.95 | `make test` (`sched_full`) |
 | MAC table lookups, DA and SA in one bank, 16 ports | 238 Mpps (one frame per 2.24 cycles) | one frame per 2.0 cycles (266 Mpps) | `make test` (`fdb_rate`) |
 | Lossless flood with two paused outputs | no lossless loss | no loss, PFC raised | `make test` (`ibuf_pfc_flood`) |
@@ -140,7 +140,6 @@ Not run or not set up:
    finish and is not in `make formal`. The walker proof is bounded at 66 cycles, because k-induction at
    depth 40 fails on an unreachable table state. The reader's rule beyond each equivalent mutant's module is
    argued in writing.
-6. CI_TWO_CORE_PLACEHOLDER
 
 Failing tests kept in the suite (`dv/known_failures.txt`, with their reasons):
 
@@ -149,36 +148,36 @@ their causes.
 
 Weaknesses found by tests, proofs, review or reasoning:
 
-7. A scheduled frame waiting for its gate is delayed by up to 70.4 ns for each change of `pfc_req` between
+6. A scheduled frame waiting for its gate is delayed by up to 70.4 ns for each change of `pfc_req` between
    the decision of the last frame before its opening and its own first beat, because a control frame goes
    ahead of every frame the MAC has not accepted and a launched frame cannot be withdrawn. `top_gate_pfc`
    measures a class 7 frame 98.32 ns late at seed 81 under this rule, over the 6.4 ns of the requirements.
    The launcher does not reserve room for control frames still counted ahead of a decided frame.
-8. A reserved class is protected from the per-output first-cell lock by its own guaranteed output buffer
+7. A reserved class is protected from the per-output first-cell lock by its own guaranteed output buffer
    space. This holds only under the configuration that the scheduler specification states (review case
    R6).
-9. Within a time set's lead, windows and gates are not guaranteed, and a slot of the new epoch has no window
+8. Within a time set's lead, windows and gates are not guaranteed, and a slot of the new epoch has no window
    until its engine has placed itself again. Commits and time sets refuse each other, so no change falls in
    that span. Exact windows after the lead are argued from the calculator's worst queue and checked only at
    walker level (`sched_walk_set`).
-10. After a step the reservation walker finishes the cut cycle before it skips into the new one. With eight
-    32 ns windows before the step the skip has 256 ns (about 25 windows), so a landing that needs more
-    leaves the first slots after the step without a window.
-11. The walker of transmission selection also drops its state on a restart. Whether it can lose events
+9. After a step the reservation walker finishes the cut cycle before it skips into the new one. With eight
+   32 ns windows before the step the skip has 256 ns (about 25 windows), so a landing that needs more
+   leaves the first slots after the step without a window.
+10. The walker of transmission selection also drops its state on a restart. Whether it can lose events
     before a step, as the reservation walker did, has not been checked.
-12. After a port reset, first cells that arrive at the output buffer within 32 cycles of the release are
+11. After a port reset, first cells that arrive at the output buffer within 32 cycles of the release are
     discarded and counted, because they may have been granted while the port was held.
-13. A receive time stamp record is not produced while the port's replica is not locked.
-14. The default descriptor XOFF level (1,536) leaves about 340 ns of headroom after the switch's own share
+12. A receive time stamp record is not produced while the port's replica is not locked.
+13. The default descriptor XOFF level (1,536) leaves about 340 ns of headroom after the switch's own share
     of the round trip, too little for the link and partner in a 15-way flood of 64 B lossless frames.
-15. The policer met the core clock alone by 18 ps before its gate lookup changed, and single paths moved by
+14. The policer met the core clock alone by 18 ps before its gate lookup changed, and single paths moved by
     up to 100 ps between runs. The transmit port now meets it alone by 121 ps.
-16. The interface specification states no outcome for these meetings that software can cause: a write to
+15. The interface specification states no outcome for these meetings that software can cause: a write to
     the table data or index registers while a command is busy, a MAC table delete or write by index against
     a learn of the same key, a meter write during that meter's update, a counter clear while a clear runs,
     a time stamp FIFO pop as an entry is pushed, a time set while a step is pending, a port MAC
     configuration write while it is busy, and aging against a hit or learn of the same entry.
-17. The Verilator build is slower than the simulator. The use case 1 runs take about 600 s each in the
+16. The Verilator build is slower than the simulator. The use case 1 runs take about 600 s each in the
     16-port Verilator build (`make test-long`), after a build of about 780 s, against 190 s to 250 s each in
     the simulator, and the 4-port runs about 20 s against 15 s for `top_unicast`. About three quarters of a
     Verilator run is the design and checker logic. `make test` therefore runs the 16-port tests in the
