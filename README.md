@@ -112,8 +112,8 @@ ASAP7 slow corner.
 
 Not run or not set up:
 
-1. CI does not run `make coverage`: its own runs, added to the tests and proofs, do not fit the two-core
-   budget of CI. The last full run (6 cores, 2026-12-20, on earlier RTL) measured 96.1% of lines and 94.7% of
+1. CI does not run `make coverage`: its two Verilator builds and about 70 runs, estimated from their single
+   times at about 50 minutes more on two cores, would take CI past its two-core budget. The last full run (6 cores, 2026-12-20, on earlier RTL) measured 96.1% of lines and 94.7% of
    branches over `rtl/`, every unit at or above 90% except the MAC table's branches (88.8%). `top_psfp_uc5`
    passes in the simulator but stalls after its stream gate commit at 79.8 us in the 4-port Verilator build
    and reaches the testbench watchdog (cause not found), so `make coverage` fails on it. The cover point of
