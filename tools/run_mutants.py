@@ -57,11 +57,9 @@ def run_mutant(row, root, work, timeout):
     entry = manifest_entry(tree, row["test"])
     if entry is None:
         return row["id"], "no such test", 0.0
-    name, files, top, seed, args, random_init, _, build = entry
-    if build:
-        return row["id"], "test runs in build %s" % build, 0.0
-
-    # one compile and one run; a compile that fails is no kill
+    # one compile and one run in the simulator, wherever make test runs the test; a compile that fails
+    # is no kill
+    name, files, top, seed, args, random_init, _, _ = entry
     lanes = os.path.join(tree, "mutant.rows")
     with open(lanes, "w") as handle:
         handle.write("%s --seed %s\n" % (args, seed))

@@ -1,12 +1,8 @@
 #!/usr/bin/env python3
-"""Run the simulation tests listed in a manifest and report each one.
-
-Tests of the event simulator that share a file list, top and start state are compiled once and run as the
-rows of one poppy batch. Tests of a Verilator build run the executable that dv/top/verilator_build.sh made
-for that build. Every group and run takes cores from one budget of --jobs.
-"""
+"""Run the simulation tests of a manifest on one budget of cores and report each one."""
 
 import argparse
+import math
 import os
 import re
 import select
@@ -18,8 +14,20 @@ import time
 
 PASS_MARK = "TEST PASSED"
 FIELDS = 8
-VERILATOR_BUILDS = {"vlt4": 4, "vlt16": 16}
+TOP_BUILDS = {"vlt4": "4", "vlt16": "16"}
+UNIT_BUILD = "vlt"
 TICKS = os.sysconf("SC_CLK_TCK")
+
+# A chain of simulator rows shares one compile and runs on one core. Rows are packed into chains of
+# about this many seconds, so that a compile costs little beside its rows and no chain runs far longer
+# than its longest row.
+CHAIN_SECONDS = 300.0
+
+# estimates where the table of expected seconds has no entry
+DEFAULT_RUN = 60.0
+DEFAULT_COMPILE = 10.0
+DEFAULT_BUILD = 60.0
+BUILD_CORES = {"vlt4": 2, "vlt16": 4}
 
 
 class Test:
@@ -31,6 +39,7 @@ class Test:
         self.elapsed = 0.0
         self.cpu = None
         self.log = None
+        self.cost = 0.0
 
 
 def load_known(path):
@@ -55,12 +64,15 @@ def load_manifest(path):
                 continue
             fields = [field.strip() for field in line.split("|")]
             if (len(fields) != FIELDS or not all(fields[:4]) or not (fields[6] == "" or fields[6].isdigit())
-                    or not (fields[7] == "" or fields[7] in VERILATOR_BUILDS)):
+                    or not (fields[7] in ("", UNIT_BUILD) or fields[7] in TOP_BUILDS)):
                 raise ValueError("unparsed line: %r" % line)
             test = Test(fields)
             if test.build and test.random_init:
                 raise ValueError("%s: a random start state is not available in build %s" % (test.name, test.build))
             tests.append(test)
+    names = [test.name for test in tests]
+    if len(set(names)) != len(names):
+        raise ValueError("a test is listed twice")
     return tests
 
 
@@ -80,25 +92,11 @@ def sim_command(files, top, seed, args, random_init):
     return cmd + start_state_options(seed, random_init)
 
 
-def source_size(files, seen=None):
-    """Bytes of source behind a file list, a rough measure of what one of its runs costs."""
-    seen = set() if seen is None else seen
-    if files in seen or not os.path.exists(files):
-        return 0
-    seen.add(files)
-    total = 0
-    with open(files) as handle:
-        words = handle.read().split()
-    index = 0
-    while index < len(words):
-        word = words[index]
-        if word in ("-f", "-F") and index + 1 < len(words):
-            total += source_size(words[index + 1], seen)
-            index += 1
-        elif not word.startswith(("+", "-")) and os.path.isfile(word):
-            total += os.path.getsize(word)
-        index += 1
-    return total
+def build_key(test):
+    """The Verilator build a test runs in: vlt4, vlt16, or a unit testbench's own."""
+    if test.build == UNIT_BUILD:
+        return "%s-%s" % (test.files.rsplit(".", 1)[0].replace("/", "_"), test.top)
+    return test.build
 
 
 def jobserver():
@@ -113,7 +111,7 @@ def jobserver():
 
 
 class Cores:
-    """A budget of cores shared by every running group.
+    """A budget of cores shared by every running job.
 
     Under make -j the budget is make's own: the process holds the one job make started it with and
     takes a token from the job server for every further core, so that tests, mutants and proofs
@@ -135,36 +133,6 @@ class Cores:
             room = max(1, min(wanted, self.limit - self.used))
             self.used += room
         got = self.acquire(room, patience)
-        with self.cond:
-            self.used -= room - got
-            self.cond.notify_all()
-        return got
-
-    def try_take(self, wanted):
-        """As many cores as are free now, up to wanted, without waiting."""
-        with self.cond:
-            room = min(wanted, self.limit - self.used)
-            if room <= 0:
-                return 0
-            self.used += room
-        got = 0
-        if self.server is None:
-            got = room
-        else:
-            with self.cond:
-                if self.own_free:
-                    self.own_free = False
-                    got = 1
-            while got < room:
-                try:
-                    token = os.read(self.server[0], 1)
-                except BlockingIOError:
-                    break
-                if not token:
-                    break
-                with self.cond:
-                    self.tokens.append(token)
-                got += 1
         with self.cond:
             self.used -= room - got
             self.cond.notify_all()
@@ -213,7 +181,7 @@ class Cores:
 def write_log(test, command, parts):
     with open(test.log, "w") as log:
         log.write(command + "\n")
-        for title, text in parts:
+        for text in parts:
             if text:
                 log.write(text if text.endswith("\n") else text + "\n")
 
@@ -225,41 +193,60 @@ def read(path):
         return handle.read()
 
 
-def run_group(cmd, log, timeout, env=None, tick=None):
-    """Exit status of a command, or "timeout" after its whole process group was killed."""
+def run_group(cmd, log, timeout, env=None, poll=None):
+    """Exit status and CPU seconds of a command and its children, or "timeout" once its whole process
+    group was killed."""
     proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, start_new_session=True, env=env)
     deadline = time.time() + timeout
+    status = None
     while True:
-        try:
-            return proc.wait(timeout=1.0)
-        except subprocess.TimeoutExpired:
-            pass
+        pid, raw, usage = os.wait4(proc.pid, os.WNOHANG)
+        if pid == proc.pid:
+            status = os.waitstatus_to_exitcode(raw)
+            break
         if time.time() > deadline:
             os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
-            return "timeout"
-        if tick:
-            tick()
+            pid, raw, usage = os.wait4(proc.pid, 0)
+            status = "timeout"
+            break
+        if poll:
+            poll(proc.pid)
+        time.sleep(0.5)
+    proc.returncode = 0
+    return status, usage.ru_utime + usage.ru_stime
 
 
-class Batch:
-    """One compile of the event simulator and a row for each of its tests."""
+class Job:
+    cores = 1
+    priority = 0.0
+    after = None
 
-    def __init__(self, key, tests, out_dir, timeout, compile_timeout):
+    def start_note(self):
+        return ""
+
+
+class Chain(Job):
+    """Rows of one testbench compiled once by the event simulator and run one after another."""
+
+    def __init__(self, key, tests, out_dir, number, timeout, compile_timeout, compile_cost):
         self.files, self.top, self.random_init, self.seed, self.timeout = key
         self.tests = tests
-        self.dir = os.path.join(out_dir, "batch", "%s-%s" % (self.files.rsplit(".", 1)[0].replace("/", "_"), self.top))
+        name = "%s-%s" % (self.files.rsplit(".", 1)[0].replace("/", "_"), self.top)
         if self.random_init:
-            self.dir += "-init%s" % self.seed
+            name += "-init%s" % self.seed
         if self.timeout != timeout:
-            self.dir += "-t%d" % self.timeout
+            name += "-t%d" % self.timeout
+        self.compile_name = "compile:" + name
+        self.dir = os.path.join(out_dir, "batch", "%s-%d" % (name, number))
         self.compile_timeout = compile_timeout
-        self.work = 0.0
-        self.held = 1
-        self.lanes = 1
+        self.compile_cost = compile_cost
+        self.compile_seconds = None
+        self.priority = compile_cost + sum(test.cost for test in tests)
 
-    def run(self, budget):
-        cores = self.lanes
+    def describe(self):
+        return "%s (%d rows)" % (os.path.basename(self.dir), len(self.tests))
+
+    def run(self, cores):
         os.makedirs(os.path.dirname(self.dir), exist_ok=True)
         subprocess.run(["rm", "-rf", self.dir])
         lanes = self.dir + ".rows"
@@ -268,74 +255,60 @@ class Batch:
                 handle.write("%s --seed %s\n" % (test.args, test.seed))
         cmd = (["poppy", "batch", "--plain", "-f", self.files, "--top", self.top]
                + start_state_options(self.seed, self.random_init)
-               + ["--lanes", lanes, "--out", self.dir, "-j", str(cores), "--build-threads", str(cores),
+               + ["--lanes", lanes, "--out", self.dir, "-j", "1", "--build-threads", str(cores),
                   "--timeout", str(self.timeout), "--compile-timeout", str(self.compile_timeout)])
         # a row's start is the moment its folder appears
         started = {}
+        cpu = {}
         start = time.time()
+        limit = self.compile_timeout + self.timeout * len(self.tests) + 60
+
+        def poll(root):
+            self.note_starts(started)
+            self.note_cpu(root, cpu)
+
         with open(self.dir + ".log", "w") as log:
-            proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
-            limit = start + self.compile_timeout + self.timeout * (len(self.tests) // cores + 2)
-            cpu = {}
-            while proc.poll() is None:
-                self.note_starts(started)
-                live = self.note_cpu(proc.pid, cpu)
-                # The batch runs all of its lanes from the start and takes the cores it still
-                # lacks as they come free. Once every row has started, idle lanes go back.
-                target = self.lanes
-                if len(started) == len(self.tests):
-                    target = max(1, len(live))
-                if self.held < target:
-                    self.held += budget.try_take(target - self.held)
-                elif self.held > target:
-                    budget.give(self.held - target)
-                    self.held = target
-                if time.time() > limit:
-                    os.killpg(proc.pid, signal.SIGKILL)
-                time.sleep(0.5)
+            run_group(cmd, log, limit, poll=poll)
         self.note_starts(started)
+        if 0 in started:
+            self.compile_seconds = started[0] - start
 
         records = {}
         for line in read(os.path.join(self.dir, "records.txt")).splitlines():
             index, _, record = line.partition(" ")
             if index.isdigit():
                 records[int(index)] = record.strip()
-        compiled = set()
-        for line in read(os.path.join(self.dir, "run.txt")).splitlines():
-            match = re.match(r"compiled \d+ for (\d+)", line)
-            if match:
-                compiled.add(int(match.group(1)))
-        compile_failed = not compiled
+        compiled = re.search(r"^compiled \d+ for \d+", read(os.path.join(self.dir, "run.txt")), re.M)
+        ordered = sorted(started, key=lambda index: started[index])
         for index, test in enumerate(self.tests):
             row = os.path.join(self.dir, "rows", str(index))
-            stdout = read(os.path.join(row, "stdout"))
-            stderr = read(os.path.join(row, "stderr"))
             record = records.get(index, "")
             match = re.match(r"V EXIT status=(-?\d+)", record)
-            if compile_failed:
+            if not compiled:
                 test.code = "compile"
             elif match:
                 test.code = int(match.group(1))
             elif "timeout" in record:
                 test.code = "timeout"
-                test.elapsed = self.timeout
             else:
                 test.code = record or "no record"
             ends = [os.path.getmtime(os.path.join(row, name)) for name in ("stdout", "stderr")
                     if os.path.exists(os.path.join(row, name))]
             test.cpu = cpu.get(index)
-            if index in started and ends and test.code != "timeout":
+            if index in started and ends:
                 test.elapsed = max(0.0, max(ends) - started[index])
+            if test.code == "timeout":
+                test.elapsed = self.timeout
             command = " ".join(sim_command(test.files, test.top, test.seed, test.args, test.random_init))
-            parts = [("stdout", stdout), ("stderr", stderr)]
-            if compile_failed:
-                parts.append(("compile", read(self.dir + ".log")))
-            parts.append(("record", "row %d of %s: %s" % (index, self.dir, record or "no record")))
+            parts = [read(os.path.join(row, "stdout")), read(os.path.join(row, "stderr"))]
+            if not compiled:
+                parts.append(read(self.dir + ".log"))
+            parts.append("row %d of %s: %s" % (index, self.dir, record or "no record"))
             write_log(test, command, parts)
+        return self.tests
 
     def note_cpu(self, root, cpu):
         """CPU seconds of each row so far, read from the processes whose output goes to the row's folder."""
-        live = set()
         parents = {}
         for entry in os.listdir("/proc"):
             if entry.isdigit():
@@ -359,8 +332,6 @@ class Batch:
             if match:
                 index = int(match.group(1))
                 cpu[index] = max(cpu.get(index, 0.0), seconds)
-                live.add(index)
-        return live
 
     def note_starts(self, started):
         rows = os.path.join(self.dir, "rows")
@@ -371,48 +342,76 @@ class Batch:
                     started[int(name)] = now
 
 
-class VerilatorBuild:
-    """One Verilator executable of the top-level testbench and the tests that run in it."""
+class VerilatorBuild(Job):
+    """One Verilator executable, of the top-level testbench or of a unit testbench."""
 
-    def __init__(self, build, tests, out_dir, timeout, compile_timeout, script):
-        self.build = build
+    def __init__(self, key, test, root, compile_timeout, script, cost, runs):
+        self.key = key
+        self.files = test.files
+        self.top = test.top
         self.script = script
-        self.ports = VERILATOR_BUILDS[build]
-        self.tests = tests
-        self.root = os.path.dirname(os.path.normpath(out_dir)) or "."
-        self.dir = os.path.join(self.root, build)
-        self.coverage = os.path.join(self.root, "coverage")
-        self.timeout = timeout
+        self.dir = os.path.join(root, key if key in TOP_BUILDS else os.path.join(UNIT_BUILD, key))
         self.compile_timeout = compile_timeout
         self.built = None
+        self.cost = cost
+        self.cpu = None
+        self.runs = runs
+        self.cores = BUILD_CORES.get(key, 1)
+        self.build_log = os.path.join(self.dir, "build.log")
 
-    def make(self, jobs, tick):
+    def describe(self):
+        return "build %s" % self.key
+
+    def set_priority(self, jobs):
+        # the build, then its longest run, with its share of the work behind it
+        behind = sum(run.test.cost for run in self.runs)
+        longest = max([run.test.cost for run in self.runs] + [0.0])
+        self.priority = self.cost / self.cores + longest + behind / max(1, jobs)
+
+    def run(self, cores):
         os.makedirs(self.dir, exist_ok=True)
-        os.makedirs(self.coverage, exist_ok=True)
-        log_path = os.path.join(self.dir, "build.log")
-        cmd = ["bash", self.script, str(self.ports), self.dir]
-        with open(log_path, "w") as log:
-            code = run_group(cmd, log, self.compile_timeout, dict(os.environ, VERILATOR_JOBS=str(jobs)), tick)
+        if self.key in TOP_BUILDS:
+            cmd = ["bash", self.script, TOP_BUILDS[self.key], self.dir]
+        else:
+            cmd = ["bash", self.script, "unit", self.dir, self.files, self.top]
+        env = dict(os.environ, VERILATOR_JOBS=str(cores))
+        with open(self.build_log, "w") as log:
+            code, self.cpu = run_group(cmd, log, self.compile_timeout, env)
         self.built = code == 0 and os.access(os.path.join(self.dir, "tb_top"), os.X_OK)
-        self.build_log = log_path
+        return []
 
-    def run_one(self, test):
+
+class VerilatorRun(Job):
+    def __init__(self, test, build, coverage, timeout):
+        self.test = test
+        self.build = build
+        self.after = build
+        self.coverage = coverage
+        self.timeout = timeout
+        self.priority = test.cost
+
+    def describe(self):
+        return self.test.name
+
+    def run(self, cores):
+        test = self.test
         data = os.path.join(self.coverage, test.name + ".dat")
-        cmd = ([os.path.join(self.dir, "tb_top")] + test.args.split()
+        cmd = ([os.path.join(self.build.dir, "tb_top")] + test.args.split()
                + ["+verilator+seed+" + test.seed, "+verilator+coverage+file+" + data])
         # coverage counts a run only by the data it writes this time
         if os.path.exists(data):
             os.remove(data)
-        if not self.built:
+        if not self.build.built:
             test.code = "build"
-            write_log(test, " ".join(cmd), [("build", "build %s failed, see %s" % (self.build, self.build_log))])
-            return
+            write_log(test, " ".join(cmd), ["build %s failed, see %s" % (self.build.key, self.build.build_log)])
+            return [test]
         start = time.time()
         with open(test.log, "w") as log:
             log.write(" ".join(cmd) + "\n")
             log.flush()
-            test.code = run_group(cmd, log, test.timeout or self.timeout)
+            test.code, test.cpu = run_group(cmd, log, test.timeout or self.timeout)
         test.elapsed = time.time() - start
+        return [test]
 
 
 def cpu_note(test):
@@ -422,29 +421,46 @@ def cpu_note(test):
 def report(test, known, counts):
     text = read(test.log)
     ok = test.code == 0 and re.search(r"^" + PASS_MARK + r"\s*$", text, re.M) is not None
+    where = test.build or "sim"
     if ok:
         counts["passed"] += 1
         note = " (listed as known failure, now passes)" if test.name in known else ""
-        print("PASS test/%s %.0fs%s%s" % (test.name, test.elapsed, cpu_note(test), note), flush=True)
+        print("PASS test/%s %s %.0fs%s%s" % (test.name, where, test.elapsed, cpu_note(test), note), flush=True)
     elif test.name in known:
         counts["known"] += 1
         print("KNOWN test/%s exit=%s, listed: %s (%s)" % (test.name, test.code, known[test.name], test.log),
               flush=True)
     else:
         counts["failed"] += 1
-        print("FAIL test/%s exit=%s %.0fs (%s)" % (test.name, test.code, test.elapsed, test.log), flush=True)
+        print("FAIL test/%s %s exit=%s %.0fs (%s)" % (test.name, where, test.code, test.elapsed, test.log),
+              flush=True)
 
 
-def load_times(path):
+def load_times(*paths):
     times = {}
-    for line in read(path).splitlines():
-        words = line.split()
-        if len(words) == 2:
-            try:
-                times[words[0]] = float(words[1])
-            except ValueError:
-                pass
+    for path in paths:
+        for line in read(path).splitlines():
+            words = line.split("#", 1)[0].split()
+            if len(words) == 2:
+                try:
+                    times[words[0]] = float(words[1])
+                except ValueError:
+                    pass
     return times
+
+
+def pack_chains(key, members, out_dir, opts, compile_cost):
+    """Rows of one compile key, longest first, packed into chains of about CHAIN_SECONDS each."""
+    members.sort(key=lambda test: -test.cost)
+    total = sum(test.cost for test in members)
+    count = max(1, min(len(members), int(math.ceil(total / max(CHAIN_SECONDS, members[0].cost)))))
+    loads = [[0.0, []] for _ in range(count)]
+    for test in members:
+        lightest = min(loads, key=lambda entry: entry[0])
+        lightest[0] += test.cost
+        lightest[1].append(test)
+    return [Chain(key, rows, out_dir, number, opts.timeout, opts.compile_timeout, compile_cost)
+            for number, (_, rows) in enumerate(loads)]
 
 
 def main():
@@ -456,6 +472,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--compile-timeout", type=int, default=3600)
     parser.add_argument("--only", default="")
+    parser.add_argument("--verilator-only", action="store_true", help="only the tests of Verilator builds")
+    parser.add_argument("--times", default="dv/test_times.txt", help="expected CPU seconds of each test and build")
     parser.add_argument("--verilator-build", default="dv/top/verilator_build.sh")
     opts = parser.parse_args()
 
@@ -471,123 +489,91 @@ def main():
             print("FAIL manifest: no test named %s" % ", ".join(sorted(missing)))
             sys.exit(1)
         tests = [test for test in tests if test.name in wanted]
+    if opts.verilator_only:
+        tests = [test for test in tests if test.build]
     if not tests:
         print("FAIL manifest: no tests")
         sys.exit(1)
 
     os.makedirs(opts.out, exist_ok=True)
+    root = os.path.dirname(os.path.normpath(opts.out)) or "."
+    coverage = os.path.join(root, "coverage")
+    os.makedirs(coverage, exist_ok=True)
     for test in tests:
         test.log = os.path.join(opts.out, test.name + ".log")
     known = load_known(opts.known)
     times_path = os.path.join(opts.out, "times.txt")
-    times = load_times(times_path)
+    times = load_times(opts.times, times_path)
+    for test in tests:
+        test.cost = times.get(test.name, DEFAULT_RUN)
 
-    # groups: one compile each
-    batches = {}
+    # jobs: chains of simulator rows, Verilator builds and the runs behind them
+    jobs = []
+    groups = {}
     builds = {}
     for test in tests:
         if test.build:
-            builds.setdefault(test.build, []).append(test)
+            builds.setdefault(build_key(test), []).append(test)
             continue
         seed = test.seed if test.random_init else ""
         key = (test.files, test.top, test.random_init, seed, test.timeout or opts.timeout)
-        batches.setdefault(key, []).append(test)
-    sizes = {}
-    groups = []
-    for key, members in batches.items():
-        batch = Batch(key, members, opts.out, opts.timeout, opts.compile_timeout)
-        if key[0] not in sizes:
-            sizes[key[0]] = max(1, source_size(key[0]))
-        # the last run's times where known, else the source size per row, longest first
-        cost = {test.name: times.get(test.name, sizes[key[0]] / 1.0e4) for test in members}
-        batch.tests.sort(key=lambda test: -cost[test.name])
-        batch.work = sum(cost.values())
-        groups.append(batch)
-    groups.sort(key=lambda batch: -batch.work)
-    verilator = [VerilatorBuild(name, members, opts.out, opts.timeout, opts.compile_timeout,
-                                opts.verilator_build)
-                 for name, members in sorted(builds.items())]
+        groups.setdefault(key, []).append(test)
+    for key, members in groups.items():
+        probe = Chain(key, [], opts.out, 0, opts.timeout, opts.compile_timeout, 0.0)
+        jobs += pack_chains(key, members, opts.out, opts, times.get(probe.compile_name, DEFAULT_COMPILE))
+    for key, members in sorted(builds.items()):
+        build = VerilatorBuild(key, members[0], root, opts.compile_timeout, opts.verilator_build,
+                               times.get("build:" + key, DEFAULT_BUILD), [])
+        build.runs = [VerilatorRun(test, build, coverage, opts.timeout) for test in members]
+        build.set_priority(opts.jobs)
+        jobs.append(build)
 
     cores = Cores(max(1, opts.jobs))
-    lock = threading.Lock()
+    cond = threading.Condition()
+    ready = list(jobs)
+    running = [0]
     counts = {"passed": 0, "failed": 0, "known": 0}
-    remaining = {"work": sum(batch.work for batch in groups)}
+    measured = {}
     threads = []
 
-    def finish(done):
-        with lock:
+    def finish(job, held):
+        try:
+            done = job.run(held)
+        finally:
+            cores.give(held)
+        with cond:
             for test in done:
                 report(test, known, counts)
+                if test.cpu is not None:
+                    measured[test.name] = test.cpu
+            if isinstance(job, VerilatorBuild):
+                if job.cpu is not None and job.built:
+                    measured["build:" + job.key] = job.cpu
+                ready.extend(job.runs)
+            if isinstance(job, Chain) and job.compile_seconds is not None:
+                measured[job.compile_name] = job.compile_seconds
+            running[0] -= 1
+            cond.notify_all()
 
-    def run_batch(batch, count):
-        batch.held = count
-        batch.lanes = max(count, batch.lanes)
-        try:
-            batch.run(cores)
-        finally:
-            cores.give(batch.held)
-        finish(batch.tests)
-
-    def run_verilator(build):
-        # A build is one long step, so it runs a quarter of the budget in parallel jobs and takes
-        # the cores it lacks as they come free.
-        jobs = max(1, opts.jobs // 4)
-        held = [cores.take(jobs, patience=5.0)]
-
-        def top_up():
-            if held[0] < jobs:
-                held[0] += cores.try_take(jobs - held[0])
-
-        try:
-            build.make(jobs, top_up)
-        finally:
-            cores.give(held[0])
-        runners = []
-        for test in build.tests:
-            cores.take(1)
-
-            def one(test=test):
-                try:
-                    build.run_one(test)
-                finally:
-                    cores.give(1)
-                finish([test])
-
-            runner = threading.Thread(target=one)
-            runner.start()
-            runners.append(runner)
-        for runner in runners:
-            runner.join()
-
-    def start_batch(batch, limit):
-        with lock:
-            share = opts.jobs * batch.work / max(remaining["work"], 1e-9)
-            remaining["work"] -= batch.work
-        batch.lanes = min(len(batch.tests), limit, max(1, int(round(share))))
-        count = cores.take(batch.lanes, patience=5.0 if batch.lanes > 1 else 0.0)
-        thread = threading.Thread(target=run_batch, args=(batch, count))
+    # Longest first: each free core goes to the waiting job with the most work on its path to the end.
+    while True:
+        with cond:
+            while not ready and running[0]:
+                cond.wait()
+            if not ready:
+                break
+            ready.sort(key=lambda job: -job.priority)
+            job = ready.pop(0)
+            running[0] += 1
+        held = cores.take(job.cores, patience=30.0 if job.cores > 1 else 0.0)
+        thread = threading.Thread(target=finish, args=(job, held))
         thread.start()
         threads.append(thread)
-
-    # The largest batch starts first, as it keeps its lanes to its end, but leaves each Verilator
-    # build its quarter of the budget, since a build and the runs behind it are the longest chain.
-    reserve = sum(max(1, opts.jobs // 4) for _ in verilator) if opts.jobs >= 4 else 0
-    if groups:
-        start_batch(groups[0], max(1, opts.jobs - reserve))
-    for build in verilator:
-        thread = threading.Thread(target=run_verilator, args=(build,))
-        thread.start()
-        threads.append(thread)
-        time.sleep(0.1)
-    for batch in groups[1:]:
-        start_batch(batch, opts.jobs)
     for thread in threads:
         thread.join()
 
-    all_times = dict(times)
-    for test in tests:
-        if test.elapsed:
-            all_times[test.name] = test.elapsed
+    all_times = load_times(times_path)
+    all_times.update(measured)
     with open(times_path, "w") as handle:
         for name in sorted(all_times):
             handle.write("%s %.1f\n" % (name, all_times[name]))
