@@ -32,7 +32,7 @@ define end_checks
 	@if [ -s $(BUILD)/checks/failed ]; then echo "failed: $$(cat $(BUILD)/checks/failed | tr '\n' ' ')"; rm -f $(BUILD)/checks/failed; exit 1; fi
 endef
 
-.PHONY: all lint test test-long test-simulator elab ci clean manifest versions synth coverage
+.PHONY: all lint test test-long test-times elab ci clean manifest versions synth coverage
 
 all: lint test elab
 
@@ -59,41 +59,71 @@ elab:
 	$(end_checks)
 
 
+# Where each test runs under make test: the 4-port top-level testbench in the 4-port Verilator build, a
+# unit testbench in a Verilator build of its own, and the 16-port testbench, the random start states and
+# the testbenches of VLT_REFUSED in the simulator. NAME_BUILD set to sim keeps one test in the simulator.
+VLT_REFUSED :=
+
+ci_build = $(strip \
+  $(if $($(1)_BUILD),$(filter-out sim,$($(1)_BUILD)), \
+  $(if $($(1)_RANDOM_INIT),, \
+  $(if $(filter $(TOP_TB_FILES_16),$($(1)_FILES)),, \
+  $(if $(filter $(TOP_TB_FILES),$($(1)_FILES)),vlt4, \
+  $(if $(filter $($(1)_FILES)@$($(1)_TOP),$(VLT_REFUSED)),,vlt))))))
+
+# make test-long runs every test of make test in the other simulator where it can, and the tests of
+# TESTS_LONG in both, the Verilator run named NAME_vlt
+long_build = $(if $(call ci_build,$(1)),,$(if $(filter $(TOP_TB_FILES_16),$($(1)_FILES)),vlt16))
+long_tests = $(foreach t,$(TESTS),$(if $(call ci_build,$(t)),$(t),$(if $(call long_build,$(t)),$(t))))
+
+manifest_row = echo "$(1)|$($(2)_FILES)|$($(2)_TOP)|$($(2)_SEED)|$($(2)_ARGS)|$($(2)_RANDOM_INIT)|$($(2)_TIMEOUT)|$(3)" >> $(4);
+
 manifest:
 	@mkdir -p $(BUILD)
-	@rm -f $(BUILD)/tests.txt
-	@$(foreach t,$(if $(LONG),$(TESTS_LONG),$(TESTS)),echo "$(t)|$($(t)_FILES)|$($(t)_TOP)|$($(t)_SEED)|$($(t)_ARGS)|$($(t)_RANDOM_INIT)|$($(t)_TIMEOUT)|$($(t)_BUILD)" >> $(BUILD)/tests.txt;)
-	@touch $(BUILD)/tests.txt
+	@rm -f $(BUILD)/tests.txt $(BUILD)/tests-long.txt
+	@$(foreach t,$(TESTS),$(call manifest_row,$(t),$(t),$(call ci_build,$(t)),$(BUILD)/tests.txt))
+	@$(foreach t,$(call long_tests),$(call manifest_row,$(t),$(t),$(call long_build,$(t)),$(BUILD)/tests-long.txt))
+	@$(foreach t,$(TESTS_LONG),$(call manifest_row,$(t),$(t),,$(BUILD)/tests-long.txt))
+	@$(foreach t,$(TESTS_LONG),$(call manifest_row,$(t)_vlt,$(t),vlt16,$(BUILD)/tests-long.txt))
+	@touch $(BUILD)/tests.txt $(BUILD)/tests-long.txt
 
 test: manifest
 	@mkdir -p $(BUILD)/checks
 	@rm -f $(BUILD)/checks/failed
-	@$(MAKE) --no-print-directory -k test-simulator
+	@$(SIM_RUNNER) $(BUILD)/tests.txt --out $(BUILD)/test $(if $(ONLY),--only $(ONLY)) || echo test >> $(BUILD)/checks/failed
 	$(end_checks)
 
-test-simulator:
-	@$(SIM_RUNNER) $(BUILD)/tests.txt --out $(BUILD)/test $(if $(ONLY),--only $(ONLY)) || echo test/simulator >> $(BUILD)/checks/failed
+test-long: manifest
+	@mkdir -p $(BUILD)/checks
+	@rm -f $(BUILD)/checks/failed
+	@$(SIM_RUNNER) $(BUILD)/tests-long.txt --out $(BUILD)/test-long $(if $(ONLY),--only $(ONLY)) || echo test-long >> $(BUILD)/checks/failed
+	$(end_checks)
 
-# use case 1 in the simulator
-test-long:
-	@$(MAKE) --no-print-directory test LONG=1
+# expected CPU seconds of each test, compile and build, updated from the last make test and make test-long
+test-times:
+	@awk '{ seconds[$$1] = $$2 } END { for (name in seconds) print name, seconds[name] }' dv/test_times.txt \
+	  $(wildcard $(BUILD)/test/times.txt $(BUILD)/test-long/times.txt) | sort > $(BUILD)/test_times.txt
+	@mv $(BUILD)/test_times.txt dv/test_times.txt
 
-# line and branch coverage of the Verilator runs, with the cover points of the test plan
-# Under make ci it takes the builds and data of make test, whose end COVERAGE_AFTER marks. It writes its
-# own copy of the manifest, because make test may be rewriting the shared one at the same time.
-coverage:
-	@mkdir -p $(BUILD)/coverage
-	@rm -f $(BUILD)/coverage/tests.txt
-	@$(foreach t,$(TESTS),echo "$(t)|$($(t)_FILES)|$($(t)_TOP)|$($(t)_SEED)|$($(t)_ARGS)|$($(t)_RANDOM_INIT)|$($(t)_TIMEOUT)|$($(t)_BUILD)" >> $(BUILD)/coverage/tests.txt;)
-	@python3 dv/coverage/coverage.py --manifest $(BUILD)/coverage/tests.txt --build $(BUILD) \
-	  $(if $(COVERAGE_AFTER),--after $(COVERAGE_AFTER))
+# Line and branch coverage of the Verilator runs of make test, with the cover points of the test plan.
+# Under make ci it only merges the data that make test wrote. Run alone, it first runs the tests of the
+# Verilator builds.
+coverage: manifest
+	@mkdir -p $(BUILD)/checks
+	@rm -f $(BUILD)/checks/failed
+	@$(if $(COVERAGE_MERGE),true,$(SIM_RUNNER) $(BUILD)/tests.txt --out $(BUILD)/test --verilator-only $(if $(ONLY),--only $(ONLY))) || true
+	@python3 dv/coverage/coverage.py --manifest $(BUILD)/tests.txt --build $(BUILD) || echo coverage >> $(BUILD)/checks/failed
+	$(end_checks)
 
-CI_TARGETS := test formal mutants lint elab
+CI_TARGETS := test coverage formal mutants lint elab
 
 ci:
 	@bash dv/ci_checks.sh $(CI_TARGETS)
 
-# one target of make ci, under the job budget of the make that runs them all
+# one target of make ci, under the job budget of the make that runs them all; coverage merges the data
+# of make test, so it waits for it
+ci-target/coverage: ci-target/test
+
 ci-target/%:
 	@bash dv/ci_checks.sh --one $*
 

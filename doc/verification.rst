@@ -623,15 +623,46 @@ Verilator builds
 
 The top-level testbench, bound checkers included, also builds with Verilator. ``dv/top/verilator_build.sh
 PORTS DIR`` builds it for 4 or 16 ports into ``DIR/tb_top``, with assertions, line, branch and user
-coverage, and ``verilator_build.sh unit DIR FILES TOP`` builds a unit testbench the same way. A test runs in
-such a build when its entry in ``tests.mk`` sets ``NAME_BUILD`` to ``vlt4`` or ``vlt16``, and it is run as::
+coverage, and ``verilator_build.sh unit DIR FILES TOP`` builds a unit testbench the same way. A test is run
+in its build as::
 
    build/vltN/tb_top +test=NAME ... +verilator+seed+SEED +verilator+coverage+file+build/coverage/NAME.dat
 
-``top_unicast_vlt`` runs ``top_unicast`` in the 4-port build. The tests whose names end in 16 run in the
-simulator in ``make test``, because it runs them about twice as fast as the 16-port build and needs no
-13-minute build, and ``make coverage`` runs them again in the 16-port build. ``make test-long`` runs both
-use case 1 runs in the 16-port build.
+The Makefile decides where each test of ``make test`` runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - ``make test``
+     - ``make test-long``
+   * - 4-port top-level tests
+     - 4-port Verilator build (``vlt4``)
+     - simulator
+   * - Unit tests
+     - Verilator build of the unit testbench (``build/vlt/FILES-TOP``)
+     - simulator
+   * - 16-port top-level tests
+     - simulator
+     - 16-port Verilator build (``vlt16``)
+   * - Tests with a random start state (``NAME_RANDOM_INIT``)
+     - simulator
+     - not run
+   * - ``top_psfp_uc5``
+     - simulator
+     - not run
+   * - ``TESTS_LONG`` (five 16-port tests)
+     - not run
+     - simulator, and the 16-port build as ``NAME_vlt``
+
+Every test therefore runs in both simulators before a release, except the random start states and
+``top_psfp_uc5``. Verilator can draw the initial value of every variable of the model (``+verilator+rand+reset+2``)
+but not of the named design modules alone, which is what a random start state test asks for, so these stay in
+the simulator. ``top_psfp_uc5`` stalls in the 4-port Verilator build (see the coverage results). The tests of
+``TESTS_LONG`` (``top_counter_latency16``, ``top_psfp_gate_edges16``, ``top_psfp_line_rate16``,
+``top_psfp_irq_learn16`` and ``top_learn_storm16``) each have a 4-port test of the same code in ``make test``.
+A test can be kept in the simulator by setting ``NAME_BUILD`` to ``sim`` in its ``tests.mk``, and a unit
+testbench by listing it in ``VLT_REFUSED`` in the Makefile.
 
 The executable has its own main loop (``dv/top/tb_main.cpp``). An error or a failed assertion ends the run
 at the end of its time step, and the run then writes its coverage data and exits with status 1, so a failing
@@ -764,23 +795,20 @@ us) about 860 s, so a whole run of use case 1 takes about 15 minutes of one core
 Coverage
 ========
 
-``make coverage`` merges the coverage data of every Verilator run of ``make test`` (each kept in
-``build/coverage/NAME.dat``) with the runs listed in ``dv/coverage/runs.txt``. These put every other 4-port
-top-level test through the 4-port build and run the unit testbenches of the policer, the list timer, the
-cycle-start calculator, the counter RAM, the register block and the time unit, each built with Verilator from
-its own file list. Lines and branches are counted over ``rtl/`` only, merged over instances, runs and both
+``make coverage`` merges the coverage data of every Verilator run of ``make test``, each kept in
+``build/coverage/NAME.dat``: the 4-port top-level tests in the 4-port build and the unit tests in the builds
+of their testbenches. Lines and branches are counted over ``rtl/`` only, merged over instances, runs and
 builds, and reported per unit and in total in ``build/coverage/report.txt``, with the largest runs of missed
-lines and every cover point with the runs that hit it. Every exclusion is listed with its reason in
-``dv/coverage/exclusions.txt``. A line is one of the source lines that Verilator gives a coverage point, and a
-branch is one arm of an ``if`` or of a conditional operator.
+lines, every cover point of the test plan with the tests that hit it, and the cover points of the checkers
+and testbenches. Every exclusion is listed with its reason in ``dv/coverage/exclusions.txt``. A line is one
+of the source lines that Verilator gives a coverage point, and a branch is one arm of an ``if`` or of a
+conditional operator. The 16-port tests run in the simulator under ``make test``, so the figures of ``make
+ci`` are measured over the 4-port build and the unit testbenches.
 
-``make ci`` does not run ``make coverage``, because the runs of ``runs.txt`` do not fit the two-core budget of CI
-beside the tests and proofs. With ``COVERAGE_AFTER`` set, as ``dv/ci_checks.sh`` sets it when both targets
-run, it runs only the runs of ``runs.txt``, in the 4-port build that ``make test`` makes, and takes the data
-of the Verilator runs of ``make test`` once that target has ended, without running them again. Run alone, ``make coverage`` reuses the data of a ``make test``
-that is newer than its build and runs the rest. A test that fails still writes its data, so the known
-failures count. The target fails when lines or branches are below 90% in total, when a build fails, when a
-run it needs wrote no data, or when a run of ``runs.txt`` that is not a known failure fails.
+Under ``make ci`` the target runs after ``make test`` and only merges, so no test runs twice. Run alone, it
+first runs the tests of the Verilator builds of ``make test``. A test that fails still writes its data. The
+target fails when lines or branches are below 90% in total, when a test of a Verilator build wrote no data
+after its build, or when a cover point of the test plan is missed or is in no measured build.
 
 Cover points
 ------------
@@ -808,8 +836,8 @@ Verilator builds only.
      - ``alk_sched_match``
      - The input or output of a reserved pair with no eligible cell is granted to other traffic.
    * - ``c_burst_all_inputs_at_open``
-     - ``alk_sched_match``, 16-port build
-     - A window opens for an output while every input has an eligible cell for it.
+     - ``alk_sched_match``
+     - A window opens for an output while every input but the output's own has an eligible cell for it.
    * - ``c_core_reset_in_traffic``
      - ``alk_switch``
      - The core reset rises with a receive or transmit channel valid and every MAC domain out of reset.

@@ -6,34 +6,34 @@ mkdir -p build/ci
 # one target, its output kept until it ends
 if [ "${1:-}" = --one ]; then
   target=$2
-  # The tests take their cores first, because their largest group holds its cores from its start to
-  # its end, then the proofs, whose longest tasks run on one core each for many minutes.
+  # The tests take their cores first, because their longest runs set the end, then the proofs, whose
+  # longest tasks run on one core each for many minutes.
   case "$target" in
     test) ;;
     formal) sleep 5 ;;
     *) sleep 10 ;;
   esac
-  # coverage reuses the Verilator builds and data of make test when both run
-  after=()
-  if [ "$target" = coverage ] && [[ " ${CI_TARGET_LIST:-} " == *" test "* ]]; then
-    after=(COVERAGE_AFTER=build/ci/test.time)
+  # coverage merges the data of make test, which make ci runs first
+  merge=()
+  if [ "$target" = coverage ]; then
+    merge=(COVERAGE_MERGE=1)
   fi
-  start=$(date +%s)
-  make --no-print-directory "$target" FORMAL_JOBS= "${after[@]}" > "build/ci/$target.log" 2>&1
+  TIMEFORMAT='%R %U %S'
+  { time make --no-print-directory "$target" FORMAL_JOBS= "${merge[@]}" > "build/ci/$target.log" 2>&1; } 2> "build/ci/$target.usage"
   status=$?
   if [ "$status" -ne 0 ] && ! grep -qE '^FAIL ' "build/ci/$target.log"; then
     echo "FAIL ci/$target (make exited with $status)" >> "build/ci/$target.log"
   fi
-  echo $(($(date +%s) - start)) > "build/ci/$target.time"
-  echo "== make $target ($(cat "build/ci/$target.time") s)"
+  awk '{ printf "%.0f %.0f\n", $1, $2 + $3 }' "build/ci/$target.usage" > "build/ci/$target.time"
+  read -r wall cpu < "build/ci/$target.time"
+  echo "== make $target ($wall s, cpu $cpu s)"
   cat "build/ci/$target.log"
   exit 0
 fi
 
 jobs=${CI_JOBS:-$(nproc)}
-export CI_TARGET_LIST="$*"
 log=build/ci.log
-rm -f build/ci/*.log build/ci/*.time
+rm -f build/ci/*.log build/ci/*.time build/ci/*.usage
 echo "cores: $jobs" | tee "$log"
 start=$(date +%s)
 make --no-print-directory -k -j"$jobs" --jobserver-style=fifo --output-sync=target \
@@ -41,11 +41,18 @@ make --no-print-directory -k -j"$jobs" --jobserver-style=fifo --output-sync=targ
 total=$(($(date +%s) - start))
 
 {
-  echo "== times"
+  echo "== times (wall and CPU seconds)"
+  cpu_total=0
   for target in "$@"; do
-    echo "$target $(cat "build/ci/$target.time" 2>/dev/null || echo '?') s"
+    if [ -f "build/ci/$target.time" ]; then
+      read -r wall cpu < "build/ci/$target.time"
+      cpu_total=$((cpu_total + cpu))
+      echo "$target $wall s, cpu $cpu s"
+    else
+      echo "$target ? s, cpu ? s"
+    fi
   done
-  echo "all $total s on $jobs cores"
+  echo "all $total s on $jobs cores, cpu $cpu_total s"
 } | tee -a "$log"
 
 for target in "$@"; do

@@ -166,10 +166,8 @@ module alk_sched_cover #(
   c_resv_lent :
   cover property (@(posedge clk) disable iff (rst) slot_phase == 3'd7 && lent_granted);
 
-  if (NUM_PORTS == 16) begin : g_full
-    c_burst_all_inputs_at_open :
-    cover property (@(posedge clk) disable iff (rst) slot_phase == '0 && burst_at_open);
-  end
+  c_burst_all_inputs_at_open :
+  cover property (@(posedge clk) disable iff (rst) slot_phase == '0 && burst_at_open);
 
 endmodule
 

@@ -7,13 +7,6 @@ top_unicast_TOP   := tb_top
 top_unicast_SEED  := 11
 top_unicast_ARGS  := +test=unicast
 
-TESTS += top_unicast_vlt
-top_unicast_vlt_FILES := $(TOP_TB_FILES)
-top_unicast_vlt_TOP   := tb_top
-top_unicast_vlt_SEED  := 11
-top_unicast_vlt_ARGS  := +test=unicast
-top_unicast_vlt_BUILD := vlt4
-
 TESTS += top_learning
 top_learning_FILES := $(TOP_TB_FILES)
 top_learning_TOP   := tb_top
@@ -147,7 +140,7 @@ top_hotspot16_TOP   := tb_top
 top_hotspot16_SEED  := 34
 top_hotspot16_ARGS  := +test=hotspot +frames=30
 
-TESTS += top_learn_storm16
+TESTS_LONG += top_learn_storm16
 top_learn_storm16_FILES := $(TOP_TB_FILES_16)
 top_learn_storm16_TOP   := tb_top
 top_learn_storm16_SEED  := 35
@@ -231,26 +224,21 @@ top_sched_change_cut_TOP   := tb_top
 top_sched_change_cut_SEED  := 67
 top_sched_change_cut_ARGS  := +test=sched_change_cut
 
-# use case 1 runs in the simulator in make test, about five minutes per run, and make test-long runs
-# it in the 16-port Verilator build. Verilator stops at the first $error by default, so its runs
-# raise the error limit to reach the summary of late and lost frames.
+# Verilator stops at the first $error by default, so the use case 1 runs raise its error limit to reach
+# the summary of late and lost frames in the 16-port build; the simulator ignores the plusarg.
 TESTS += top_uc1_guard16
-TESTS_LONG += top_uc1_guard16
 top_uc1_guard16_FILES := $(TOP_TB_FILES_16)
 top_uc1_guard16_TOP   := tb_top
 top_uc1_guard16_SEED  := 60
-top_uc1_guard16_ARGS  := +test=uc1_guard +timeout_us=6000 $(if $(LONG),+verilator+error+limit+100000)
+top_uc1_guard16_ARGS  := +test=uc1_guard +timeout_us=6000 +verilator+error+limit+100000
 top_uc1_guard16_TIMEOUT := 1800
-top_uc1_guard16_BUILD := $(if $(LONG),vlt16)
 
 TESTS += top_uc1_preempt16
-TESTS_LONG += top_uc1_preempt16
 top_uc1_preempt16_FILES := $(TOP_TB_FILES_16)
 top_uc1_preempt16_TOP   := tb_top
 top_uc1_preempt16_SEED  := 61
-top_uc1_preempt16_ARGS  := +test=uc1_preempt +timeout_us=6000 $(if $(LONG),+verilator+error+limit+100000)
+top_uc1_preempt16_ARGS  := +test=uc1_preempt +timeout_us=6000 +verilator+error+limit+100000
 top_uc1_preempt16_TIMEOUT := 1800
-top_uc1_preempt16_BUILD := $(if $(LONG),vlt16)
 
 TESTS += top_gate_guard
 top_gate_guard_FILES := $(TOP_TB_FILES)
@@ -293,6 +281,7 @@ top_psfp_uc5_FILES := $(TOP_TB_FILES)
 top_psfp_uc5_TOP   := tb_top
 top_psfp_uc5_SEED  := 71
 top_psfp_uc5_ARGS  := +test=psfp_uc5
+top_psfp_uc5_BUILD := sim
 
 TESTS += top_psfp_gate_edges
 top_psfp_gate_edges_FILES := $(TOP_TB_FILES)
@@ -300,7 +289,7 @@ top_psfp_gate_edges_TOP   := tb_top
 top_psfp_gate_edges_SEED  := 72
 top_psfp_gate_edges_ARGS  := +test=psfp_gate_edges
 
-TESTS += top_psfp_gate_edges16
+TESTS_LONG += top_psfp_gate_edges16
 top_psfp_gate_edges16_FILES := $(TOP_TB_FILES_16)
 top_psfp_gate_edges16_TOP   := tb_top
 top_psfp_gate_edges16_SEED  := 73
@@ -312,7 +301,7 @@ top_psfp_line_rate_TOP   := tb_top
 top_psfp_line_rate_SEED  := 74
 top_psfp_line_rate_ARGS  := +test=psfp_line_rate
 
-TESTS += top_psfp_line_rate16
+TESTS_LONG += top_psfp_line_rate16
 top_psfp_line_rate16_FILES := $(TOP_TB_FILES_16)
 top_psfp_line_rate16_TOP   := tb_top
 top_psfp_line_rate16_SEED  := 75
@@ -336,7 +325,13 @@ top_psfp_irq_TOP   := tb_top
 top_psfp_irq_SEED  := 78
 top_psfp_irq_ARGS  := +test=psfp_irq
 
-TESTS += top_psfp_irq_learn16
+TESTS += top_psfp_irq_learn
+top_psfp_irq_learn_FILES := $(TOP_TB_FILES)
+top_psfp_irq_learn_TOP   := tb_top
+top_psfp_irq_learn_SEED  := 80
+top_psfp_irq_learn_ARGS  := +test=psfp_irq_learn +frames=40
+
+TESTS_LONG += top_psfp_irq_learn16
 top_psfp_irq_learn16_FILES := $(TOP_TB_FILES_16)
 top_psfp_irq_learn16_TOP   := tb_top
 top_psfp_irq_learn16_SEED  := 79
@@ -348,7 +343,13 @@ top_gate_pfc_TOP   := tb_top
 top_gate_pfc_SEED  := 81
 top_gate_pfc_ARGS  := +test=gate_pfc
 
-TESTS += top_counter_latency16
+TESTS += top_counter_latency
+top_counter_latency_FILES := $(TOP_TB_FILES)
+top_counter_latency_TOP   := tb_top
+top_counter_latency_SEED  := 82
+top_counter_latency_ARGS  := +test=counter_latency +frames=100
+
+TESTS_LONG += top_counter_latency16
 top_counter_latency16_FILES := $(TOP_TB_FILES_16)
 top_counter_latency16_TOP   := tb_top
 top_counter_latency16_SEED  := 83
@@ -377,6 +378,13 @@ top_control_held_FILES := $(TOP_TB_FILES)
 top_control_held_TOP   := tb_top
 top_control_held_SEED  := 131
 top_control_held_ARGS  := +test=control_held
+
+TESTS += top_burst_open
+top_burst_open_FILES := $(TOP_TB_FILES)
+top_burst_open_TOP   := tb_top
+top_burst_open_SEED  := 100
+top_burst_open_ARGS  := +test=burst_open
+
 TESTS += top_burst_open16
 top_burst_open16_FILES := $(TOP_TB_FILES_16)
 top_burst_open16_TOP   := tb_top

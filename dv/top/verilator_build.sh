@@ -20,6 +20,13 @@ esac
 mkdir -p "$dir"
 rm -f "$dir/tb_top"
 
+# Every build compiles the same Verilator runtime, so a compiler cache shared by the builds of one tree
+# saves most of the cost of a small unit testbench.
+if command -v ccache >/dev/null 2>&1; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+fi
+
 # The sequential blocks of the whole switch become functions of over 10,000 statements, and the
 # compiler's optimizer is far worse than linear on those (five minutes for one of them). Splitting
 # them at 1,000 statements brings each file down to seconds at the default optimization.
