@@ -1324,16 +1324,22 @@ class alk_psfp_tests;
     expect_irq_clear(12, "pulse per second high, no new edge_at");
   endtask
 
-  // The learn storm of the forwarding tests, which drops learns on a 16-port build.
+  // The learn storm of the forwarding tests. A storm frame needs three cycles of its MAC table bank (DA
+  // read, SA read, learn write). On 16 ports a 64 B frame comes every 2.24 core cycles and learns are
+  // dropped. On 4 ports one comes every 8.96 cycles, so every learn fits and the interrupt must stay clear.
   task interrupt_learn_drop(int rounds);
     alk_tests forwarding = new(env);
     bit [31:0] dropped;
+    real cycles_per_frame = 1.0e9 / (1.875 * 14.881e6 * num_ports);
     env.check_counters = 1;
     env.axil.write_ok(ALK_REG_IRQ_STATUS, 32'h1FFC);
     forwarding.learn_storm(rounds);
     env.axil.read_ok(ALK_REG_CNT_LEARN_DROPS, dropped);
-    $display("learn storm: %0d learns dropped", dropped);
-    if (dropped == 0) fail("the storm dropped no learn, so the source was not reached");
+    $display("learn storm: %0d learns dropped, %.2f core cycles per frame", dropped, cycles_per_frame);
+    if (cycles_per_frame >= 3.0) begin
+      if (dropped != 0) fail($sformatf("%0d learns dropped with every learn fitting its bank", dropped));
+      else expect_irq_clear(11, "no learn dropped");
+    end else if (dropped == 0) fail("the storm dropped no learn, so the source was not reached");
     else check_irq(11, "learn dropped");
   endtask
 endclass
