@@ -450,10 +450,11 @@ def load_times(*paths):
 
 
 def pack_chains(key, members, out_dir, opts, compile_cost):
-    """Rows of one compile key, longest first, packed into chains of about CHAIN_SECONDS each."""
+    """Rows of one compile key, longest first, packed into chains of about CHAIN_SECONDS each. A row longer
+    than that gets a chain of its own."""
     members.sort(key=lambda test: -test.cost)
     total = sum(test.cost for test in members)
-    count = max(1, min(len(members), int(math.ceil(total / max(CHAIN_SECONDS, members[0].cost)))))
+    count = max(1, min(len(members), int(math.ceil(total / CHAIN_SECONDS))))
     loads = [[0.0, []] for _ in range(count)]
     for test in members:
         lightest = min(loads, key=lambda entry: entry[0])
