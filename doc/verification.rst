@@ -217,7 +217,7 @@ is printed only after the accounting.
 Tests
 =====
 
-All tests run on the 4-port build except the three whose names end in 16. Seeds are fixed in
+All tests run on the 4-port build except those whose names end in 16. Seeds are fixed in
 ``dv/top/tests.mk``. The status is that of the RTL at the time of writing, run with the bound checkers of
 ``dv/checkers.f``.
 
@@ -484,8 +484,11 @@ the model's gate states and earliest start. The policing tests run the policing 
        compared again.
      - Counters
      - Passes
-   * - ``top_psfp_irq``, ``top_psfp_irq_learn16``
-     - Every interrupt source set, enabled, disabled and cleared.
+   * - ``top_psfp_irq``, ``top_psfp_irq_learn``, ``top_psfp_irq_learn16``
+     - Every interrupt source set, enabled, disabled and cleared. The learn storm of ``top_psfp_irq_learn16``
+       must drop learns and raise the learn-drop interrupt. On 4 ports a storm frame comes every 8.96 core
+       cycles, which leaves room for its three MAC table bank cycles, so ``top_psfp_irq_learn`` must drop no
+       learn and leave the interrupt clear.
      - Interrupts
      - Passes
 
@@ -515,8 +518,8 @@ for the test's rule, and the failure seen without them.
        microsecond before an opening, and the MAC's three-cycle gap must have held back a waiting frame.
      - Control frames against gates, transmit pacing
      - Passes (87 class 7 frames, worst start error 98.3 ns, none late by the interface's allowance)
-   * - ``top_counter_latency16``
-     - 64 B frames at line rate on all 16 ports, each on a metered stream of its own, while stream and meter
+   * - ``top_counter_latency``, ``top_counter_latency16``
+     - 64 B frames at line rate on all 4 or 16 ports, each on a metered stream of its own, while stream and meter
        counters are read at random through the counter window. Every low-word read is timed from the address
        handshake to the first edge with ``rvalid`` high and must take the 10 cycles of the interface. Every
        value must lie between the model's count of frames whose statistics record reached the counter, by the
@@ -572,7 +575,8 @@ Each corner case of the requirements is reached by at least one test.
    * - An empty reserved pair that is lent out
      - ``top_resv_lend``
    * - All 16 inputs bursting into one output just as its window opens
-     - ``top_resv_burst16``
+     - ``top_resv_burst16``, ``top_burst_open16``, and ``top_burst_open`` with the three other inputs of the
+       4-port build
    * - Each reset alone in mid-traffic (the core, each MAC domain)
      - ``top_reset_core``, ``top_reset_mac``, ``top_reset_first``
    * - An access in the first cycle after each reset ends
@@ -854,9 +858,12 @@ Verilator builds only.
 Coverage results
 ----------------
 
-Measured by one ``make coverage`` after a ``make test`` of the landed RTL, over every run of the target:
-the Verilator runs of ``make test`` and the runs of ``dv/coverage/runs.txt``. Lines and branches are the
-coverage points that Verilator counts, so they are fewer than the lines of the source. The target fails
+The table below was measured on earlier RTL, before ``make ci`` ran the target, by one ``make coverage``
+over a set of runs that differs from the present one: every 4-port top-level test in the 4-port build, the
+unit testbenches of the policer, the list timer, the cycle-start calculator, the counter RAM, the register
+block and the time unit, and the 16-port tests in the 16-port build. The figures of ``make ci`` over the
+4-port build and every unit testbench are not yet measured. Lines and branches are the coverage points that
+Verilator counts, so they are fewer than the lines of the source. The target fails
 although both totals are above 90%, because two runs wrote no data: ``top_gate_flush`` stopped at its first
 error, before a failing run wrote its data, and ``top_psfp_uc5``, which passes in the simulator, reaches the
 testbench watchdog in the Verilator build. The table was measured before the register block and time unit
@@ -978,12 +985,18 @@ model or for a register access that does not complete. The cause is not yet foun
 Test run time
 =============
 
-``make test`` compiles each testbench once and runs all of its tests from that compile, one process per
-test forked from the compiled design. A test of the 4-port top-level testbench then costs about 20 s of CPU
-(``top_unicast``) instead of about 56 s as a run of its own, compile included. The compile of the 4-port
-testbench itself takes about 3 s of CPU with one build thread.
+In the simulator the tests of one testbench share a compile, and each test is a process forked from the
+compiled design. A test of the 4-port top-level testbench then costs about 20 s of CPU (``top_unicast``)
+instead of about 56 s as a run of its own, compile included. The compile of the 4-port testbench itself takes
+about 3 s of CPU with one build thread, and that of the 16-port testbench about 10 s.
 
-The time of a top-level test after the compile splits as follows. The figures are the CPU seconds of the
+The runner treats every compile with its tests, every Verilator build and every Verilator run as a job on one
+budget of cores, and gives each free core to the waiting job with the most expected work on its path to the
+end of the run. The expected CPU seconds of each test, compile and build are kept in ``dv/test_times.txt``,
+which ``make test-times`` updates from the last runs. Tests of the simulator that share a compile are packed
+into chains of about 300 s, so each long 16-port test runs alone on a core of its own and starts first.
+
+The time of a simulator test after the compile splits as follows. The figures are the CPU seconds of the
 test's own process, read at the boundaries of each phase, for one run of each test on the 4-port build.
 
 .. list-table::
@@ -1024,3 +1037,31 @@ assertions carry most of the cost of the traffic.
 The learning phase cannot end before the time replica of every port has locked, which takes 7.5 to 10.8 us
 after a reset, and the quiet time is what the final check needs to see a late or duplicated frame, so
 neither was shortened.
+
+CI run time
+-----------
+
+``make ci`` prints the wall and CPU seconds of each of its targets, and ``.ci/run`` prints the processor time
+of every process it waited for, user and system, before its closing count. The aims are 100 minutes of
+processor time with coverage included, and 30 minutes of wall time on eight cores and 75 on two.
+
+The arrangement of this page was run once, by ``.ci/run`` on a fresh clone with an empty ``HOME``, on four
+cores (``taskset -c 4-7``) of a shared 8-core machine whose load average stayed between 22 and 45. The run
+did not finish in the 115 minutes it was given. Its 16-port tests ran in three chains, before the runner
+gave each long 16-port test a chain of its own. The figures below are those of that run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Wall
+     - CPU
+   * - ``lint``
+     - 463 s
+     - 131 s
+   * - ``elab``
+     - 59 s
+     - 8 s
+   * - ``mutants``
+     - 395 s
+     - 143 s
