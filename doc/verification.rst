@@ -1046,9 +1046,13 @@ of every process it waited for, user and system, before its closing count. The a
 processor time with coverage included, and 30 minutes of wall time on eight cores and 75 on two.
 
 The arrangement of this page was run once, by ``.ci/run`` on a fresh clone with an empty ``HOME``, on four
-cores (``taskset -c 4-7``) of a shared 8-core machine whose load average stayed between 22 and 45. The run
-did not finish in the 115 minutes it was given. Its 16-port tests ran in three chains, before the runner
-gave each long 16-port test a chain of its own. The figures below are those of that run.
+cores (``taskset -c 4-7``) of a shared 8-core machine whose load average stayed between 22 and 45, and was
+stopped after 69 minutes, unfinished. Its 16-port tests ran in three chains, before the runner gave each long
+16-port test a chain of its own. By then ``lint``, ``elab`` and ``mutants`` had passed, ``make test`` had
+passed six of the seven 16-port tests and made the 4-port build and the unit builds of the register block and
+the egress path, and ``make formal`` had failed three proofs on their wall-time limits (``tsel_gate`` base
+case, ``sched`` base case and step), as the load left each task a fraction of a core. No 4-port or unit test
+had run. The processor time of the whole run was 7,404 s at that point.
 
 .. list-table::
    :header-rows: 1
@@ -1065,3 +1069,12 @@ gave each long 16-port test a chain of its own. The figures below are those of t
    * - ``mutants``
      - 395 s
      - 143 s
+   * - ``test`` (stopped)
+     - 69 min
+     - 5,859 s
+   * - ``formal`` (stopped)
+     - 69 min
+     - 1,261 s
+   * - ``coverage``
+     - not run
+     - not run
