@@ -69,6 +69,8 @@ def load_manifest(path):
             test = Test(fields)
             if test.build and test.random_init:
                 raise ValueError("%s: a random start state is not available in build %s" % (test.name, test.build))
+            if test.build and any(word.startswith("-") for word in test.args.split()):
+                raise ValueError("%s: elaboration options are not available in build %s" % (test.name, test.build))
             tests.append(test)
     names = [test.name for test in tests]
     if len(set(names)) != len(names):
