@@ -60,13 +60,14 @@ elab:
 
 
 # Where each test runs under make test: the 4-port top-level testbench in the 4-port Verilator build, a
-# unit testbench in a Verilator build of its own, and the 16-port testbench, the random start states and
-# the testbenches of VLT_REFUSED in the simulator. NAME_BUILD set to sim keeps one test in the simulator.
+# unit testbench in a Verilator build of its own, and the 16-port testbench, the random start states, the
+# tests that set elaboration options (-G) and the testbenches of VLT_REFUSED in the simulator. NAME_BUILD
+# set to sim keeps one test in the simulator.
 VLT_REFUSED :=
 
 ci_build = $(strip \
   $(if $($(1)_BUILD),$(filter-out sim,$($(1)_BUILD)), \
-  $(if $($(1)_RANDOM_INIT),, \
+  $(if $($(1)_RANDOM_INIT)$(filter -%,$($(1)_ARGS)),, \
   $(if $(filter $(TOP_TB_FILES_16),$($(1)_FILES)),, \
   $(if $(filter $(TOP_TB_FILES),$($(1)_FILES)),vlt4, \
   $(if $(filter $($(1)_FILES)@$($(1)_TOP),$(VLT_REFUSED)),,vlt))))))
