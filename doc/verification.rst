@@ -652,6 +652,9 @@ The Makefile decides where each test of ``make test`` runs:
    * - Tests with a random start state (``NAME_RANDOM_INIT``)
      - simulator
      - not run
+   * - Tests that set a parameter at elaboration (``-G NUM_PORTS=16`` in five register block tests)
+     - simulator
+     - not run
    * - ``top_psfp_uc5``
      - simulator
      - not run
@@ -659,8 +662,9 @@ The Makefile decides where each test of ``make test`` runs:
      - not run
      - simulator, and the 16-port build as ``NAME_vlt``
 
-Every test therefore runs in both simulators before a release, except the random start states and
-``top_psfp_uc5``. Verilator can draw the initial value of every variable of the model (``+verilator+rand+reset+2``)
+Every test therefore runs in both simulators before a release, except the random start states, the tests
+with elaboration options and ``top_psfp_uc5``. A Verilator build fixes its parameters when it is built, and
+no second build of the register block testbench was added for 16 ports. Verilator can draw the initial value of every variable of the model (``+verilator+rand+reset+2``)
 but not of the named design modules alone, which is what a random start state test asks for, so these stay in
 the simulator. ``top_psfp_uc5`` stalls in the 4-port Verilator build (see the coverage results). The tests of
 ``TESTS_LONG`` (``top_counter_latency16``, ``top_psfp_gate_edges16``, ``top_psfp_line_rate16``,
