@@ -670,7 +670,10 @@ the simulator. ``top_psfp_uc5`` stalls in the 4-port Verilator build (see the co
 ``TESTS_LONG`` (``top_counter_latency16``, ``top_psfp_gate_edges16``, ``top_psfp_line_rate16``,
 ``top_psfp_irq_learn16`` and ``top_learn_storm16``) each have a 4-port test of the same code in ``make test``.
 A test can be kept in the simulator by setting ``NAME_BUILD`` to ``sim`` in its ``tests.mk``, and a unit
-testbench by listing it in ``VLT_REFUSED`` in the Makefile.
+testbench by listing it in ``VLT_REFUSED`` in the Makefile. The gate list walker testbench (``tb_tsel``, the
+two ``egress_walker`` tests) is listed there, because in the Verilator build it fails at its first
+comparison of the launcher's gate states with the list (``ff`` against ``75``), while it passes in the
+simulator. The cause is not yet found.
 
 The executable has its own main loop (``dv/top/tb_main.cpp``). An error or a failed assertion ends the run
 at the end of its time step, and the run then writes its coverage data and exits with status 1, so a failing
