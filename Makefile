@@ -36,7 +36,7 @@ endef
 
 all: lint test elab
 
-LINT_CHECKS := $(foreach n,$(LINT_PORTS),lint/verilator-$(n) lint/slang-$(n))
+LINT_CHECKS := $(foreach n,$(LINT_PORTS),lint/verilator-$(n) lint/slang-$(n)) lint/cdc-4
 ELAB_CHECKS := $(foreach n,$(LINT_PORTS),elab/structure-$(n))
 
 lint/verilator-%:
@@ -44,6 +44,11 @@ lint/verilator-%:
 
 lint/slang-%:
 	$(call run_check,$@,$(SLANG) -q -Irtl/include -f $(DESIGN_F) --top $(TOP) -G NUM_PORTS=$* -Werror)
+
+# every crossing between clk_core and the MAC clocks goes through a synchronizer wrapper; make lint
+# checks the 4-port build, and lint/cdc-16 the 16-port one, which takes several minutes
+lint/cdc-%:
+	$(call run_check,$@,python3 dv/cdc/cdc_check.py --ports $* --files $(DESIGN_F) --log $(BUILD)/checks/lint/cdc-$*.netlist.log)
 
 elab/structure-%:
 	$(call run_check,$@,$(call ELAB_CMD,$(TOP),$*,-D ALK_ASAP7 -f rtl/lib/asap7_boxes.f,$(DESIGN_F)))
