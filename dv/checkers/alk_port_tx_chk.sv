@@ -27,7 +27,13 @@ module alk_port_tx_chan_chk (
     input logic        discard,
     input logic        last_pend_reg,
     input logic        data_wr_ready,
-    input logic [3:0]  write_frame_reg
+    input logic [3:0]  write_frame_reg,
+    input logic        range_send,
+    input logic        range_load,
+    input logic        range_sent_clear,
+    input logic        range_clear,
+    input logic [3:0]  drop_low,
+    input logic [3:0]  drop_next
 );
 
   // frame numbers the MAC side flushed; a number is cleared when a launch reuses it
@@ -66,6 +72,72 @@ module alk_port_tx_chan_chk (
   assert property (@(posedge clk_core) disable iff (port_rst_core)
       s_valid && s_ready && discard && s_last |=> last_pend_reg)
   else $error("last beat of a discarded frame lost");
+
+  // Frame numbers without wrap: the MAC side's launched and flushed frames, the range as the bundle
+  // holds it at each end, and the frames the core has taken. The copies load and clear on the
+  // bundle's own conditions, which are not its ports' resets.
+  logic [31:0] low_count;
+  logic [31:0] next_count;
+  logic [31:0] sent_low_count;
+  logic [31:0] sent_next_count;
+  logic [31:0] core_low_count;
+  logic [31:0] core_next_count;
+  logic [31:0] write_count;
+
+  always_ff @(posedge mac_clk) begin
+    if (port_rst_mac) begin
+      low_count  <= '0;
+      next_count <= '0;
+    end else if (launch) begin
+      low_count  <= next_count + 32'd1;
+      next_count <= next_count + 32'd1;
+    end else if (flush) begin
+      next_count <= next_count + 32'(flush_frames);
+    end
+    if (port_rst_mac && range_sent_clear) begin
+      sent_low_count  <= '0;
+      sent_next_count <= '0;
+    end else if (range_send) begin
+      sent_low_count  <= low_count;
+      sent_next_count <= next_count;
+    end
+  end
+
+  always_ff @(posedge clk_core) begin
+    if (port_rst_core) begin
+      write_count <= '0;
+    end else if (s_valid && s_ready && s_last) begin
+      write_count <= write_count + 32'd1;
+    end
+    if (port_rst_core && range_clear) begin
+      core_low_count  <= '0;
+      core_next_count <= '0;
+    end else if (!port_rst_core && range_load) begin
+      core_low_count  <= sent_low_count;
+      core_next_count <= sent_next_count;
+    end
+  end
+
+  a_range_numbers :
+  assert property (@(posedge clk_core) disable iff (port_rst_core)
+      drop_low == core_low_count[3:0] && drop_next == core_next_count[3:0]
+      && write_frame_reg == write_count[3:0])
+  else $error("frame numbers of the discard differ from their unwrapped count");
+
+  // The discard compares 4-bit frame numbers, which is exact only while the range holds fewer than
+  // 16 frames and the frame taken lies less than 16 frames after its start and at most 16 before
+  // its end.
+  a_range_window :
+  assert property (@(posedge clk_core) disable iff (port_rst_core)
+      core_next_count != core_low_count |->
+      int'(core_next_count - core_low_count) < 16
+      && int'(write_count - core_low_count) < 16
+      && int'(core_next_count - write_count) <= 16)
+  else $error("16 or more frames passed while a flushed range was in flight");
+
+  c_range_discard :
+  cover property (@(posedge clk_core) disable iff (port_rst_core)
+      s_valid && s_ready && discard && core_next_count != core_low_count);
 
   logic in_frame;
 
@@ -238,7 +310,13 @@ bind alk_port_tx_chan alk_port_tx_chan_chk u_chk (
     .discard       (discard),
     .last_pend_reg (last_pend_reg),
     .data_wr_ready (data_wr_ready),
-    .write_frame_reg(write_frame_reg)
+    .write_frame_reg(write_frame_reg),
+    .range_send    (range_send),
+    .range_load    (u_range_cross.req_sync != u_range_cross.ack_reg),
+    .range_sent_clear(u_range_cross.dst_rst_at_src),
+    .range_clear   (u_range_cross.src_rst_at_dst),
+    .drop_low      (drop_low),
+    .drop_next     (drop_next)
 );
 
 bind alk_port_tx alk_port_tx_chk u_chk (.*);
