@@ -996,3 +996,92 @@ assertions carry most of the cost of the traffic.
 The learning phase cannot end before the time replica of every port has locked, which takes 7.5 to 10.8 us
 after a reset, and the quiet time is what the final check needs to see a late or duplicated frame, so
 neither was shortened.
+
+Flushed frame numbers
+=====================
+
+The transmit channel discards at the core side the beats of frames that the MAC side flushed. Both sides
+number the frames of a channel in 4 bits, so the discard is exact only while the flushed range holds fewer
+than 16 frames and the frame being taken lies less than 16 frames past the start of the range and at most
+16 before its end. The channel checker keeps the same numbers without wrap, loads and clears its copies of
+the range on the conditions of the crossing that carries it, and asserts that bound
+(``a_range_window``), together with the agreement of the low 4 bits with the channel's own numbers
+(``a_range_numbers``). ``c_range_discard`` covers a discard inside a range.
+
+The bound does not hold. In ``egress_window`` the preemptable channel flushed 16 frames with no launch
+between them (frames 91 to 106 of the run), so its 4-bit range wrapped to an empty one at the core side while
+frame 106 was still coming from obuf. The core side then discarded nothing of that frame, and the test's own
+checks pass because the MAC side still drops the beats of every flushed frame. The test is listed in
+``dv/known_failures.txt`` until the frame numbers or the flush rules change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - The 27 tests of ``dv/egress/tb_egress.f`` in the simulator
+     - 26 pass, ``egress_window`` fails on ``a_range_window``
+   * - ``top_egress_pause``, ``top_preempt_toggle``, ``top_gate_flush``, ``top_gate_preempt_toggle``,
+       ``top_gate_pfc`` and ``top_control_held`` in the simulator
+     - all pass
+   * - The bound narrowed to 2 frames in a copy of the checker outside the repository, ``egress_flush_long``,
+       ``egress_flush_busy`` and ``egress_flush_behind``
+     - ``a_range_window`` fires in each (111, 236 and 1,760 times) and each run exits with status 1
+
+Clock-domain crossings
+======================
+
+``make lint`` runs a structural check of the elaborated 4-port build (``lint/cdc-4``), and ``make lint/cdc-16``
+runs it on the 16-port build. ``dv/cdc/cdc.tcl`` is a Yosys script and ``dv/cdc/cdc_check.py`` runs it and
+reads its log. The design is elaborated and flattened with these modules left as black boxes:
+
+* the crossing wrappers ``alk_sync_bit``, ``alk_sync_reset``, ``alk_cdc_pulse``, ``alk_cdc_bundle``,
+  ``alk_async_fifo`` and ``alk_port_reset``;
+* the units of one clock that contain no synchronizer, as listed in the script (``alk_fdb``, ``alk_psfp``,
+  ``alk_sched``, ``alk_xbar``, ``alk_obuf``, the single-clock parts of the other units, and the RAM and FIFO
+  wrappers).
+
+Each input of a black box belongs to the domain of its clock port and each output starts a path in that
+domain. The inputs of the synchronizers themselves (``d``, ``rst_in`` and ``mac_rst``) belong to no domain.
+The rest of the netlist is cut into single-bit wires and bitwise cells, so that the per-port vectors of the
+top level do not join the ports. For ``clk_core`` and every ``mac_clk[p]``, the script follows every path
+from the flops and box outputs of that domain through logic alone and reports every flop, register array or
+box input of another domain that it reaches. It also reports every ``alk_sync_bit`` wider than one bit,
+because a value of several bits must cross through a bundle or a FIFO. A flop or box on no domain clock, a
+domain clock on a data port of a box, a domain without flops, a Yosys error or a log that ends early fails
+the check.
+
+Waivers sit in ``dv/cdc/waivers.txt``, one line each with its kind, a name pattern and its reason. The only
+waiver covers ``u_pfc_sync`` in each ``alk_ibuf``, whose eight XOFF levels are independent and are taken on
+the MAC side only after holding for two cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Domains
+     - Flop cells
+     - Findings
+     - CPU time
+   * - 4 ports
+     - 5
+     - 1,343
+     - 4, all waived
+     - 26 s
+   * - 16 ports
+     - 17
+     - 4,991
+     - 16, all waived
+     - 196 s
+
+The figures count the flops left outside the black boxes. CPU time was measured on a machine whose load
+stayed far above its core count, where the 4-port check took 46 to 71 s of wall time.
+
+The check was shown to fail once on a copy of ``rtl/`` outside the repository in which the PFC levels of
+``alk_ibuf`` bypass ``u_pfc_sync`` (``xoff`` in place of ``xoff_mac`` on the MAC side). The check was run in
+the folder of that copy with the repository's script and waivers::
+
+   python3 REPO/dv/cdc/cdc_check.py --ports 4 --waivers REPO/dv/cdc/waivers.txt --log cdc-4.log
+
+it reported ``xoff_prev_reg``, ``pfc_req_reg`` and ``pfc_hold_reg`` of every port as flops of ``mac_clk[p]``
+reached from ``clk_core`` (12 errors) and exited with status 1.
