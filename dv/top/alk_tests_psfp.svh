@@ -93,9 +93,13 @@ class alk_psfp_tests;
     return env.ptp.at($realtime);
   endfunction
 
+  // A target can fall exactly on a core clock edge (every 15 ns of PTP time does at the nominal rate),
+  // and a register access started there races that edge. Ending on the next edge drives every access
+  // after it clear of the edge.
   task wait_ptp(real t);
     realtime target = env.ptp.when($realtime, t);
     if (target > $realtime) #(target - $realtime);
+    @(posedge env.axil_vif.clk);
   endtask
 
   // tables
