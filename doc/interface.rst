@@ -301,6 +301,10 @@ are not guaranteed, and no set lands between a commit and its CurrentTime.
 Concurrent requests
 ===================
 
+A write takes effect in the core cycle after the later of its address and data handshakes, and a read
+samples the registers in the cycle after its address handshake. The outcomes below are stated in those
+cycles where the order matters.
+
 .. list-table::
    :header-rows: 1
 
@@ -310,19 +314,55 @@ Concurrent requests
      - The read returns the value before the write.
    * - A table command while the previous one is busy
      - Refused and flagged in the table status register. The running command is not disturbed.
-   * - A table insert from software and a learn of the same MAC and VID
-     - The later write wins. A learn never replaces a static entry, and a key is never stored twice.
+   * - A write of ``TBL_DATA0`` to ``TBL_DATA3`` or ``TBL_INDEX`` while a table command is busy
+     - Refused. The register keeps its value, the write is answered with OKAY, and it sets
+       ``TBL_STATUS.SHADOW_REFUSED`` and ``IRQ_STATUS.TBL_REFUSED``. ``BUSY`` is set from the cycle after
+       the ``TBL_CMD`` write through the cycle in which the command completes, so a READ or LOOKUP always
+       leaves the entry it found in the data registers, and the command always runs on the values written
+       before it.
+   * - A MAC table command (table 0) and a learn of the same MAC and VID
+     - Carried out in the order in which they reach the MAC table. The command waits for every learn that
+       reached the table before it, and a later learn waits for the command. A frame is learned with its
+       verdict, which also counts it in ``CNT_RX_FRAMES``, so a frame that a completed read of that counter
+       already counted before the ``TBL_CMD`` write is learned before the command, and a frame whose first
+       beat is accepted after the write is learned after it. A DELETE therefore leaves the key absent
+       until a later frame learns it again. A learn never changes a static entry, and a key is never stored
+       twice. A WRITE by index of a valid entry whose key an earlier learn has placed in another way of the
+       set is refused (``CODE`` 3) and changes nothing.
+   * - An aging visit and a learn of the same entry
+     - Carried out in turn. The entry exists afterwards in either order, kept with its activity bit cleared
+       when the learn came first and learned again when the visit removed it.
+   * - An aging visit and a lookup that hits the same entry
+     - The hit counts. A dynamic entry is removed between 1,024·I and 2,048·I core cycles after its last
+       learn or hit, with I = max(1, floor(``AGE_PERIOD`` / 1,024)), and later only while its bank is
+       saturated by lookups. A hit that falls between the visit's read of the set and its write-back keeps
+       the entry and its activity bit.
    * - A table write racing a lookup of the same entry
-     - The lookup sees either the old or the new entry, never a mix of the two.
+     - The lookup sees either the old or the new entry, never a mix of the two. This holds for the MAC,
+       VLAN, stream identification and stream filter tables, and each frame uses one whole entry.
+   * - A meter write (table 5) and frames of that meter
+     - Frames taken by the meter before the write are colored with the old parameters and buckets and write
+       their buckets back first. The write then loads the parameters, fills both buckets and sets ``LAST``
+       to the meter time of the write, and frames taken after it use the new meter. The write waits at most
+       14 core cycles for this, and metered frames wait for the write. No frame is dropped or colored twice.
+       A read of the meter state returns the word after the last write-back before it.
    * - A clear of a stream's blocked flag and an oversize frame of that stream
      - Order is free. The flag ends either cleared or set again by the frame.
    * - A commit while a schedule of any earlier commit is still pending
      - Refused (``COMMIT_STATUS.REFUSED``, ``IRQ_STATUS.COMMIT_REFUSED``). The pending change goes ahead
        unchanged.
-   * - A table write to a schedule list (tables 4, 6 and 7) while that schedule is pending
+   * - A table write to a schedule list (tables 4, 6 and 7) or to the stream gate parameters (table 8)
+       while that schedule is pending, or to the stream gate list pool (table 4) while a step is pending
      - Refused with status REFUSED. The list that will become operational is not disturbed.
+   * - A schedule list write still running when a commit of that schedule is accepted
+     - The write reaches the owner after the commit and is refused as above. Software waits for
+       ``TBL_STATUS.DONE`` before it commits.
+   * - A write of the admin words of a schedule block while that schedule is pending
+     - The pending change keeps the values taken at its commit. The write applies to the next commit.
    * - A step request while a step is pending, or in the cycle after a request
      - Refused (``STEP_STATUS.REFUSED``, ``IRQ_STATUS.STEP_REFUSED``). The pending step applies unchanged.
+   * - A write of ``STEP_OFFSET`` while a step is pending
+     - The pending step keeps the offset of its request. The new offset is used by the next request.
    * - A step request while a commit is in its lead (``COMMIT_STATUS.LEAD``, from the accepted commit
        until the schedule time reaches ``COMMIT_TIME``)
      - Refused (``STEP_STATUS.REFUSED``, ``IRQ_STATUS.STEP_REFUSED``). The commit goes ahead unchanged.
@@ -333,6 +373,11 @@ Concurrent requests
      - Refused (``COMMIT_STATUS.REFUSED``, ``IRQ_STATUS.COMMIT_REFUSED``). The step applies unchanged.
    * - A time set (``TIME_CTRL.SET``) while a commit is in its lead (``COMMIT_STATUS.LEAD``)
      - Refused (``STEP_STATUS.SET_REFUSED``). The clock is not set and the commit goes ahead unchanged.
+   * - A time set while a step is pending (``STEP_STATUS.PENDING``), or in the cycle after a step request
+     - Refused (``STEP_STATUS.SET_REFUSED``). The clock is not set and the step applies unchanged, so
+       software sets the clock after ``IRQ_STATUS.STEP_APPLIED``.
+   * - A time set from an earlier taken set until the schedule time reaches that set time plus 32,768 ns
+     - Refused (``STEP_STATUS.SET_REFUSED``). The earlier set applies unchanged.
    * - A commit from a ``TIME_CTRL.SET`` write until the schedule time reaches the set time plus 32,768 ns
      - Refused (``COMMIT_STATUS.REFUSED``, ``IRQ_STATUS.COMMIT_REFUSED``). The set applies unchanged.
    * - A step requested after a commit's lead, while a changed schedule waits for its change time
@@ -340,6 +385,25 @@ Concurrent requests
    * - A counter event and ``COUNTER_CTRL.CLEAR`` on the same counter
      - The counter is cleared when the sweep reaches it. An event before that instant is lost with the clear,
        and an event after it is counted.
+   * - ``COUNTER_CTRL.CLEAR`` while a clear is running (``CNT_STATUS.CLEARING``)
+     - The sweep starts again. Every counter is cleared once more at a cycle after the second write, with
+       the rule of the row above, and ``CLEARING`` stays set until the new sweep ends. The fdb counters are
+       zeroed in the cycle after each write.
+   * - A ``TS_POP`` read and a new record of the same FIFO
+     - The read returns the oldest record held at the start of its sampling cycle. A record that enters the
+       FIFO in that cycle is not returned, even by a read that finds the FIFO empty, and is kept for the
+       next read. A record that arrives while the FIFO holds 16 is dropped and sets its ``TS_OVERFLOW`` bit,
+       also in the sampling cycle of a read that frees an entry.
+   * - A write of ``PORT_MAC_CFG`` while ``PORT_STATUS.CFG_BUSY`` is set
+     - Taken, and the register reads back the new value at once. The value is sent to the MAC domain once
+       the value in flight has been delivered. A value that is overwritten before it is sent is never seen
+       there, but the MAC domain always ends with the last value written, and ``CFG_BUSY`` stays set until
+       it has arrived.
+   * - A write of ``LOSSLESS_MASK``, ``CTRL.PAUSE_MODE`` or a class's flow control levels while ``pfc_req``
+       is asserted
+     - Applied from the next flow control evaluation. A class that leaves the lossless mask, or whose counts
+       are now at or below its new XON levels, is released, and the change waits for the 24-cycle hold like
+       any other.
    * - An interrupt event and a write of one to its ``IRQ_STATUS`` bit in the same cycle
      - The bit stays set.
 

@@ -106,10 +106,11 @@ the status one cycle later.
      - 0x00000000
      - [0] ``TS_PENDING`` (RO), some time stamp FIFO enabled in ``TS_PENDING_EN`` holds an entry. [1]
        ``TS_OVERFLOW`` (RO), some overflow bit enabled in ``TS_OVERFLOW_EN`` is set. [2] ``TBL_DONE`` (W1C), a
-       table command completed. [3] ``TBL_REFUSED`` (W1C), a table command was written while the engine was
-       busy. [4] ``COMMIT_DONE`` (W1C), every schedule of the last accepted commit has left pending. [5]
-       ``COMMIT_REFUSED`` (W1C), a commit was refused. [6] ``CHANGE_ERROR`` (W1C), a schedule engine reported
-       a config change error, the same flag as ``COMMIT_STATUS.CHANGE_ERROR``. [7] ``STEP_APPLIED`` (W1C), a
+       table command completed. [3] ``TBL_REFUSED`` (W1C), a table command or a table shadow register was
+       written while the engine was busy. [4] ``COMMIT_DONE`` (W1C), every schedule of the last accepted
+       commit has left pending. [5] ``COMMIT_REFUSED`` (W1C), a commit was refused. [6] ``CHANGE_ERROR``
+       (W1C), a schedule engine reported a config change error, the same flag as
+       ``COMMIT_STATUS.CHANGE_ERROR``. [7] ``STEP_APPLIED`` (W1C), a
        time step took effect. [8] ``STEP_REFUSED`` (W1C), a step request was refused. [9]
        ``REPLICA_UNLOCKED`` (RO), some bit of ``REPLICA_UNLOCK`` enabled in ``REPLICA_UNLOCK_EN`` is set. [10]
        ``STREAM_BLOCKED`` (W1C), a stream filter became blocked. [11] ``LEARN_DROPPED`` (W1C), the MAC table
@@ -190,8 +191,10 @@ The time of the block is ``{seconds[47:0], nanoseconds[31:0], fraction[31:0]}``,
      - WO
      - 0x00000000
      - [0] ``SET``, loads the clock with the four set words together, in one ``time_set_valid`` pulse. A
-       step request and a commit are refused from this write until the schedule time reaches the set time
-       plus 32,768 ns. The write is refused while ``COMMIT_STATUS.LEAD`` is set (``STEP_STATUS.SET_REFUSED``).
+       step request, a commit and another set are refused from this write until the schedule time reaches
+       the set time plus 32,768 ns. The write is refused while ``COMMIT_STATUS.LEAD`` or
+       ``STEP_STATUS.PENDING`` is set, in the cycle after a step request, and in an earlier set's lead
+       (``STEP_STATUS.SET_REFUSED``).
    * - 0x0060
      - ``TIME_NOW_NS``
      - RO
@@ -355,12 +358,12 @@ Table access
      - RW
      - 0x00000000
      - Entry bits [31:0] to [127:96], in the layout of the table. A completed READ or LOOKUP with status OK
-       replaces them with the entry found.
+       replaces them with the entry found. A write while ``TBL_STATUS.BUSY`` is set is refused.
    * - 0x0410
      - ``TBL_INDEX``
      - RW
      - 0x00000000
-     - [15:0] entry index for READ and WRITE.
+     - [15:0] entry index for READ and WRITE. A write while ``TBL_STATUS.BUSY`` is set is refused.
    * - 0x0414
      - ``TBL_CMD``
      - RW
@@ -374,9 +377,12 @@ Table access
      - ``TBL_STATUS``
      - RO
      - 0x00000000
-     - [0] ``BUSY``. [1] ``DONE``, the last command completed. [3:2] ``CODE``: 0 OK, 1 not found, 2 full, 3
+     - [0] ``BUSY``, from the cycle after the ``TBL_CMD`` write through the cycle in which the command
+       completes. [1] ``DONE``, the last command completed. [3:2] ``CODE``: 0 OK, 1 not found, 2 full, 3
        refused. [4] ``REFUSED_CMD``, a copy of ``IRQ_STATUS.TBL_REFUSED``. [5] ``TIMEOUT``, the owner of the
-       table did not answer. [31:16] ``RESULT_INDEX``, index returned by the command.
+       table did not answer. [6] ``SHADOW_REFUSED``, a write of ``TBL_DATA0`` to ``TBL_DATA3`` or
+       ``TBL_INDEX`` was refused because the engine was busy, cleared by the next command started. [31:16]
+       ``RESULT_INDEX``, index returned by the command.
 
 Schedule control
 ----------------
@@ -444,8 +450,9 @@ port p. Schedule times are 64-bit counts of nanoseconds since the PTP epoch, spl
      - [0] ``PENDING``, a step is pending. A commit is refused while it is set. [7:4] ``EPOCH``, the
        current time epoch. [8] ``REFUSED``, the last request was refused, because a step was pending, a
        commit was in its lead or a time set was in its lead. It is cleared by the next request that is taken.
-       [9] ``SET_REFUSED``, the last write of one to ``TIME_CTRL.SET`` was refused because a commit was in
-       its lead, and the clock was not set. It is cleared by the next set that is taken.
+       [9] ``SET_REFUSED``, the last write of one to ``TIME_CTRL.SET`` was refused because a commit, a step
+       or an earlier set was pending or in its lead, and the clock was not set. It is cleared by the next
+       set that is taken.
    * - 0x0530
      - ``STEP_TIME_LO``
      - RO
@@ -490,7 +497,8 @@ write of one to ``TIME_CTRL.SET`` that is taken until the end of the set's lead,
 ``COMMIT_STATUS.LEAD`` is set is refused in the same way (``STEP_STATUS.REFUSED``,
 ``IRQ_STATUS.STEP_REFUSED``) and never reaches the time unit. The time unit refuses a step in a time set's
 lead (``TIME_CTRL``) with the same status and interrupt. A write of one to ``TIME_CTRL.SET`` while
-``COMMIT_STATUS.LEAD`` is set is refused, sets ``STEP_STATUS.SET_REFUSED`` and never reaches the time unit.
+``COMMIT_STATUS.LEAD`` or ``STEP_STATUS.PENDING`` is set, in the cycle after a step request, or from a taken
+set until the end of its lead, is refused, sets ``STEP_STATUS.SET_REFUSED`` and never reaches the time unit.
 These rules keep the cycle-start calculator's work for a step from queuing behind that of a commit or a set,
 and the work for a commit from queuing behind that of a step or a set, because each lead covers one round trip of the calculator's worst queue and not two. An accepted commit clears ``REFUSED`` and, two cycles after the write takes effect, sends one
 ``sch_commit_valid`` pulse with the mask and a CurrentTime of the schedule time in the cycle the write took
