@@ -73,6 +73,8 @@ Global registers
      - RW
      - 0x00000000
      - [7:0] lossless classes, which are never dropped for space and drive PFC (``cfg_lossless_mask``).
+       Before a bit is set, the lossy class maximums are lowered to a safe configuration (Lossless flow
+       control).
    * - 0x001C
      - ``IBUF_SHARED``
      - RW
@@ -322,9 +324,10 @@ descriptors of the 2,048 per input.
    * - 0x0304 + 0x10·c
      - ``CLASS_CELL_PFC``
      - RW
-     - 0x02800300
+     - 0x00800100
      - [10:0] ``XOFF``, cell level at which PFC is asserted (``cfg_cell_xoff``). [26:16] ``XON``, cell level at
-       which it is released (``cfg_cell_xon``). In PAUSE mode the class 0 levels apply to the total.
+       which it is released (``cfg_cell_xon``). In PAUSE mode the class 0 levels apply to the total. The
+       reset levels, 256 and 128, suit one lossless class on a 100 m link (Lossless flow control).
    * - 0x0308 + 0x10·c
      - ``CLASS_DESCS``
      - RW
@@ -334,7 +337,7 @@ descriptors of the 2,048 per input.
    * - 0x030C + 0x10·c
      - ``CLASS_DESC_PFC``
      - RW
-     - 0x05000600
+     - 0x00800100
      - [11:0] ``XOFF`` (``cfg_desc_xoff``). [27:16] ``XON`` (``cfg_desc_xon``), descriptor levels as for cells.
    * - 0x0380 + 4·c
      - ``OBUF_MIN``
