@@ -445,10 +445,11 @@ cycles where the order matters.
      - Carried out in turn. The entry exists afterwards in either order, kept with its activity bit cleared
        when the learn came first and learned again when the visit removed it.
    * - An aging visit and a lookup that hits the same entry
-     - The hit counts. A dynamic entry is removed between 1,024·I and 2,048·I core cycles after its last
-       learn or hit, with I = max(1, floor(``AGE_PERIOD`` / 1,024)), and later only while its bank is
-       saturated by lookups. A hit that falls between the visit's read of the set and its write-back keeps
-       the entry and its activity bit.
+     - The hit counts from the cycle in which its lookup reads the set. A dynamic entry is removed between
+       1,024·I and 2,048·I core cycles after its last learn or hit, with I = max(1, floor(``AGE_PERIOD`` /
+       1,024)), and later only while its bank is saturated by lookups. A lookup that reads the set before the
+       visit writes it back keeps the entry and its activity bit, also when it reads the set after the visit
+       did.
    * - A table write racing a lookup of the same entry
      - The lookup sees either the old or the new entry, never a mix of the two. This holds for the MAC,
        VLAN, stream identification and stream filter tables, and each frame uses one whole entry.
