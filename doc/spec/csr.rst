@@ -96,9 +96,11 @@ port, frames up to 2000 bytes, the identity PCP map, aging on, no lossless class
 cells in every ibuf and obuf class and an increment of 1.875 ns per core cycle.
 
 ``time_set_valid`` is a one-cycle pulse in the cycle after a write of one to ``TIME_CTRL.SET`` takes effect, and
-``time_set_value`` carries the set registers ``{seconds, nanoseconds, fraction}`` throughout. A write while
-``COMMIT_STATUS.LEAD`` is set sends no pulse and sets ``STEP_STATUS.SET_REFUSED``, which the next write of one
-to ``TIME_CTRL.SET`` outside a commit's lead clears.
+``time_set_value`` carries the set registers ``{seconds, nanoseconds, fraction}`` throughout. A write sends
+no pulse and sets ``STEP_STATUS.SET_REFUSED`` while ``COMMIT_STATUS.LEAD`` is set, while ``step_pending`` is
+high, in the cycle of ``step_req``, while ``time_set_busy`` is high and in the two cycles after an accepted
+set, before the time unit shows it on ``time_set_busy``. The next accepted set clears the flag. The time unit
+therefore never sees a set while a step is pending or while an earlier set converts or is in its lead.
 
 MAC configuration
 =================
@@ -133,7 +135,8 @@ and data. The engine ignores done pulses of the unit that does not own the table
    * - Step
      - Effect
    * - ``TBL_CMD`` written, engine idle
-     - ``BUSY`` set and ``DONE`` cleared. ``tbl_cmd_valid`` in the next cycle with the shadow values.
+     - ``BUSY`` set, ``DONE`` and ``SHADOW_REFUSED`` cleared. ``tbl_cmd_valid`` in the next cycle with the
+       shadow values.
    * - Owner answers
      - ``CODE`` and ``RESULT_INDEX`` loaded, then ``DONE`` set and ``BUSY`` cleared in the same cycle.
        ``IRQ_STATUS.TBL_DONE`` set.
@@ -142,14 +145,17 @@ and data. The engine ignores done pulses of the unit that does not own the table
    * - ``TBL_CMD`` written while ``BUSY``
      - Ignored. ``IRQ_STATUS.TBL_REFUSED`` set, which ``TBL_STATUS.REFUSED_CMD`` mirrors. The running command
        is not disturbed.
+   * - ``TBL_DATA0`` to ``TBL_DATA3`` or ``TBL_INDEX`` written while ``BUSY``
+     - Ignored and answered with OKAY. ``TBL_STATUS.SHADOW_REFUSED`` and ``IRQ_STATUS.TBL_REFUSED`` set.
    * - Table 9 to 15
      - Completed by the engine with ``CODE`` refused and no command sent, within two cycles.
    * - No answer within 4,095 cycles
      - Completed with ``CODE`` refused and ``TIMEOUT`` set.
 
-The shadow registers may be written while a command runs. The engine copied them when it started, and a
-READ or LOOKUP overwrites them when it completes. Software therefore polls ``TBL_STATUS`` until ``BUSY`` is
-clear, or waits for the interrupt, before it reads results or writes the next entry.
+``BUSY`` is high from the cycle after the ``TBL_CMD`` write through the cycle in which the answer is taken,
+and the shadow registers take no write in that span. A READ or LOOKUP therefore always leaves the entry it
+found, and software polls ``TBL_STATUS`` until ``BUSY`` is clear, or waits for the interrupt, before it writes
+the next entry.
 
 Schedules and steps
 ===================

@@ -328,8 +328,9 @@ From the next cycle ``sched_epoch`` equals
 applied this way, 1 ns to whole seconds. The jump is exact because the sums it needs (the ns with up to two
 wraps, the seconds and the high half for every carry) are formed in the cycles before it.
 
-A set while a step is pending drops the step. The set then takes ``step_epoch`` plus one, so every epoch
-number is used once.
+The register block sends no set while a step is pending or in the cycle of its request, so at the ports of
+the switch a pending step always applies. A set that reaches the unit while a step is pending anyway drops
+the step. The set then takes ``step_epoch`` plus one, so every epoch number is used once.
 
 The replicas apply the same step on their own, as described under Steps in the replicas.
 
@@ -342,9 +343,9 @@ so the gate and window states around a set are not guaranteed. Replicas acquire 
 step that the set dropped is cancelled in every replica.
 
 ``set_busy`` is high from the cycle after ``set_valid`` through the conversion, the apply and the set's lead,
-the same span in which a step request is refused. The register block refuses a commit while it is high, and
-refuses a set during a commit's lead, so the calculator never has the work of a set and of a commit in one
-lead.
+the same span in which a step request is refused. The register block refuses a commit and another set while
+it is high, and refuses a set during a commit's lead, so the calculator never has the work of a set and of a
+commit, or of two sets, in one lead. The unit still ignores a ``set_valid`` that arrives during a conversion.
 
 Cycle-start calculator
 ======================

@@ -29,7 +29,11 @@ module alk_csr_chk (
     input logic [17:0] sch_pending,
     input logic        step_req,
     input logic        step_pending,
-    input logic        commit_lead
+    input logic        commit_lead,
+    input logic        time_set_busy,
+    input logic        tbl_finish,
+    input logic [15:0] tbl_index,
+    input logic [127:0] tbl_data
 );
 
   logic read_open;
@@ -162,6 +166,27 @@ module alk_csr_chk (
       sch_commit_valid |-> !$past(step_pending, 2) && !$past(step_req, 2))
   else $error("commit accepted while a step was pending");
 
+  // a time set never lands in the lead of a step or of an earlier set
+  a_no_set_while_stepping :
+  assert property (@(posedge clk_core) disable iff (rst_core)
+      time_set_valid |-> !$past(step_pending) && !$past(step_req) && !$past(commit_lead))
+  else $error("time set sent while a step was pending or requested");
+
+  a_no_set_in_set_lead :
+  assert property (@(posedge clk_core) disable iff (rst_core)
+      time_set_valid |-> !$past(time_set_busy) && !$past(time_set_valid) && !$past(time_set_valid, 2))
+  else $error("time set sent in the lead of an earlier set");
+
+  // the shadow registers belong to the running command until its finish cycle
+  a_shadow_index_held :
+  assert property (@(posedge clk_core) disable iff (rst_core) $past(tbl_busy) |-> $stable(tbl_index))
+  else $error("TBL_INDEX changed while a table command was busy");
+
+  a_shadow_data_held :
+  assert property (@(posedge clk_core) disable iff (rst_core)
+      $past(tbl_busy) && !$past(tbl_finish) |-> $stable(tbl_data))
+  else $error("TBL_DATA changed while a table command was busy");
+
   a_commit_opens_lead :
   assert property (@(posedge clk_core) disable iff (rst_core) sch_commit_valid |-> commit_lead)
   else $error("commit sent without its lead");
@@ -258,7 +283,11 @@ bind alk_csr alk_csr_chk u_alk_csr_chk (
     .sch_pending(18'(sch_pending)),
     .step_req(step_req),
     .step_pending(step_pending),
-    .commit_lead(u_sched.commit_lead_reg)
+    .commit_lead(u_sched.commit_lead_reg),
+    .time_set_busy(time_set_busy),
+    .tbl_finish(tbl_finish),
+    .tbl_index(16'(tbl_index)),
+    .tbl_data(128'(tbl_data))
 );
 
 bind alk_csr_cnt_walk alk_csr_cnt_walk_chk #(

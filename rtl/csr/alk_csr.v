@@ -195,7 +195,7 @@ module alk_csr #(
   wire                             evt_commit_done;
   wire                             evt_commit_refused;
   wire                             evt_step_blocked;
-  wire                             commit_lead;
+  wire                             set_refuse;
   wire                             replica_irq;
   wire                             irq_ts_pending;
   wire                             irq_ts_overflow;
@@ -325,7 +325,7 @@ module alk_csr #(
       .wr_addr        (wr_addr),
       .wr_set         (wr_set),
       .wr_image       (wr_image[`ALK_CSR_IMG_GLOBAL*32+:32*32]),
-      .commit_lead    (commit_lead),
+      .set_refuse     (set_refuse),
       .rd_addr        (rd_addr),
       .rd_sample      (rd_sample),
       .time_now       (time_now),
@@ -420,7 +420,7 @@ module alk_csr #(
       .evt_commit_done   (evt_commit_done),
       .evt_commit_refused(evt_commit_refused),
       .evt_step_blocked  (evt_step_blocked),
-      .commit_lead       (commit_lead),
+      .set_refuse        (set_refuse),
       .replica_irq       (replica_irq)
   );
 

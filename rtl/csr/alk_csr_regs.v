@@ -75,6 +75,8 @@ module alk_csr_regs #(
   reg  [   `ALK_TBL_ST_W-1:0] tbl_status_reg;
   reg                         tbl_timeout_reg;
   reg  [`ALK_TBL_INDEX_W-1:0] tbl_result_reg;
+  reg                         shadow_refused_reg;
+  wire                        shadow_write;
 
   // interrupt flags
   reg                         irq_tbl_done_reg;
@@ -96,6 +98,9 @@ module alk_csr_regs #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign tbl_start = wr_en && (wr_addr == `ALK_CSR_TBL_CMD) && wr_low_byte && !tbl_busy;
+  assign shadow_write = wr_en && ((wr_addr == `ALK_CSR_TBL_DATA0) || (wr_addr == `ALK_CSR_TBL_DATA1) ||
+      (wr_addr == `ALK_CSR_TBL_DATA2) || (wr_addr == `ALK_CSR_TBL_DATA3) ||
+      (wr_addr == `ALK_CSR_TBL_INDEX));
 
   // global and table registers
   always @(posedge clk) begin
@@ -120,6 +125,7 @@ module alk_csr_regs #(
       tbl_status_reg      <= `ALK_TBL_ST_OK;
       tbl_timeout_reg     <= 1'b0;
       tbl_result_reg      <= {`ALK_TBL_INDEX_W{1'b0}};
+      shadow_refused_reg  <= 1'b0;
     end else begin
       counter_clear <= 1'b0;
 
@@ -134,6 +140,20 @@ module alk_csr_regs #(
       end
       if (wr_en && wr_addr == `ALK_CSR_TBL_CMD && wr_low_byte && tbl_busy) begin
         irq_tbl_refused_reg <= 1'b1;
+      end
+
+      // the running command owns the shadow registers until its finish cycle
+      if (shadow_write && tbl_busy) begin
+        irq_tbl_refused_reg <= 1'b1;
+        shadow_refused_reg  <= 1'b1;
+      end else if (shadow_write) begin
+        case (wr_addr)
+          `ALK_CSR_TBL_DATA0: tbl_data[31:0] <= wr_tbl_image[0*32+:32];
+          `ALK_CSR_TBL_DATA1: tbl_data[63:32] <= wr_tbl_image[1*32+:32];
+          `ALK_CSR_TBL_DATA2: tbl_data[95:64] <= wr_tbl_image[2*32+:32];
+          `ALK_CSR_TBL_DATA3: tbl_data[127:96] <= wr_tbl_image[3*32+:32];
+          default: tbl_index <= wr_tbl_image[4*32+:`ALK_TBL_INDEX_W];
+        endcase
       end
 
       if (wr_en) begin
@@ -156,11 +176,6 @@ module alk_csr_regs #(
           end
           `ALK_CSR_IRQ_ENABLE: irq_enable_reg <= wr_image[(`ALK_CSR_IRQ_ENABLE>>2)*32+:IRQ_W];
           `ALK_CSR_COUNTER_CTRL: counter_clear <= wr_set[0];
-          `ALK_CSR_TBL_DATA0: tbl_data[31:0] <= wr_tbl_image[0*32+:32];
-          `ALK_CSR_TBL_DATA1: tbl_data[63:32] <= wr_tbl_image[1*32+:32];
-          `ALK_CSR_TBL_DATA2: tbl_data[95:64] <= wr_tbl_image[2*32+:32];
-          `ALK_CSR_TBL_DATA3: tbl_data[127:96] <= wr_tbl_image[3*32+:32];
-          `ALK_CSR_TBL_INDEX: tbl_index <= wr_tbl_image[4*32+:`ALK_TBL_INDEX_W];
           default: begin
           end
         endcase
@@ -168,10 +183,11 @@ module alk_csr_regs #(
 
       // table command and its completion, whose low byte is always strobed
       if (tbl_start) begin
-        tbl_table_reg   <= wr_set[`ALK_TBL_ID_W-1:0];
-        tbl_op_reg      <= wr_set[`ALK_TBL_ID_W+:`ALK_TBL_OP_W];
-        tbl_done_reg    <= 1'b0;
-        tbl_timeout_reg <= 1'b0;
+        tbl_table_reg      <= wr_set[`ALK_TBL_ID_W-1:0];
+        tbl_op_reg         <= wr_set[`ALK_TBL_ID_W+:`ALK_TBL_OP_W];
+        tbl_done_reg       <= 1'b0;
+        tbl_timeout_reg    <= 1'b0;
+        shadow_refused_reg <= 1'b0;
       end
       if (tbl_finish) begin
         tbl_done_reg    <= 1'b1;
@@ -269,7 +285,8 @@ module alk_csr_regs #(
   assign tbl_image[5*32+:32] = {25'd0, tbl_op_reg, tbl_table_reg};
   assign tbl_image[6*32+:32] = {
     tbl_result_reg,
-    10'd0,
+    9'd0,
+    shadow_refused_reg,
     tbl_timeout_reg,
     irq_tbl_refused_reg,
     tbl_status_reg,

@@ -48,7 +48,7 @@ module alk_csr_sched #(
     output reg                                         evt_commit_done,
     output reg                                         evt_commit_refused,
     output reg                                         evt_step_blocked,
-    output wire                                        commit_lead,
+    output wire                                        set_refuse,
     output wire                                        replica_irq
 );
 
@@ -225,6 +225,7 @@ module alk_csr_sched #(
   assign commit_take = commit_write && (commit_mask_reg != {S{1'b0}});
   assign set_write = wr_en && (wr_addr == `ALK_CSR_TIME_CTRL) && wr_set[0];
   assign commit_refuse = any_pending || step_pending || step_req || set_busy || (|set_recent_reg);
+  assign set_refuse = commit_lead_reg || step_pending || step_req || set_busy || (|set_recent_reg);
   assign commit_elapsed = sched_low_reg - commit_start_reg;
   assign any_pending = (|sch_pending) || (|inflight_reg);
   assign mask_word = ({{(32 - N) {1'b0}}, commit_mask_reg[S-1:2]} << `ALK_CSR_COMMIT_GCL_LSB) |
@@ -350,9 +351,9 @@ module alk_csr_sched #(
       end
 
       // the time unit shows a set as busy two cycles after its write
-      set_recent_reg <= {set_recent_reg[0], set_write && !commit_lead_reg};
+      set_recent_reg <= {set_recent_reg[0], set_write && !set_refuse};
       if (set_write) begin
-        set_refused_reg <= commit_lead_reg;
+        set_refused_reg <= set_refuse;
       end
       if (rd_sample && rd_addr == `ALK_CSR_SCHED_TIME_LO) begin
         sched_hi_reg <= sched_now[63:32];
@@ -491,7 +492,6 @@ module alk_csr_sched #(
   end
 
   assign step_req_offset = step_offset_reg;
-  assign commit_lead = commit_lead_reg;
   assign adm_base = adm_base_reg;
   assign adm_cycle = adm_cycle_reg;
   assign adm_ext = adm_ext_reg;

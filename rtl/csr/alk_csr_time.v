@@ -14,7 +14,7 @@ module alk_csr_time #(
     // words as the write leaves them, read at the register fields only
     input  wire [           32*32-1:0] wr_image,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                        commit_lead,
+    input  wire                        set_refuse,
     input  wire [                15:0] rd_addr,
     input  wire                        rd_sample,
     input  wire [`ALK_TIME_FULL_W-1:0] time_now,
@@ -87,8 +87,8 @@ module alk_csr_time #(
           `ALK_CSR_TIME_SET_SEC_HI: begin
             set_sec_reg[`ALK_SEC_W-1:32] <= wr_image[(`ALK_CSR_TIME_SET_SEC_HI>>2)*32+:`ALK_SEC_W-32];
           end
-          // a set in a commit's lead is refused, the register block flags it
-          `ALK_CSR_TIME_CTRL: time_set_valid <= wr_set[0] && !commit_lead;
+          // a set in a commit's or step's lead is refused, the schedule registers flag it
+          `ALK_CSR_TIME_CTRL: time_set_valid <= wr_set[0] && !set_refuse;
           default: begin
           end
         endcase
