@@ -245,7 +245,14 @@ ops before it. An op finishes only when the events of the previous op have been 
 The bound checker asserts that no more than two ops are ever in the read steps, the compare stage and the
 skid register together, and that read data never finds the skid register occupied.
 
-When several requests wait, a table access command goes first, then a sweep visit, then the learn queue.
+When several requests wait, a table access command goes first, then a sweep visit, then the learn queue. A
+table access command is first counted in the cycle it reaches the bank, against the learns then in the
+bank's learn queue or being pushed into it, and it is picked only once that many learns have been picked.
+A learn that reached the bank before a command is therefore carried out before it, and one that arrives
+later waits for it. With the queue full and the bank saturated by lookups, the 17 learns ahead of a command
+take at most two free bank cycles each, far inside the 4,095-cycle time-out of the register block. The
+bound checker keeps the arrival time of every queued learn and asserts that no command is picked ahead of
+a learn that arrived before it.
 
 Learning
 --------
@@ -296,9 +303,19 @@ for each, and clears the activity bits it found set. An entry learned or last hi
 therefore removed between ``1024 * I`` and ``2048 * I`` cycles after ``t``, later only by the waits above.
 Learning, insertion and a write by index with ``ACTIVE`` set mark the entry active.
 
-A hit that lands between the read and the write of a visit to its set can be cleared by that visit, and
-a hit on an entry that a visit is removing does not keep it. Both cost at most one more sweep period of
-the entry's life or one relearn.
+A hit counts from the cycle in which its lookup reads the set. The activity read of a visit sees every hit
+of a lookup that read the set at least four cycles before the visit was picked. Later hits are kept with the
+op as it moves through the read steps, the skid register, the compare stage and the finish stage, one way
+mask for each. A lookup that reads the set after them but before the write-back hits the word the visit
+read, so in the cycle before the visit can finish, the DA and SA keys of the lookups in stages 2 to 5 of
+the same bank and set are compared with the four ways of that word (``alk_fdb_keep``), and the ways they
+match are kept as well. The visit removes, and clears the activity bit of, only ways outside that mask, so
+an entry hit by any lookup that read the set before the write-back stays with its activity bit set. The
+compare takes the word of the op in the finish stage, or of the op in the compare stage when the finish
+stage is empty or finishing, which is the only op that can write the set in the next cycle. Nothing waits
+for lookups, so a visit to a set that a hot destination hits in every other cycle still finishes. The bound
+checker keeps the last hit of every way and asserts that a visit that removes a way saw no hit of it from
+the cycle after its pick to four cycles after its write-back.
 
 Table access
 ============

@@ -195,6 +195,120 @@ module alk_fdb_bank_chk #(
 
 endmodule
 
+module alk_fdb_visit_chk #(
+    parameter SET_W = 10
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic             pick_any,
+    input logic             pick_csr,
+    input logic             f_done,
+    input logic [SET_W-1:0] f_set,
+    input logic [      3:0] removed,
+    input logic             hit_a_valid,
+    input logic [SET_W-1:0] hit_a_set,
+    input logic [      1:0] hit_a_way,
+    input logic             hit_b_valid,
+    input logic [SET_W-1:0] hit_b_set,
+    input logic [      1:0] hit_b_way,
+    input logic             csr_valid,
+    input logic             learn_push,
+    input logic             learn_pop
+);
+
+  localparam int SLOTS = 4 << SET_W;
+
+  longint now;
+  longint last_hit[SLOTS];
+  longint removed_at[SLOTS];
+  longint pick_time[8];
+  int pick_head;
+  int pick_tail;
+  longint learn_time[32];
+  int learn_head;
+  int learn_tail;
+  longint command_time;
+  logic csr_valid_prev;
+  int slot;
+
+  // An aging visit picked at P that removes a way at F must see no hit of that way from P + 1,
+  // which its activity read missed, to F + 4, the last hit of a lookup that read the set before F.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      now <= 64'd1;
+      pick_head <= 0;
+      pick_tail <= 0;
+      learn_head <= 0;
+      learn_tail <= 0;
+      csr_valid_prev <= 1'b0;
+      for (int i = 0; i < SLOTS; i++) begin
+        last_hit[i]   <= 64'd0;
+        removed_at[i] <= -64'd10;
+      end
+    end else begin
+      now <= now + 64'd1;
+
+      if (f_done) begin
+        if (removed != 4'd0) begin
+          for (int w = 0; w < 4; w++) begin
+            if (removed[w]) begin
+              slot = int'(f_set) * 4 + w;
+              if (last_hit[slot] > pick_time[pick_head%8] ||
+                  (hit_a_valid && hit_a_set == f_set && hit_a_way == w[1:0]) ||
+                  (hit_b_valid && hit_b_set == f_set && hit_b_way == w[1:0])) begin
+                $error("aging visit removed set %0d way %0d after a lookup hit it", f_set, w);
+              end
+              removed_at[slot] <= now;
+            end
+          end
+        end
+        pick_head <= pick_head + 1;
+      end
+      if (pick_any) begin
+        pick_time[pick_tail%8] <= now;
+        pick_tail <= pick_tail + 1;
+      end
+
+      if (hit_a_valid) begin
+        slot = int'(hit_a_set) * 4 + int'(hit_a_way);
+        if (now > removed_at[slot] && now <= removed_at[slot] + 4) begin
+          $error("lookup read set %0d before the aging visit removed way %0d", hit_a_set,
+                 hit_a_way);
+        end
+        last_hit[slot] <= now;
+      end
+      if (hit_b_valid) begin
+        slot = int'(hit_b_set) * 4 + int'(hit_b_way);
+        if (now > removed_at[slot] && now <= removed_at[slot] + 4) begin
+          $error("lookup read set %0d before the aging visit removed way %0d", hit_b_set,
+                 hit_b_way);
+        end
+        last_hit[slot] <= now;
+      end
+
+      // a table command goes after every learn that reached the bank before it
+      csr_valid_prev <= csr_valid;
+      if (csr_valid && !csr_valid_prev) begin
+        command_time <= now;
+      end
+      if (pick_csr && learn_head != learn_tail && learn_time[learn_head%32] <= command_time) begin
+        $error("table command picked ahead of a learn queued before it");
+      end
+      if (learn_push) begin
+        learn_time[learn_tail%32] <= now;
+        learn_tail <= learn_tail + 1;
+      end
+      if (learn_pop) begin
+        learn_head <= learn_head + 1;
+      end
+    end
+  end
+
+  a_pick_queue :
+  assert property (@(posedge clk) disable iff (rst) pick_tail - pick_head <= 8);
+
+endmodule
+
 bind alk_fdb alk_fdb_chk #(
     .NUM_PORTS(NUM_PORTS)
 ) u_alk_fdb_chk (
@@ -237,4 +351,25 @@ bind alk_fdb_bank alk_fdb_bank_chk #(
     .d2_valid         (d2_valid_reg),
     .c_valid          (c_valid_reg),
     .skid_valid       (skid_valid_reg)
+);
+
+bind alk_fdb_bank alk_fdb_visit_chk #(
+    .SET_W(SET_W)
+) u_alk_fdb_visit_chk (
+    .clk        (clk),
+    .rst        (rst),
+    .pick_any   (pick_any),
+    .pick_csr   (pick_csr),
+    .f_done     (f_done),
+    .f_set      (f_set_reg),
+    .removed    (f_write ? remove_final : 4'd0),
+    .hit_a_valid(hit_a_valid),
+    .hit_a_set  (hit_a_set),
+    .hit_a_way  (hit_a_way),
+    .hit_b_valid(hit_b_valid),
+    .hit_b_set  (hit_b_set),
+    .hit_b_way  (hit_b_way),
+    .csr_valid  (csr_valid),
+    .learn_push (learn_valid && learn_ready),
+    .learn_pop  (lq_ready)
 );

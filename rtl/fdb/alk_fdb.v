@@ -595,6 +595,62 @@ module alk_fdb #(
       .rdata(vlan_rdata)
   );
 
+  // lookups in flight, DA and SA of stages 2 to 5, whose hits an aging visit must keep
+  wire [8*SET_W-1:0] flight_set;
+  wire [   8*60-1:0] flight_key;
+  wire [    2*8-1:0] flight_valid;
+  wire [        3:0] flight_stage_valid;
+
+  assign flight_stage_valid = {
+    s5_valid_reg && !s5_frame_reg[FO_SHORT],
+    s4_valid_reg && !s4_frame_reg[FO_SHORT],
+    s3_valid_reg && !s3_frame_reg[FO_SHORT],
+    s2_valid_reg && !s2_frame_reg[FO_SHORT]
+  };
+  assign flight_set = {
+    s5_sa_set_reg,
+    s5_da_set_reg,
+    s4_sa_set_reg,
+    s4_da_set_reg,
+    s3_sa_set_reg,
+    s3_da_set_reg,
+    s2_sa_set_reg,
+    s2_da_set_reg
+  };
+  assign flight_key = {
+    s5_frame_reg[FO_VID+:12],
+    s5_frame_reg[FO_SA+:48],
+    s5_frame_reg[FO_VID+:12],
+    s5_frame_reg[FO_DA+:48],
+    s4_frame_reg[FO_VID+:12],
+    s4_frame_reg[FO_SA+:48],
+    s4_frame_reg[FO_VID+:12],
+    s4_frame_reg[FO_DA+:48],
+    s3_frame_reg[FO_VID+:12],
+    s3_frame_reg[FO_SA+:48],
+    s3_frame_reg[FO_VID+:12],
+    s3_frame_reg[FO_DA+:48],
+    s2_frame_reg[FO_VID+:12],
+    s2_frame_reg[FO_SA+:48],
+    s2_frame_reg[FO_VID+:12],
+    s2_frame_reg[FO_DA+:48]
+  };
+
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_flight
+      assign flight_valid[b*8+:8] = {
+        flight_stage_valid[3] && (s5_sa_bank_reg == b),
+        flight_stage_valid[3] && (s5_da_bank_reg == b),
+        flight_stage_valid[2] && (s4_sa_bank_reg == b),
+        flight_stage_valid[2] && (s4_da_bank_reg == b),
+        flight_stage_valid[1] && (s3_sa_bank_reg == b),
+        flight_stage_valid[1] && (s3_da_bank_reg == b),
+        flight_stage_valid[0] && (s2_sa_bank_reg == b),
+        flight_stage_valid[0] && (s2_da_bank_reg == b)
+      };
+    end
+  endgenerate
+
   // banks
   wire [1:0] learn_pend;
   wire [1:0] drop_pend;
@@ -623,6 +679,9 @@ module alk_fdb #(
           .hit_b_valid      (s6_valid_reg && s6_sa_hit_reg && !res_short && s6_sa_bank_reg == b),
           .hit_b_set        (s6_sa_set_reg),
           .hit_b_way        (s6_sa_way_reg),
+          .flight_valid     (flight_valid[b*8+:8]),
+          .flight_set       (flight_set),
+          .flight_key       (flight_key),
           .learn_valid      (learn_push[b]),
           .learn_ready      (learn_space[b]),
           .learn_data       ({lin_set, lin_data_reg}),

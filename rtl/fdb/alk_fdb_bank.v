@@ -18,6 +18,9 @@ module alk_fdb_bank #(
     input  wire                          hit_b_valid,
     input  wire [             SET_W-1:0] hit_b_set,
     input  wire [                   1:0] hit_b_way,
+    input  wire [                   7:0] flight_valid,
+    input  wire [           8*SET_W-1:0] flight_set,
+    input  wire [              8*60-1:0] flight_key,
     input  wire                          learn_valid,
     output wire                          learn_ready,
     input  wire [`ALK_LEARN_W+SET_W-1:0] learn_data,
@@ -92,10 +95,27 @@ module alk_fdb_bank #(
   reg  [              3:0] fin_act_mask_reg;
   reg                      fin_learn_reg;
   reg                      fin_drop_reg;
-  reg  [              2:0] fin_age_reg;
+  reg  [              3:0] fin_remove_reg;
   reg  [`ALK_TBL_ST_W-1:0] fin_status_reg;
   reg  [              1:0] fin_way_reg;
   reg  [        ENTRY_W:0] fin_entry_reg;
+
+  // ways of the set hit by lookups the activity read of the op has not seen
+  reg  [              3:0] d_keep_reg;
+  reg  [              3:0] d2_keep_reg;
+  reg  [              3:0] skid_keep_reg;
+  reg  [              3:0] c_keep_reg;
+  reg  [              3:0] f_keep_reg;
+  wire [              3:0] keep_final;
+  wire [              3:0] remove_final;
+  wire                     keep_on_f;
+  wire [              3:0] flight_keep;
+
+  // table command behind the learns that reached the bank before it
+  reg                      csr_seen_reg;
+  reg  [ LEARN_Q_ADDR_W:0] learns_ahead_reg;
+  wire [ LEARN_Q_ADDR_W:0] learns_ahead;
+  wire                     csr_go;
 
   // pending events
   reg                      learn_pend_reg;
@@ -105,10 +125,7 @@ module alk_fdb_bank #(
   wire                     lq_valid;
   wire                     lq_ready;
   wire [    LEARN_Q_W-1:0] lq_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the queue fill level is not needed, a full queue shows as wr_ready low
   wire [ LEARN_Q_ADDR_W:0] lq_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wire                     f_done;
   wire                     f_write;
@@ -174,12 +191,28 @@ module alk_fdb_bank #(
       (c_valid_reg && c_op_reg[OF_SET+:SET_W] == pick_set) ||
       (f_valid_reg && f_set_reg == pick_set && !(f_done && !fin_mac_write_reg));
 
+  // A table command counts the learns queued or being pushed when it arrives, and waits until
+  // that many have been picked, so it never overtakes a learn that reached the bank first.
+  assign learns_ahead = csr_seen_reg ? learns_ahead_reg :
+      lq_count + {{LEARN_Q_ADDR_W{1'b0}}, learn_valid && learn_ready};
+  assign csr_go = csr_valid && csr_seen_reg && (learns_ahead_reg == {(LEARN_Q_ADDR_W + 1) {1'b0}});
+
+  always @(posedge clk) begin
+    if (rst) begin
+      csr_seen_reg     <= 1'b0;
+      learns_ahead_reg <= {(LEARN_Q_ADDR_W + 1) {1'b0}};
+    end else begin
+      csr_seen_reg     <= csr_valid && !pick_csr;
+      learns_ahead_reg <= learns_ahead - {{LEARN_Q_ADDR_W{1'b0}}, pick_learn};
+    end
+  end
+
   // request pick, table access first, then the sweep, then learns
-  assign pick_set = csr_valid ? csr_set : (sweep_valid ? sweep_set : lq_data[`ALK_LEARN_W+:SET_W]);
+  assign pick_set = csr_go ? csr_set : (sweep_valid ? sweep_set : lq_data[`ALK_LEARN_W+:SET_W]);
   assign start_ok = enable && !init_valid && !lk_en && !f_write && room && !hazard;
-  assign pick_csr = start_ok && csr_valid;
-  assign pick_sweep = start_ok && !csr_valid && sweep_valid;
-  assign pick_learn = start_ok && !csr_valid && !sweep_valid && lq_valid;
+  assign pick_csr = start_ok && csr_go;
+  assign pick_sweep = start_ok && !csr_go && sweep_valid;
+  assign pick_learn = start_ok && !csr_go && !sweep_valid && lq_valid;
   assign pick_any = pick_csr || pick_sweep || pick_learn;
 
   assign csr_ready = pick_csr;
@@ -191,7 +224,7 @@ module alk_fdb_bank #(
     pick_op[OF_SET+:SET_W] = pick_set;
     pick_op[OF_OP+:`ALK_TBL_OP_W] = csr_op;
     pick_op[OF_WAY+:2] = csr_way;
-    if (csr_valid) begin
+    if (csr_go) begin
       pick_op[OF_KIND+:2] = KIND_CSR;
       pick_op[OF_MAC+:48] = csr_entry[`ALK_MACE_MAC];
       pick_op[OF_VID+:12] = csr_entry[`ALK_MACE_VID];
@@ -213,7 +246,12 @@ module alk_fdb_bank #(
   assign ram_en = init_valid || lk_en || pick_any || f_write;
   assign ram_we = init_valid || f_write;
   assign ram_addr = init_valid ? init_set : (lk_en ? lk_set : (f_write ? f_set_reg : pick_set));
-  assign ram_wdata = init_valid ? {WORD_W{1'b0}} : fin_word_reg;
+  assign ram_wdata = init_valid ? {WORD_W{1'b0}} : (fin_word_reg & ~{
+      {ENTRY_W{remove_final[3]}},
+      {ENTRY_W{remove_final[2]}},
+      {ENTRY_W{remove_final[1]}},
+      {ENTRY_W{remove_final[0]}}
+  });
 
   // registered in front of the macros, whose address nets are too wide to drive in one cycle
   alk_ram_sp #(
@@ -234,7 +272,7 @@ module alk_fdb_bank #(
   assign act_wr_valid = init_valid || (f_done && fin_act_write_reg);
   assign act_wr_set   = init_valid ? init_set : f_set_reg;
   assign act_wr_bits  = init_valid ? 4'd0 : fin_act_bits_reg;
-  assign act_wr_mask  = init_valid ? 4'hF : fin_act_mask_reg;
+  assign act_wr_mask  = init_valid ? 4'hF : (fin_act_mask_reg & ~keep_final);
 
   alk_fdb_activity #(
       .SETS (SETS),
@@ -315,7 +353,6 @@ module alk_fdb_bank #(
   reg     [              3:0] cmp_act_mask;
   reg                         cmp_learn;
   reg                         cmp_drop;
-  reg     [              2:0] cmp_age;
   reg     [`ALK_TBL_ST_W-1:0] cmp_status;
   reg     [              1:0] cmp_way;
   reg     [        ENTRY_W:0] cmp_entry;
@@ -352,7 +389,6 @@ module alk_fdb_bank #(
     cmp_act_mask = 4'd0;
     cmp_learn = 1'b0;
     cmp_drop = 1'b0;
-    cmp_age = 3'd0;
     cmp_status = `ALK_TBL_ST_OK;
     cmp_way = c_way;
     cmp_entry = {(ENTRY_W + 1) {1'b0}};
@@ -383,8 +419,6 @@ module alk_fdb_bank #(
 
       KIND_SWEEP: begin
         cmp_remove = way_dynamic & ~act_reg;
-        cmp_age = {2'd0, cmp_remove[0]} + {2'd0, cmp_remove[1]} + {2'd0, cmp_remove[2]} +
-            {2'd0, cmp_remove[3]};
         cmp_act_write = 1'b1;
         cmp_act_bits = 4'd0;
         cmp_act_mask = act_reg & way_dynamic;
@@ -458,7 +492,7 @@ module alk_fdb_bank #(
         if (c_kind == KIND_CSR && c_op == `ALK_TBL_OP_WRITE) begin
           cmp_word[w*ENTRY_W+`ALK_MACE_VALID] = c_valid_in;
         end
-      end else if (cmp_remove[w]) begin
+      end else if (cmp_remove[w] && c_kind != KIND_SWEEP) begin
         cmp_word[w*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
       end else begin
         cmp_word[w*ENTRY_W+:ENTRY_W] = way_entry[w];
@@ -525,12 +559,67 @@ module alk_fdb_bank #(
       fin_act_mask_reg <= cmp_act_mask;
       fin_learn_reg <= cmp_learn;
       fin_drop_reg <= cmp_drop;
-      fin_age_reg <= cmp_age;
+      fin_remove_reg <= (c_kind == KIND_SWEEP) ? cmp_remove : 4'd0;
       fin_status_reg <= cmp_status;
       fin_way_reg <= cmp_way;
       fin_entry_reg <= cmp_entry;
     end
   end
+
+  // An aging visit removes or clears only ways that no lookup has hit since its activity read.
+  // Hits that reach the activity bits after that read are gathered as the op moves on. Lookups
+  // still in flight when the visit writes back are found by key, a cycle ahead, against the word
+  // of the op that can finish next.
+  function automatic [3:0] hit_ways;
+    input [SET_W-1:0] set;
+    begin
+      hit_ways = ((hit_a_valid && hit_a_set == set) ? (4'd1 << hit_a_way) : 4'd0) |
+          ((hit_b_valid && hit_b_set == set) ? (4'd1 << hit_b_way) : 4'd0);
+    end
+  endfunction
+
+  assign keep_on_f = f_valid_reg && !f_done;
+
+  alk_fdb_keep #(
+      .SET_W(SET_W),
+      .KEYS (8)
+  ) u_keep (
+      .word        (keep_on_f ? fin_word_reg : word_reg),
+      .set         (keep_on_f ? f_set_reg : c_op_reg[OF_SET+:SET_W]),
+      .flight_valid(flight_valid),
+      .flight_set  (flight_set),
+      .flight_key  (flight_key),
+      .keep        (flight_keep)
+  );
+
+  always @(posedge clk) begin
+    if (pick_any) begin
+      d_keep_reg <= 4'd0;
+    end
+    if (d_valid_reg) begin
+      d2_keep_reg <= d_keep_reg | hit_ways(d_op_reg[OF_SET+:SET_W]);
+    end
+    if (c_take && skid_valid_reg) begin
+      c_keep_reg <= skid_keep_reg | hit_ways(skid_op_reg[OF_SET+:SET_W]);
+    end else if (c_take && d2_valid_reg) begin
+      c_keep_reg <= d2_keep_reg | hit_ways(d2_op_reg[OF_SET+:SET_W]);
+    end else if (c_valid_reg) begin
+      c_keep_reg <= c_keep_reg | hit_ways(c_op_reg[OF_SET+:SET_W]);
+    end
+    if (d2_valid_reg && !c_take) begin
+      skid_keep_reg <= d2_keep_reg | hit_ways(d2_op_reg[OF_SET+:SET_W]);
+    end else if (skid_valid_reg) begin
+      skid_keep_reg <= skid_keep_reg | hit_ways(skid_op_reg[OF_SET+:SET_W]);
+    end
+    if (c_move) begin
+      f_keep_reg <= c_keep_reg | hit_ways(c_op_reg[OF_SET+:SET_W]) | flight_keep;
+    end else if (keep_on_f) begin
+      f_keep_reg <= f_keep_reg | hit_ways(f_set_reg) | flight_keep;
+    end
+  end
+
+  assign keep_final   = (f_kind_reg == KIND_SWEEP) ? f_keep_reg : 4'd0;
+  assign remove_final = fin_remove_reg & ~keep_final;
 
   // completion and events
   always @(posedge clk) begin
@@ -543,8 +632,9 @@ module alk_fdb_bank #(
       csr_done <= f_done && (f_kind_reg == KIND_CSR);
       if (f_done) begin
         learn_pend_reg <= fin_learn_reg;
-        drop_pend_reg  <= fin_drop_reg;
-        age_count_reg  <= fin_age_reg;
+        drop_pend_reg <= fin_drop_reg;
+        age_count_reg  <= {2'd0, remove_final[0]} + {2'd0, remove_final[1]} +
+            {2'd0, remove_final[2]} + {2'd0, remove_final[3]};
       end else begin
         if (evt_learn_ack) begin
           learn_pend_reg <= 1'b0;
