@@ -457,8 +457,9 @@ cycles where the order matters.
      - Frames taken by the meter before the write are colored with the old parameters and buckets and write
        their buckets back first. The write then loads the parameters, fills both buckets and sets ``LAST``
        to the meter time of the write, and frames taken after it use the new meter. The write waits at most
-       14 core cycles for this, and metered frames wait for the write. No frame is dropped or colored twice.
-       A read of the meter state returns the word after the last write-back before it.
+       15 core cycles for this. Meanwhile only frames of that meter wait, and other metered frames lose at
+       most one grant slot of two cycles to the write. No frame is dropped or colored twice. A read of the
+       meter state returns the word after the last write-back before it.
    * - A clear of a stream's blocked flag and an oversize frame of that stream
      - Order is free. The flag ends either cleared or set again by the frame.
    * - A commit while a schedule of any earlier commit is still pending

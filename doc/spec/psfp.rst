@@ -469,8 +469,13 @@ the other bucket unchanged, ``LAST = t``, and sets ``MAFR`` when it is red and `
 without ``VALID`` colors every frame green and keeps no state. A table write fills both buckets. Idle times
 over 2\ :sup:`32` ns (4.3 s) count as 2\ :sup:`32` - 1 ns.
 
-The meter RAM is read by a frame in an even cycle and written back eleven cycles later, in an odd one. Table
-access to the meters holds off metered joins for one cycle to find a free even cycle.
+The meter RAM is read by a frame in an even cycle and written back eleven cycles later, in an odd one. A
+table write to a meter that a frame has read waits for that frame's write-back, at most 15 cycles from the
+command, and meanwhile holds off only the joins of its own meter (``hold_next``, ``hold_meter``), so that
+frames taken before the write color with the old state and frames taken after it see the new one. Once the
+access can go, it holds off every metered join for one grant to find a free even cycle. A read does not
+wait for a write-back. The bound checker asserts that no frame of the meter is read while the write waits,
+and that no table access to the meters waits more than 16 cycles outside the init sweep.
 
 Per-stream statistics
 =====================

@@ -179,6 +179,32 @@ module alk_psfp_gate_chk (
 
 endmodule
 
+
+module alk_psfp_meter_chk (
+    input logic       clk,
+    input logic       rst,
+    input logic       sweep_active,
+    input logic       frame_read,
+    input logic [7:0] frame_meter,
+    input logic       tbl_waiting,
+    input logic       tbl_write,
+    input logic [7:0] tbl_meter
+);
+
+  // once a meter write waits, frames of its meter read only after the write
+  a_meter_write_first :
+  assert property (@(posedge clk) disable iff (rst) frame_read && tbl_waiting && $past(
+      tbl_waiting
+  ) && tbl_write |-> frame_meter != tbl_meter)
+  else $error("frame of meter %0d read while a write to it waited", tbl_meter);
+
+  // a meter write waits for one write back and one grant
+  a_meter_write_bounded :
+  assert property (@(posedge clk) disable iff (rst || sweep_active) tbl_waiting [* 16] |=> !tbl_waiting)
+  else $error("meter table access waited more than 16 cycles");
+
+endmodule
+
 bind alk_psfp alk_psfp_chk #(
     .NUM_PORTS(NUM_PORTS)
 ) u_psfp_chk (
@@ -245,4 +271,15 @@ bind alk_psfp_gate_step alk_psfp_gate_step_chk u_step_chk (
     .scan_gate(a_gate_reg),
     .commit_busy(commit_busy),
     .commit_gate(commit_gate)
+);
+
+bind alk_psfp_meter alk_psfp_meter_chk u_meter_chk (
+    .clk(clk),
+    .rst(rst),
+    .sweep_active(sweep_active),
+    .frame_read(frame_read),
+    .frame_meter(8'(frame_meter)),
+    .tbl_waiting(tbl_state_reg == T_WAIT),
+    .tbl_write(tbl_write),
+    .tbl_meter(8'(tbl_meter))
 );

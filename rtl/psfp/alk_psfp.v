@@ -160,6 +160,8 @@ module alk_psfp #(
   wire                         tbl_blocked_wvalue;
   wire                         meter_grant_ok;
   wire                         meter_grant_ok_next;
+  wire                         meter_hold_next;
+  wire [               MW-1:0] meter_hold;
   wire                         decide_valid;
   wire [      `ALK_PORT_W-1:0] decide_port;
   wire [      `ALK_TAIL_W-1:0] decide_tail;
@@ -198,6 +200,8 @@ module alk_psfp #(
       .s_tail_data        (s_tail_data),
       .meter_grant_ok     (meter_grant_ok),
       .meter_grant_ok_next(meter_grant_ok_next),
+      .meter_hold_next    (meter_hold_next),
+      .meter_hold         (meter_hold),
       .meter_busy         (meter_busy),
       .meter_stage_metered(meter_stage_metered),
       .meter_stage_meters (meter_stage_meters),
@@ -265,6 +269,8 @@ module alk_psfp #(
       .step_offset_lo   (step_offset[15:0]),
       .grant_ok         (meter_grant_ok),
       .grant_ok_next    (meter_grant_ok_next),
+      .hold_next        (meter_hold_next),
+      .hold_meter       (meter_hold),
       .busy             (meter_busy),
       .stage_metered    (meter_stage_metered),
       .stage_meters     (meter_stage_meters),

@@ -13,6 +13,8 @@ module alk_psfp_join #(
     input  wire [    NUM_PORTS*`ALK_TAIL_W-1:0] s_tail_data,
     input  wire                                 meter_grant_ok,
     input  wire                                 meter_grant_ok_next,
+    input  wire                                 meter_hold_next,
+    input  wire [               `ALK_MTR_W-1:0] meter_hold,
     input  wire [          `ALK_MTR_METERS-1:0] meter_busy,
     input  wire [           `ALK_MTR_DEPTH-1:0] meter_stage_metered,
     input  wire [`ALK_MTR_DEPTH*`ALK_MTR_W-1:0] meter_stage_meters,
@@ -82,8 +84,9 @@ module alk_psfp_join #(
       integer          st;
 
       always @(*) begin
-        head_busy = decide_valid_reg && decide_queue_reg[`ALK_PSQ_METER_EN] &&
-            (decide_queue_reg[`ALK_PSQ_METER+:MW] == head_meter);
+        head_busy = (meter_hold_next && (meter_hold == head_meter)) ||
+            (decide_valid_reg && decide_queue_reg[`ALK_PSQ_METER_EN] &&
+            (decide_queue_reg[`ALK_PSQ_METER+:MW] == head_meter));
         for (st = 0; st < DEPTH - 1; st = st + 1) begin
           head_busy = head_busy || (meter_stage_metered[st] && (meter_stage_meters[st*MW+:MW] == head_meter));
         end

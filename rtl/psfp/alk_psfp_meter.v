@@ -11,6 +11,8 @@ module alk_psfp_meter (
     input  wire [                         15:0] step_offset_lo,
     output wire                                 grant_ok,
     output wire                                 grant_ok_next,
+    output wire                                 hold_next,
+    output wire [               `ALK_MTR_W-1:0] hold_meter,
     output wire [          `ALK_MTR_METERS-1:0] busy,
     output wire [           `ALK_MTR_DEPTH-1:0] stage_metered,
     output wire [`ALK_MTR_DEPTH*`ALK_MTR_W-1:0] stage_meters,
@@ -129,14 +131,6 @@ module alk_psfp_meter (
   wire frame_read = frame_valid && frame_metered;
   wire tbl_go = (tbl_state_reg == T_WAIT) && !phase_reg && !frame_read && !(tbl_write && busy_reg[tbl_meter]);
   wire unused_tbl = &{1'b0, tbl_cmd_data[`ALK_TBL_DATA_W-1:CFG_W]};
-
-  // the table holds off metered frames for one grant so that it finds a free even cycle
-  assign grant_ok = phase_reg && !sweep_active && (tbl_state_reg != T_WAIT);
-
-  // the same for the next cycle, for requests formed a cycle ahead
-  wire tbl_wait_next = ((tbl_state_reg == T_WAIT) && !tbl_go) ||
-      ((tbl_state_reg == T_IDLE) && tbl_cmd_valid && for_meter && tbl_accept);
-  assign grant_ok_next = !phase_reg && !sweep_active && !tbl_wait_next;
 
   // ram
   wire [WORD_W-1:0] ram_rdata;
@@ -278,6 +272,27 @@ module alk_psfp_meter (
   end
 
   assign busy = busy_reg;
+
+  // A write to a meter with a frame in flight waits for that frame's write back, and only the
+  // frames of its own meter are held off meanwhile. Once it can go, every metered frame is held
+  // off for one grant, so that it finds a free even cycle.
+  wire [MW-1:0] next_meter = (tbl_state_reg == T_IDLE) ? tbl_cmd_index[MW-1:0] : tbl_meter;
+  wire next_write = (tbl_state_reg == T_IDLE) ? (tbl_cmd_op == `ALK_TBL_OP_WRITE) : tbl_write;
+  wire tbl_meter_leaves = stage_metered_reg[DEPTH-1] && (stage_meter_reg[DEPTH-1] == tbl_meter);
+  wire next_meter_leaves = (stage_metered_reg[DEPTH-1] && (stage_meter_reg[DEPTH-1] == next_meter)) ||
+      (stage_metered_reg[DEPTH-2] && (stage_meter_reg[DEPTH-2] == next_meter));
+  wire tbl_wait_busy = tbl_write && busy_reg[tbl_meter] && !tbl_meter_leaves;
+  wire tbl_wait_next = ((tbl_state_reg == T_WAIT) && !tbl_go) ||
+      ((tbl_state_reg == T_IDLE) && tbl_cmd_valid && for_meter && tbl_accept);
+  wire tbl_wait_busy_next = next_write && busy_reg[next_meter] && !next_meter_leaves;
+
+  // a grant reads its meter in the next cycle, so the busy flags are those of that cycle
+  assign grant_ok = phase_reg && !sweep_active && !((tbl_state_reg == T_WAIT) && !tbl_wait_busy);
+
+  // the same for the next cycle, for requests formed a cycle ahead
+  assign grant_ok_next = !phase_reg && !sweep_active && !(tbl_wait_next && !tbl_wait_busy_next);
+  assign hold_next = tbl_wait_next && next_write;
+  assign hold_meter = next_meter;
 
   // the meters in the pipeline are exactly the busy ones, since a meter joins only while not busy
   assign stage_metered = stage_metered_reg;
