@@ -216,6 +216,11 @@ least its XOFF level of cells or of descriptors, and releases it when it holds a
 both (``CLASS_CELL_PFC``, ``CLASS_DESC_PFC``). No lossless frame is lost as long as the space above the XOFF
 levels covers every frame that can still arrive until the link partner stops. That space is the headroom.
 
+The MAC must put a pause time of 0xFFFF quanta in every PFC or PAUSE frame that stops a class. The block
+sends a control frame only when ``pfc_req`` changes and never refreshes a pause. A class held in XOFF for
+longer than the pause time of the partner (65,535 quanta, 3.355 ms at 10 Gb/s) is therefore resumed by the
+partner, and its frames can then be lost. This is a limit of the block in this revision.
+
 The headroom is counted from the admission decision that reaches XOFF until the last frame that the
 partner may still start has arrived. The parts are listed below for a 100 m link, the length that the reset
 levels are chosen for.
@@ -226,93 +231,71 @@ levels are chosen for.
    * - Part
      - Time
      - Basis
-   * - Admission decision to ``pfc_req``
-     - 27.5 ns
-     - One core cycle and four MAC cycles, through the synchronizer of the MAC domain.
-   * - Hold of the change before
-     - 140.8 ns
-     - ``pfc_req`` keeps every value for 24 MAC cycles, so a change waits up to 22 of them.
-   * - Release delay of transmission selection
-     - 0 ns
-     - ``pfc_req`` is never held back (Transmit pacing). A rule that held a change until it can no longer
-       delay a frame waiting for its gate would make this up to one frame of 2,000 bytes and one control
-       frame, 266 MAC cycles (1,702.4 ns).
-   * - Frame on the line at the change
-     - 1,625.6 ns
-     - D of a 2,000-byte frame, 254 MAC cycles.
-   * - Control frames ahead
-     - 76.8 ns for each
-     - 12 MAC cycles each. At most 2L - 1 of them with L lossless classes, when every XOFF level is at least
-       128 above its XON level.
+   * - Admission decision to the start of the control frame at the MAC
+     - 2,709.1 ns
+     - One core cycle and four MAC cycles through the synchronizer of the MAC domain (27.5 ns), then
+       6.4 ns for each of at most 150 MAC cycles in which transmission selection holds the change (Transmit
+       pacing, the 24-cycle hold of the value before included), 15 cycles in which frames already decided
+       reach their first beat and ``pfc_req`` is registered, and 254 cycles for a 2,000-byte frame on the
+       line.
    * - Own control frame
      - 67.2 ns
      - 64 bytes with preamble and gap.
-   * - MAC and PHY of the port, each direction
-     - 409.6 ns
-     - Allowance for the MAC and PHY connected to the port (8 pause quanta).
-   * - Cable, each direction
-     - 500 ns
-     - 100 m at 5 ns/m.
+   * - MAC, PHY and cable, each direction
+     - 909.6 ns
+     - 409.6 ns (8 pause quanta) allowed for the MAC and PHY connected to the port, and 500 ns for 100 m of
+       cable at 5 ns/m.
    * - Response of the link partner
      - 3,072 ns
-     - 60 pause quanta of 512 bit times, measured at the partner's MDI, the PFC delay at 10 Gb/s of IEEE
-       802.1Q, clause 36 (priority-based flow control), and IEEE 802.3, Annex 31D (MAC Control PFC
-       operation).
+     - 60 pause quanta of 512 bit times at 10 Gb/s, measured at the partner's MDI (IEEE 802.3, Annex 31B).
 
-With one lossless class the sum T is 6,829.1 ns, and 8,531.5 ns with the longer release delay. In that
-time ``ceil(T / t)`` frames arrive, where t is 67.2 ns for 64-byte frames and 68.0 ns for 65-byte frames.
-Four frames more are counted: the frame being received when XOFF is reached, the frame the partner starts at
-the end of its response, and two frames waiting for their verdict, which hold up to 64 cells between them.
-A 65-byte frame takes two cells, and a 64-byte frame flooded to fifteen outputs takes one cell and fifteen
-descriptors.
+The sum T is 7,667.5 ns, in which ``ceil(T / t)`` frames arrive, where t is 67.2 ns for 64-byte frames (115
+frames) and 68.0 ns for 65-byte frames (113 frames). Four frames more are counted: the frame being received
+when XOFF is reached, the frame the partner starts at the end of its response, and two frames waiting for
+their verdict, which hold up to 64 cells between them. A 65-byte frame takes two cells, and a 64-byte frame
+flooded to fifteen outputs takes one cell and fifteen descriptors. The frame whose admission reaches XOFF
+can leave the count up to one frame's share less one above the level, and the headroom includes that too.
 
 .. list-table::
    :header-rows: 1
 
-   * - Headroom per lossless class, 100 m
-     - Release delay 0
-     - Release delay 1,702.4 ns
-   * - Cells, one class, 65-byte frames
-     - 270
-     - 320
-   * - Cells, two classes, 65-byte frames
-     - 274
-     - 324
-   * - Descriptors, one class, unicast 64-byte frames
-     - 106
-     - 131
-   * - Descriptors, two classes, unicast 64-byte frames
-     - 108
-     - 134
-   * - Descriptors, one class, 64-byte frames flooded to fifteen outputs
-     - 1,590
-     - 1,965
+   * - Traffic of one lossless class, 100 m
+     - Headroom
+   * - 65-byte frames, cells
+     - 295
+   * - 64-byte frames, cells
+     - 181
+   * - Unicast 64-byte frames, descriptors
+     - 119
+   * - 64-byte frames flooded to fifteen outputs, descriptors
+     - 1,799
 
 Headrooms add up over the lossless classes, because a class that the partner has stopped does not drain
 while its outputs are busy. A configuration is safe when, for cells, the XOFF level plus the headroom of
 every lossless class, plus the larger of ``MIN`` and ``MAX`` of every lossy class, is at most 1,024, and the
-same sum for descriptors is at most 2,048. The buffer cannot hold the headroom of all eight classes at once
-(eight times 270 cells), so the safe configurations are these.
+same sum for descriptors is at most 2,048. The reset levels are 256 (XOFF) and 128 (XON) for cells and 224
+and 96 for descriptors. One lossless class at these levels, flooded to fifteen outputs, stays 25
+descriptors below the pool, and 473 cells are left for the lossy classes. The buffer cannot hold the
+headroom of every class at once, so the safe configurations are these.
 
 .. list-table::
    :header-rows: 1
 
    * - Configuration
      - Levels
-     - Limits of the lossy classes together
-   * - One lossless class, frames flooded to up to fifteen outputs, release delay 0 (the reset levels)
-     - XOFF 256, XON 128, cells and descriptors
-     - At most 498 cells and 202 descriptors
-   * - One lossless class, release delay 1,702.4 ns
-     - As above
-     - Lossless frames flooded to at most thirteen outputs, lossy classes at most 448 cells and 89
-       descriptors
-   * - Two lossless classes, unicast only
-     - XOFF 160, XON 32, cells and descriptors
-     - At most 156 cells (56 with release delay 1,702.4 ns) and 1,460 descriptors
-   * - PAUSE mode (``CTRL.PAUSE_MODE``)
-     - Class 0 levels on the totals of all classes, XOFF 256, XON 128
-     - None. With release delay 1,702.4 ns, frames flooded to at most thirteen outputs
+     - Limit of the lossy classes together
+   * - One lossless class, frames flooded to up to fifteen outputs
+     - Reset levels
+     - 473 cells and 25 descriptors
+   * - One lossless class, unicast frames only
+     - Reset levels
+     - 473 cells and 1,705 descriptors
+   * - Two lossless classes, unicast frames only
+     - XOFF 160 and XON 32, cells and descriptors, in both classes
+     - 114 cells and 1,490 descriptors
+   * - PAUSE mode (``CTRL.PAUSE_MODE``), frames flooded to up to fifteen outputs
+     - Class 0 levels, at reset, on the totals of all classes
+     - None
 
 The reset maximums of the classes (1,024 cells and 2,048 descriptors) leave no room for any headroom, so
 software lowers the lossy maximums before it sets a bit of ``LOSSLESS_MASK``. A longer cable adds 10 ns

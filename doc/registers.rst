@@ -337,8 +337,9 @@ descriptors of the 2,048 per input.
    * - 0x030C + 0x10·c
      - ``CLASS_DESC_PFC``
      - RW
-     - 0x00800100
+     - 0x006000E0
      - [11:0] ``XOFF`` (``cfg_desc_xoff``). [27:16] ``XON`` (``cfg_desc_xon``), descriptor levels as for cells.
+       The reset levels are 224 and 96.
    * - 0x0380 + 4·c
      - ``OBUF_MIN``
      - RW

@@ -302,8 +302,9 @@ All tests run on the 4-port build except the three whose names end in 16. Seeds 
    * - ``top_pfc``
      - Class 3 lossless, its cell XOFF raised to 1,000. Port 0 floods 64-byte frames at line rate with
        outputs 2 and 3 stopped, so each held frame takes one cell and two descriptors. PFC must be requested
-       for class 3 only, the partner must stop within 4 frames before and 9 after frame 1,025 (257 frames
-       taken by the output buffers, then XOFF at 1,536 descriptors), and no frame may be lost. Then the same
+       for class 3 only, the partner must stop within 4 frames before and 9 after frame 369 (257 frames
+       taken by the output buffers, then XOFF at the reset level of 224 descriptors), and no frame may be
+       lost. Then the same
        flood in lossy class 0.
      - Use case 3, second part, review finding 3
      - Passes

@@ -324,34 +324,13 @@ bits counts as a raise in the new mode.
 
 The XOFF levels must leave room, in cells and in descriptors, for every
 frame that can arrive between the counts crossing XOFF and the link partner
-stopping. That round trip is made of the parts below.
-
-======================================================== =====================
-Part                                                     Time
-======================================================== =====================
-counts to ``pfc_req``                                    1 core cycle and 4
-                                                         MAC cycles, 27.5 ns
-hold of the change before                                at most 22 MAC
-                                                         cycles, 140.8 ns
-MAC's frame in progress, 2,000 B with preamble and gap   1,616 ns
-control frame                                            67.2 ns
-link both ways, partner's reaction and frame in progress set by the link and
-                                                         the partner
-======================================================== =====================
-
-Control frames of earlier changes do not lengthen the wait for the line,
-because each takes 67.2 ns and changes are at least 153.6 ns apart. The
-switch's own part is 1,851.5 ns. At line rate, 65 B frames bring two cells
-every 68.0 ns and 64 B frames flooded to fifteen outputs bring fifteen
-descriptors every 67.2 ns. Counting the frame in progress at the crossing,
-the switch's part takes at most 29 frames, which is 58 cells or 435
-descriptors in these worst cases. The hold alone adds at most three frames
-(6 cells or 45 descriptors). The rest of the room, 1,024 cells less
-``cfg_cell_xoff[c]`` and 2,048 descriptors less ``cfg_desc_xoff[c]`` (the
-totals in PAUSE mode), less the cells of frames waiting for their verdict,
-must cover the link and the partner. A 64 B frame flooded to fifteen outputs
-takes one cell and fifteen descriptors, so the descriptor threshold is
-usually the one that fires first.
+stopping. The interface specification (Lossless flow control) gives that
+round trip part by part, 7,667.5 ns on a 100 m link, with the headroom it
+needs and the configurations in which it fits. The reset levels of every
+class, XOFF 256 and XON 128 in cells and XOFF 224 and XON 96 in descriptors,
+are those of one lossless class whose 64 B frames are flooded to fifteen
+outputs. Such a frame takes one cell and fifteen descriptors, so the
+descriptor level is usually the one that fires first.
 
 Configuration
 -------------

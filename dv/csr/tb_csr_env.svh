@@ -499,9 +499,9 @@
     end
     for (int c = 0; c < NC; c++) begin
       add(CLASS_BASE + 16 * c + 0, K_RW, (1024 << 16) | 32, 32'h07FF_07FF);
-      add(CLASS_BASE + 16 * c + 4, K_RW, (640 << 16) | 768, 32'h07FF_07FF);
+      add(CLASS_BASE + 16 * c + 4, K_RW, (128 << 16) | 256, 32'h07FF_07FF);
       add(CLASS_BASE + 16 * c + 8, K_RW, (2048 << 16) | 64, 32'h0FFF_0FFF);
-      add(CLASS_BASE + 16 * c + 12, K_RW, (1280 << 16) | 1536, 32'h0FFF_0FFF);
+      add(CLASS_BASE + 16 * c + 12, K_RW, (96 << 16) | 224, 32'h0FFF_0FFF);
       add(OBUF_MIN + 4 * c, K_RW, 32, 32'h3FF);
     end
   endfunction

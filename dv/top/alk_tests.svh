@@ -580,11 +580,11 @@ class alk_tests;
       env.errors++;
     end
     // Each output buffer takes frames while class 3 reserves at most 256 cells, so 257 frames
-    // leave the input buffer. XOFF then fires at 1,536 descriptors, two per held frame, and the
+    // leave the input buffer. XOFF then fires at 224 descriptors, two per held frame, and the
     // partner stops within the synchronizer and its own 64 MAC cycles, about seven frames.
     sent = frames - env.rx[0].pending.size();
-    $display("pfc: pause after %0d of %0d frames, XOFF expected at frame %0d", sent, frames, 257 + 768);
-    if (sent < 257 + 768 - 4 || sent > 257 + 768 + 9) begin
+    $display("pfc: pause after %0d of %0d frames, XOFF expected at frame %0d", sent, frames, 257 + 112);
+    if (sent < 257 + 112 - 4 || sent > 257 + 112 + 9) begin
       $error("pfc: the partner stopped after %0d frames", sent);
       env.errors++;
     end
@@ -875,9 +875,9 @@ class alk_tests;
     for (int c = 0; c < 8; c++) begin
       bit [15:0] base = ALK_REG_CLASS_STRIDE * c;
       env.expect_register(ALK_REG_CLASS_CELLS + base, 32'h04000020, $sformatf("CLASS_CELLS %0d", c));
-      env.expect_register(ALK_REG_CLASS_CELL_PFC + base, 32'h02800300, $sformatf("CLASS_CELL_PFC %0d", c));
+      env.expect_register(ALK_REG_CLASS_CELL_PFC + base, 32'h00800100, $sformatf("CLASS_CELL_PFC %0d", c));
       env.expect_register(ALK_REG_CLASS_DESCS + base, 32'h08000040, $sformatf("CLASS_DESCS %0d", c));
-      env.expect_register(ALK_REG_CLASS_DESC_PFC + base, 32'h05000600, $sformatf("CLASS_DESC_PFC %0d", c));
+      env.expect_register(ALK_REG_CLASS_DESC_PFC + base, 32'h006000E0, $sformatf("CLASS_DESC_PFC %0d", c));
       env.expect_register(ALK_REG_OBUF_MIN + 4 * c, 32'h20, $sformatf("OBUF_MIN %0d", c));
     end
 

@@ -44,12 +44,12 @@ module alk_csr_cfg #(
   // reset values of the ibuf and obuf limits
   localparam [10:0] RST_CELL_MIN = 11'd32;
   localparam [10:0] RST_CELL_MAX = 11'd1024;
-  localparam [10:0] RST_CELL_XOFF = 11'd768;
-  localparam [10:0] RST_CELL_XON = 11'd640;
+  localparam [10:0] RST_CELL_XOFF = 11'd256;
+  localparam [10:0] RST_CELL_XON = 11'd128;
   localparam [11:0] RST_DESC_MIN = 12'd64;
   localparam [11:0] RST_DESC_MAX = 12'd2048;
-  localparam [11:0] RST_DESC_XOFF = 12'd1536;
-  localparam [11:0] RST_DESC_XON = 12'd1280;
+  localparam [11:0] RST_DESC_XOFF = 12'd224;
+  localparam [11:0] RST_DESC_XON = 12'd96;
   localparam [9:0] RST_OBUF_MIN = 10'd32;
 
   reg     [             N*12-1:0] vid_reg;
