@@ -7,6 +7,7 @@
 `include "alk_tests_burst.svh"
 `include "alk_tests_collide.svh"
 `include "alk_tests_timeset.svh"
+`include "alk_tests_meet.svh"
 
 class alk_tests;
   alk_env env;
@@ -94,6 +95,12 @@ class alk_tests;
         end else if (alk_timeset_tests::known(name)) begin
           alk_timeset_tests timeset = new(env);
           timeset.run(name, frames);
+        end else if (alk_meet_tests::known(name)) begin
+          alk_meet_tests meet = new(env);
+          meet.run(name, frames);
+        end else if (alk_meet_psfp_tests::known(name)) begin
+          alk_meet_psfp_tests meet = new(env);
+          meet.run(name, frames);
         end else begin
           $error("unknown test %s", name);
           errors++;

@@ -435,3 +435,75 @@ top_commit_timeset_FILES := $(TOP_TB_FILES)
 top_commit_timeset_TOP   := tb_top
 top_commit_timeset_SEED  := 121
 top_commit_timeset_ARGS  := +test=commit_timeset
+
+TESTS += top_meet_shadow
+top_meet_shadow_FILES := $(TOP_TB_FILES)
+top_meet_shadow_TOP   := tb_top
+top_meet_shadow_SEED  := 141
+top_meet_shadow_ARGS  := +test=meet_shadow
+
+TESTS += top_meet_learn_delete
+top_meet_learn_delete_FILES := $(TOP_TB_FILES)
+top_meet_learn_delete_TOP   := tb_top
+top_meet_learn_delete_SEED  := 142
+top_meet_learn_delete_ARGS  := +test=meet_learn_delete
+
+TESTS += top_meet_learn_write
+top_meet_learn_write_FILES := $(TOP_TB_FILES)
+top_meet_learn_write_TOP   := tb_top
+top_meet_learn_write_SEED  := 143
+top_meet_learn_write_ARGS  := +test=meet_learn_write
+
+TESTS += top_meet_meter
+top_meet_meter_FILES := $(TOP_TB_FILES)
+top_meet_meter_TOP   := tb_top
+top_meet_meter_SEED  := 144
+top_meet_meter_ARGS  := +test=meet_meter
+
+TESTS += top_meet_counter_clear
+top_meet_counter_clear_FILES := $(TOP_TB_FILES)
+top_meet_counter_clear_TOP   := tb_top
+top_meet_counter_clear_SEED  := 145
+top_meet_counter_clear_ARGS  := +test=meet_counter_clear
+
+TESTS += top_meet_ts_pop
+top_meet_ts_pop_FILES := $(TOP_TB_FILES)
+top_meet_ts_pop_TOP   := tb_top
+top_meet_ts_pop_SEED  := 146
+top_meet_ts_pop_ARGS  := +test=meet_ts_pop
+
+TESTS += top_meet_ts_full
+top_meet_ts_full_FILES := $(TOP_TB_FILES)
+top_meet_ts_full_TOP   := tb_top
+top_meet_ts_full_SEED  := 147
+top_meet_ts_full_ARGS  := +test=meet_ts_full
+
+TESTS += top_meet_set_step
+top_meet_set_step_FILES := $(TOP_TB_FILES)
+top_meet_set_step_TOP   := tb_top
+top_meet_set_step_SEED  := 148
+top_meet_set_step_ARGS  := +test=meet_set_step
+
+TESTS += top_meet_set_set
+top_meet_set_set_FILES := $(TOP_TB_FILES)
+top_meet_set_set_TOP   := tb_top
+top_meet_set_set_SEED  := 149
+top_meet_set_set_ARGS  := +test=meet_set_set
+
+TESTS += top_meet_mac_cfg
+top_meet_mac_cfg_FILES := $(TOP_TB_FILES)
+top_meet_mac_cfg_TOP   := tb_top
+top_meet_mac_cfg_SEED  := 150
+top_meet_mac_cfg_ARGS  := +test=meet_mac_cfg
+
+TESTS += top_meet_age_learn
+top_meet_age_learn_FILES := $(TOP_TB_FILES)
+top_meet_age_learn_TOP   := tb_top
+top_meet_age_learn_SEED  := 151
+top_meet_age_learn_ARGS  := +test=meet_age_learn
+
+TESTS += top_meet_age_hit
+top_meet_age_hit_FILES := $(TOP_TB_FILES)
+top_meet_age_hit_TOP   := tb_top
+top_meet_age_hit_SEED  := 152
+top_meet_age_hit_ARGS  := +test=meet_age_hit
