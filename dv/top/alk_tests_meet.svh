@@ -18,10 +18,8 @@ class alk_meet_tests extends alk_collide_tests;
   bit [47:0] far_station;
   bit [47:0] hit_station;
 
-  // aging: the last observed removal of the test key, the earliest removal edge seen for its set's
-  // visits, and their period
+  // aging: the last observed removal of the test key, and the visit period of its set
   int removal_edge;
-  int visit_origin;
   int visit_period;
   longint aged_count;
 
@@ -733,11 +731,42 @@ class alk_meet_tests extends alk_collide_tests;
       fail($sformatf("%s: epoch %0d, expected %0d", when, status[7:4], step_epoch));
   endtask
 
-  // A step request whose time is returned with the edge at which the ideal clock reaches it.
-  task request_step(output int step_edge, output longint step_at, output int apply_edge);
+  // After an outcome that the rule does not allow, the epoch and the ideal clock are taken from the block
+  // again, so that later trials are judged on their own.
+  task resync();
     bit [31:0] status;
+    realtime read_start;
+    longint reading;
+    for (int i = 0; i < 400; i++) begin
+      env.axil.read_ok(ALK_REG_STEP_STATUS, status);
+      if (!status[StepStatusPending]) break;
+      env.core_cycles(100);
+    end
+    env.core_cycles(200);
+    env.axil.read_ok(ALK_REG_STEP_STATUS, status);
+    step_epoch = status[7:4];
+    read_start = $realtime;
+    read64(ALK_REG_SCHED_TIME_LO, reading);
+    while (env.ptp.seg_sim.size() > 0 && env.ptp.seg_sim[$] >= read_start) begin
+      void'(env.ptp.seg_sim.pop_back());
+      void'(env.ptp.seg_ptp.pop_back());
+      void'(env.ptp.seg_rate.pop_back());
+    end
+    env.ptp.start(read_start, real'(reading), env.ptp.rate_at(read_start));
+    env.axil.write_ok(ALK_REG_IRQ_STATUS, (32'd1 << ALK_IRQ_STEP_APPLIED) | (32'd1 << ALK_IRQ_STEP_REFUSED));
+
+    // a set taken by mistake has a lead of its own
+    wait_ptp(ptp_now() + SetLead + 2000);
+  endtask
+
+  // A step of 1,000 ns requested on the next free edge. Its time is read afterwards, unless a set is to
+  // follow at once, and the edge at which the ideal clock reaches it is returned.
+  task request_step(output int step_edge);
     write64(ALK_REG_STEP_OFFSET_LO, 1000);
     env.axil.write_at(ALK_REG_STEP_CTRL, 1, 0, step_edge);
+  endtask
+
+  task note_step(output longint step_at, output int apply_edge);
     read64(ALK_REG_STEP_TIME_LO, step_at);
     apply_edge = edge_of(env.ptp.when($realtime, real'(step_at)));
     void'(env.ptp.step($realtime, real'(step_at), 1000.0));
@@ -754,38 +783,58 @@ class alk_meet_tests extends alk_collide_tests;
     if (resp != 0 || read_resp != 0) fail($sformatf("set paired with a read answered %0d and %0d", resp, read_resp));
   endtask
 
-  // Sets right after a step request, and in each cycle around the step's end, each paired with a
-  // STEP_STATUS read of its own cycle. While PENDING reads set, and in the cycle after the request, the
-  // set is refused and the step applies unchanged. Once PENDING reads clear the set is taken.
+  // A set that PENDING, read in the set's own cycle, or the cycle after the request must refuse, after
+  // which the step applies unchanged. Otherwise the step has applied and the set is taken.
+  task judge_step_set(string what, bit expect_refused, longint value, real written_at, output bit taken);
+    bit [31:0] status;
+    env.core_cycles(200);
+    env.axil.read_ok(ALK_REG_STEP_STATUS, status);
+    taken = !status[StepStatusSetRefused];
+    if (taken == expect_refused) begin
+      fail($sformatf("%s: STEP_STATUS %08h after the set, refusal expected %0d", what, status, expect_refused));
+      resync();
+      return;
+    end
+    if (!taken) begin
+      step_epoch = (step_epoch + 1) % 16;
+      wait_step_done();
+      expect_status(1, $sformatf("%s, once the step applied", what));
+      check_sched_time($sformatf("%s, once the step applied", what));
+    end else begin
+      step_epoch = (step_epoch + 2) % 16;
+      expect_status(0, what);
+      anchor_set(value, written_at, what);
+      wait_ptp(real'(value + SetLead + 2000));
+    end
+    expect_irq(ALK_IRQ_STEP_APPLIED, "STEP_APPLIED");
+  endtask
+
+  // Sets in the first cycles after a step request, and in each cycle around the end of the step's
+  // PENDING, each paired with a STEP_STATUS read of its own cycle.
   task set_step();
     bit [31:0] status;
     int fall_offset;
     real position[$];
     bit outcome[$];
     env.teach(1);
-    env.axil.read_ok(ALK_REG_STEP_STATUS, status);
-    step_epoch = status[7:4];
+    resync();
 
     for (int k = 0; k < 3; k++) begin
       int step_edge;
       int apply_edge;
       longint step_at;
+      longint value = longint'(ptp_now()) + 2000000;
       int write_edge;
       bit paired;
-      bit refused;
-      set_words(longint'(ptp_now()) + 2000000);
-      request_step(step_edge, step_at, apply_edge);
+      bit taken;
+      set_words(value);
+      request_step(step_edge);
       set_at(step_edge + 1 + k, ALK_REG_STEP_STATUS, write_edge, status, paired);
-      refused = (write_edge == step_edge + 1) || status[StepStatusPending];
-      if (!refused)
-        fail($sformatf("set %0d cycles after a step request: STEP_STATUS %08h without PENDING",
-                       write_edge - step_edge, status));
-      expect_status(1, $sformatf("set %0d cycles after a step request", write_edge - step_edge));
-      step_epoch = (step_epoch + 1) % 16;
-      wait_step_done();
-      expect_status(1, "after the step that a refused set met");
-      check_sched_time("after the step that a refused set met");
-      expect_irq(ALK_IRQ_STEP_APPLIED, "STEP_APPLIED");
+      note_step(step_at, apply_edge);
+      if (!paired) fail("a set and its STEP_STATUS read were not taken in one cycle");
+      judge_step_set($sformatf("set %0d cycles after a step request, PENDING %0d in its cycle",
+                               write_edge - step_edge, status[StepStatusPending]),
+                     1, value, env.axil.edge_time(write_edge), taken);
     end
 
     // where PENDING falls against the step time, to within a read
@@ -795,15 +844,17 @@ class alk_meet_tests extends alk_collide_tests;
       longint step_at;
       int handshake;
       bit pending = 1;
-      request_step(step_edge, step_at, apply_edge);
+      request_step(step_edge);
+      note_step(step_at, apply_edge);
       wait_ptp(real'(step_at) - 200.0);
       while (pending) begin
         env.axil.read_at(ALK_REG_STEP_STATUS, 0, status, handshake);
         pending = status[StepStatusPending];
       end
       fall_offset = handshake - apply_edge;
-      step_epoch = (step_epoch + 1) % 16;
       $display("set and step: PENDING read clear %0d cycles after the edge of the step time", fall_offset);
+      step_epoch = (step_epoch + 1) % 16;
+      wait_step_done();
       expect_irq(ALK_IRQ_STEP_APPLIED, "STEP_APPLIED");
     end
 
@@ -815,30 +866,20 @@ class alk_meet_tests extends alk_collide_tests;
       int write_edge;
       bit paired;
       bit pending;
-      real written_at;
+      bit taken;
       value = longint'(ptp_now()) + 2000000;
       set_words(value);
-      request_step(step_edge, step_at, apply_edge);
-      written_at = env.axil.edge_time(apply_edge + fall_offset + shift);
+      request_step(step_edge);
+      note_step(step_at, apply_edge);
       set_at(apply_edge + fall_offset + shift, ALK_REG_STEP_STATUS, write_edge, status, paired);
       if (!paired) begin
         fail("a set and its STEP_STATUS read were not taken in one cycle");
+        resync();
         continue;
       end
       pending = status[StepStatusPending];
-      if (pending) begin
-        expect_status(1, $sformatf("set %0d cycles from the step time, PENDING set", write_edge - apply_edge));
-        step_epoch = (step_epoch + 1) % 16;
-        wait_step_done();
-        check_sched_time("after a step that a refused set met at its end");
-      end else begin
-        env.core_cycles(200);
-        step_epoch = (step_epoch + 2) % 16;
-        expect_status(0, $sformatf("set %0d cycles from the step time, PENDING clear", write_edge - apply_edge));
-        anchor_set(value, written_at, "a set after the step");
-        wait_ptp(real'(value + SetLead + 2000));
-      end
-      expect_irq(ALK_IRQ_STEP_APPLIED, "STEP_APPLIED");
+      judge_step_set($sformatf("set %0d cycles from the step time, PENDING %0d in its cycle", write_edge - apply_edge,
+                               pending), pending, value, env.axil.edge_time(write_edge), taken);
       position.push_back(write_edge - apply_edge);
       outcome.push_back(!pending);
     end
@@ -846,37 +887,54 @@ class alk_meet_tests extends alk_collide_tests;
   endtask
 
   // A set is taken, and further sets follow in the cycles of its conversion and later in its lead, each
-  // refused without a new epoch. Around the end of the lead each set is paired with a SCHED_TIME_LO read
-  // of its own cycle and is refused exactly when that time is short of the set time plus the lead.
+  // to be refused without a new epoch. Around the end of the lead each set is paired with a SCHED_TIME_LO
+  // read of its own cycle and is refused exactly when that time is short of the set time plus the lead.
   task set_set();
     bit [31:0] status;
     real position[$];
     bit outcome[$];
     env.teach(1);
-    env.axil.read_ok(ALK_REG_STEP_STATUS, status);
-    step_epoch = status[7:4];
+    resync();
 
     for (int shift = 0; shift < 3; shift++) begin
       longint value = longint'(ptp_now()) + 1000000;
       int first_edge;
       real written_at;
+      bit wrong = 0;
       set_words(value);
       written_at = $realtime;
       env.axil.write_at(ALK_REG_TIME_CTRL, 1, 0, first_edge);
       step_epoch = (step_epoch + 1) % 16;
-      for (int distance = 2 + shift; distance < 130; distance += 8) begin
+      for (int distance = 2 + shift; distance < 130 && !wrong; distance += 8) begin
         int write_edge;
         bit paired;
         set_at(first_edge + distance, ALK_REG_STEP_STATUS, write_edge, status, paired);
-        expect_status(1, $sformatf("set %0d cycles after a taken set", write_edge - first_edge), 0);
+        env.axil.read_ok(ALK_REG_STEP_STATUS, status);
+        if (!status[StepStatusSetRefused]) begin
+          fail($sformatf("set %0d cycles after a taken set: STEP_STATUS %08h, not refused", write_edge - first_edge,
+                         status));
+          wrong = 1;
+        end
+      end
+      if (wrong) begin
+        resync();
+        continue;
       end
       anchor_set(value, written_at, "after sets that met a converting set");
+      expect_status(1, "after sets that met a converting set");
       wait_ptp(real'(value + SetLead / 2));
       begin
         int write_edge;
         bit paired;
         set_at(env.axil.edge_now() + 2, ALK_REG_STEP_STATUS, write_edge, status, paired);
-        expect_status(1, "set in the middle of an earlier set's lead");
+        env.core_cycles(200);
+        env.axil.read_ok(ALK_REG_STEP_STATUS, status);
+        if (!status[StepStatusSetRefused] || status[7:4] != step_epoch) begin
+          fail($sformatf("set in the middle of an earlier set's lead: STEP_STATUS %08h, epoch %0d expected", status,
+                         step_epoch));
+          resync();
+          continue;
+        end
       end
       wait_ptp(real'(value + SetLead + 2000));
     end
@@ -891,6 +949,7 @@ class alk_meet_tests extends alk_collide_tests;
       int write_edge;
       bit paired;
       int difference;
+      bit [31:0] after_status;
       set_words(value);
       written_at = $realtime;
       env.axil.write_at(ALK_REG_TIME_CTRL, 1, 0, first_edge);
@@ -898,15 +957,22 @@ class alk_meet_tests extends alk_collide_tests;
       anchor_set(value, written_at, "a set before one at the end of its lead");
       set_words(second);
       end_edge = edge_of(env.ptp.when($realtime, real'(boundary)));
-      written_at = env.axil.edge_time(end_edge + shift);
       set_at(end_edge + shift, ALK_REG_SCHED_TIME_LO, write_edge, status, paired);
+      written_at = env.axil.edge_time(write_edge);
       if (!paired) begin
         fail("a set and its SCHED_TIME_LO read were not taken in one cycle");
+        resync();
         continue;
       end
       difference = int'(32'(status - boundary[31:0]));
       env.core_cycles(200);
-      if (difference < 0) begin
+      env.axil.read_ok(ALK_REG_STEP_STATUS, after_status);
+      if (after_status[StepStatusSetRefused] != (difference < 0)) begin
+        fail($sformatf("set with the schedule time %0d ns from the end of the earlier set's lead: STEP_STATUS %08h",
+                       difference, after_status));
+        resync();
+        value = longint'(ptp_now());
+      end else if (difference < 0) begin
         expect_status(1, $sformatf("set with the schedule time %0d ns short of the lead's end", -difference));
         check_sched_time("after a set refused at the end of a lead");
       end else begin
@@ -916,7 +982,7 @@ class alk_meet_tests extends alk_collide_tests;
         value = second;
       end
       position.push_back(difference);
-      outcome.push_back(difference >= 0);
+      outcome.push_back(!after_status[StepStatusSetRefused]);
       wait_ptp(real'(value + SetLead + 2000));
     end
     check_crossing(position, outcome, "set against the end of an earlier set's lead", 1);
@@ -1045,63 +1111,36 @@ class alk_meet_tests extends alk_collide_tests;
     return env.make(0, far_station, mac, 64);
   endfunction
 
-  // Taught stations age out first, so that the test key is the only dynamic entry. The key is then
-  // learned twice, and its removals give the visits of its set.
-  task age_setup(bit [47:0] mac);
-    bit removed;
-    int first_removal;
+  // Taught stations age out first, so that the test key is the only dynamic entry.
+  task age_setup();
+    int handshake;
     env.teach(1);
     env.mac_insert(far_station, 1, 16'h0002);
     env.mac_insert(hit_station, 1, 16'h0004);
     env.axil.write_ok(ALK_REG_AGE_PERIOD, AgePeriod);
     env.model.set_age_period(AgePeriod, 1, $realtime);
     env.core_cycles(8 * AgePeriod);
-    begin
-      int handshake;
-      read_aged(aged_count, handshake);
-    end
-    env.rx[0].send(age_frame(mac));
-    wait_removal(4 * AgePeriod, removed);
-    if (!removed) fail("the test key was never aged out");
-    first_removal = removal_edge;
-    begin
-      alk_frame f = age_frame(mac);
-      send_first_beat_at(0, f, env.axil.edge_time(first_removal + 100));
-      wait_sent(f);
-    end
-    wait_removal(4 * AgePeriod, removed);
-    if (!removed) fail("the test key was never aged out a second time");
-    $display("aging: the key was removed again %0d cycles after its first removal, %0d expected",
-             removal_edge - first_removal, 2048 * AgeInterval);
-    if (removal_edge - first_removal > 2048 * AgeInterval + 8 || removal_edge - first_removal < 2048 * AgeInterval - 8)
-      fail($sformatf("the key was removed %0d cycles after the removal before it", removal_edge - first_removal));
+    read_aged(aged_count, handshake);
     visit_period = 1024 * AgeInterval;
-    visit_origin = first_removal;
-    note_removal(removal_edge);
   endtask
 
-  // A poll sees a removal late by up to one read, so the earliest phase seen is kept.
-  function void note_removal(int observed);
-    int phase = (observed - visit_origin) % visit_period;
-    if (phase > visit_period / 2) phase -= visit_period;
-    if (phase > 12 || phase < -12)
-      fail($sformatf("a removal %0d cycles off the visits of the key's set", phase));
-    else if (phase < 0) visit_origin += phase;
-  endfunction
-
-  // The key learned about 100 cycles after the next visit of its set, so that the second visit after that
-  // removes it again. Returns the removal edge that visit gives.
+  // The key is learned and its removal observed, then it is learned again 100 cycles later, so that the
+  // second visit after that removes it. Table commands can delay visits, so none is issued until the
+  // visit has passed. Returns the removal edge that the visit gives.
   task learn_after_visit(bit [47:0] mac, output int due);
     alk_frame f = age_frame(mac);
-    int visits = (env.axil.edge_now() - visit_origin) / visit_period + 1;
-    int next_visit = visit_origin + visits * visit_period;
-    send_first_beat_at(0, f, env.axil.edge_time(next_visit + 100));
+    bit removed;
+    env.rx[0].send(f);
+    wait_removal(3 * visit_period, removed);
+    if (!removed) fail("the test key was not aged out");
+    f = age_frame(mac);
+    send_first_beat_at(0, f, env.axil.edge_time(removal_edge + 100));
     wait_sent(f);
-    due = next_visit + 2 * visit_period;
+    due = removal_edge + 2 * visit_period;
   endtask
 
-  // One trial: the key is learned after a visit, and a frame that learns or hits it is placed with its
-  // first beat at offset cycles from the removal edge that the second visit would give.
+  // One trial: a frame that learns or hits the key is placed with its first beat offset cycles from the
+  // removal edge that the visit would give. The key is checked 1,000 cycles later, ahead of the next visit.
   task age_trial(bit mac_hit, bit [47:0] mac, int offset, output bit removed_at_visit, output real position);
     alk_frame f;
     int due;
@@ -1119,15 +1158,12 @@ class alk_meet_tests extends alk_collide_tests;
     f = mac_hit ? env.make(2, mac, hit_station, 64) : age_frame(mac);
     send_first_beat_at(mac_hit ? 2 : 0, f, env.axil.edge_time(due + offset));
     wait_sent(f);
-    env.core_cycles(300);
+    env.core_cycles(1000);
     key_state(mac, present, mask, is_static, index, copies);
     read_aged(count, handshake);
     removed_at_visit = (count > aged_count);
+    aged_count = count;
     position = (f.start_time - env.axil.edge_time(due)) / CorePeriod;
-    if (removed_at_visit) begin
-      aged_count = count;
-      removal_edge = due;
-    end
     if (present && (copies != 1 || is_static || mask != 16'h0001))
       fail($sformatf("%s %.1f cycles from the visit: key held %0d times, static %0d, mask %04h",
                      mac_hit ? "hit" : "learn", position, copies, is_static, mask));
@@ -1149,8 +1185,7 @@ class alk_meet_tests extends alk_collide_tests;
     // the entry then goes between 1,024 and 2,048 intervals after the learn or hit that kept it
     if (present) begin
       real touched = f.start_time;
-      wait_removal(4 * visit_period, removed);
-      if (removed) note_removal(removal_edge);
+      wait_removal(3 * visit_period, removed);
       if (!removed) fail("the key was not aged out after the trial");
       else if (env.axil.edge_time(removal_edge) < touched + 1024.0 * AgeInterval * CorePeriod)
         fail($sformatf("%s %.1f cycles from the visit: removed %.0f cycles after it", mac_hit ? "hit" : "learn",
@@ -1168,7 +1203,7 @@ class alk_meet_tests extends alk_collide_tests;
     bit outcome[$];
     bit removed;
     real at;
-    age_setup(mac);
+    age_setup();
     age_trial(mac_hit, mac, low, removed, at);
     position.push_back(at);
     outcome.push_back(removed);
