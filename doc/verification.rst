@@ -553,6 +553,110 @@ for the test's rule, and the failure seen without them.
      - Each reset alone, an access in the first cycle after it
      - Passes
 
+Requests that meet
+------------------
+
+The ``top_meet_*`` tests place two requests, or a request and a frame, on chosen core clock edges and judge
+the outcome by the rule of the interface specification (Concurrent requests). The AXI4-Lite master numbers
+the core clock edges, offers a write, a read or both so that their handshakes can fall on given edges, and
+returns the edges on which they did fall. A write paired with a read of a status register on one edge reads
+the state of the cycle in which the write takes effect, so ``BUSY``, ``PENDING``, ``CFG_BUSY``,
+``CLEARING`` and the schedule time decide each trial's expected outcome without a timing assumption. Where
+the two requests meet inside the block (a learn at the MAC table, a frame at the meter, an aging visit), the
+frame is moved in coarse steps until the outcome changes, then by halving and in steps of 1 ns or one core
+cycle around the change, so that trials fall in the cycle of the meeting and on both sides of it. A time
+stamp pop is moved one core cycle at a time across the arrival of its record. The MAC models start a frame
+only on their own clock edges, so the frame steps reach every core cycle only through the phase of the MAC
+clock.
+
+The write channel takes one write at a time, and two writes of the master take effect at least three cycles
+apart. Two writes in one cycle, or a write in the cycle after another, cannot be placed at the ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+     - Status
+   * - ``top_meet_shadow``
+     - A READ or a WRITE of VLAN 100, then a write of ``TBL_DATA0`` or ``TBL_INDEX`` one cycle later in
+       each trial, from the first reachable cycle until three writes in a row are taken, each paired with a
+       ``TBL_STATUS`` read. A write in a cycle that reads ``BUSY`` must be answered OKAY and refused, the
+       register unchanged, with ``SHADOW_REFUSED`` and ``IRQ_STATUS.TBL_REFUSED``. A write in a cycle that
+       reads idle must be taken. The WRITE must store the values written before it, the READ must leave the
+       entry it found, and the next command must clear ``SHADOW_REFUSED``.
+     - Fails (known failure). The first reachable write is 3 cycles after the command, and a VLAN command
+       reads ``BUSY`` up to 5 to 7 cycles after it. Writes while busy are taken without ``SHADOW_REFUSED``.
+   * - ``top_meet_learn_delete``
+     - Six DELETEs of a key whose learn frame a completed ``CNT_RX_FRAMES`` read has counted, which must
+       leave the key absent. Then the first beat of a learn frame from 2 us before the DELETE to 24 ns after
+       it. The key must be held at most once, dynamic on the frame's port, and present exactly when the DELETE
+       answered not found. A frame begun after the write must be learned after the DELETE.
+     - Passes. The order changes with the first beat 111 to 109 ns before the command.
+   * - ``top_meet_learn_write``
+     - As above with a static WRITE by index into a way of the key's set other than the one a first insert
+       takes. The WRITE must be refused (``CODE`` 3) and change nothing when the learn came first, and be
+       taken and stay static when the learn came later. The key is never held twice.
+     - Passes. The order changes with the first beat 111 to 106 ns before the command.
+   * - ``top_meet_meter``
+     - Meter 7 colors every frame red (``MAFR``) until a write gives it buckets of 3,000 and 1,000 bytes
+       with no refill, and a 500-byte frame of its stream ends from 400 ns before the write to 100 ns after
+       it. A red frame must be followed by full buckets and ``LAST`` between schedule time reads taken
+       before and after the write, a green frame by 2,500 committed bytes. Each frame must count once, and
+       ``MAFR`` must read clear.
+     - Passes. The color changes with the frame's end 9 to 8 ns before the write.
+   * - ``top_meet_counter_clear``
+     - Random unicast on every port. The length of one sweep is found to the cycle, then a second clear is
+       written 2 to 4 cycles after a first, 500 cycles after it, and in each cycle from two before to three
+       after the sweep's last, each paired with a ``CNT_STATUS`` read. ``CLEARING`` must read set 1,000
+       cycles after the second write, and every port counter must then hold only events after it. The fdb
+       counters must read zero two cycles after a clear, also one written while a sweep runs.
+     - Passes. A sweep reads ``CLEARING`` up to 1,030 cycles after its write. Seven second writes met a
+       running sweep and three came after it.
+   * - ``top_meet_ts_pop``
+     - An empty receive time stamp FIFO of port 0 and a PTP frame, with a pop one cycle later in each trial
+       across the arrival of the record. The record must be returned exactly once, by that pop or the next,
+       and an empty pop must return zero and zero the copies.
+     - Passes. The pop returns the record from 105 ns after its first beat.
+   * - ``top_meet_ts_full``
+     - Sixteen records fill the FIFO and a seventeenth arrives as a pop frees an entry, the pop one cycle
+       later in each trial. The pop must return the oldest record, the others must follow in order, and the
+       new record must be kept exactly when ``TS_OVERFLOW`` stays clear.
+     - Passes. The new record is kept when the pop comes 103 ns or less after its first beat.
+   * - ``top_meet_set_step``
+     - Sets in the first reachable cycles after a step request, and in each cycle from five before to one
+       after the end of the step's ``PENDING``, each paired with a ``STEP_STATUS`` read. A set in a cycle that
+       reads ``PENDING`` must be refused (``SET_REFUSED``), leave the clock alone and let the step apply. A
+       set after it must be taken.
+     - Fails (known failure). ``PENDING`` reads set up to the cycle after the step time's edge. Sets in
+       cycles that read it are taken, and the epoch moves by two.
+   * - ``top_meet_set_set``
+     - A taken set, then sets every 8 cycles from the second to the 130th cycle after it, in three phases,
+       and one in the middle of its lead, which must be refused without a new epoch. Around the end of the
+       lead each set is paired with a ``SCHED_TIME_LO`` read and must be refused exactly while that time is
+       short of the set time plus 32,768 ns.
+     - Fails (known failure). A set 3 or 4 cycles after a taken set, the first reachable cycles, is taken,
+       and so are sets 8 to 1 ns short of the end of the lead.
+   * - ``top_meet_mac_cfg``
+     - Two writes of ``PORT_MAC_CFG`` of port 2, the second one cycle later in each trial until it comes
+       after ``CFG_BUSY`` has cleared, each paired with a ``PORT_STATUS`` read. The second value must read
+       back in the next cycle, ``CFG_BUSY`` must read set right after it, and class 5 frames sent once it
+       clears must take the channel of the second value.
+     - Passes. ``CFG_BUSY`` reads set for 11 cycles after a write, and second writes landed in each cycle up
+       to it and after it.
+   * - ``top_meet_age_learn``
+     - The test key is the only dynamic entry, with ``AGE_PERIOD`` 2,048. Its removals give the visits of
+       its set. After each learn, a second learn frame is moved across the visit that would remove the key.
+       The key must exist afterwards, once, and be removed no earlier than 1,024 intervals after that learn.
+     - Fails (known failure). A learn frame whose first beat is 32 to 39 cycles ahead of the observed removal
+       leaves the key absent.
+   * - ``top_meet_age_hit``
+     - As above with a frame to the key from port 2. A frame forwarded by the entry must find it present
+       afterwards and ``CNT_AGE`` unchanged, a flooded frame must find it removed and counted, and a kept
+       entry must be removed no earlier than 1,024 intervals after the hit.
+     - Fails (known failure). A frame whose first beat is 33 to 38 cycles ahead of the observed removal is
+       forwarded by the entry, which the visit then removes.
+
 Cover points
 ------------
 
