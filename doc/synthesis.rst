@@ -608,11 +608,16 @@ The best static figure is that of run 4 and the best estimate that of run 3, who
 removed. The slack of run 4 is that of the RTL of this revision.
 
 The list timer paths were then restructured as listed above, and the scheduler meets the core clock with
-65 ps of static slack. Transmission selection meets both clocks. Its MAC clock runs the launcher's
-guard band, from the replica time through the distance to the next close to the launch decision, in about
-3.8 ns. Its static slack moved between -68 and +274 ps across runs with small changes elsewhere in the
-unit, with a fifth of the 6,400 ps period taken on each side. The credit-based shapers are not among the
-200 latest MAC paths, which end at +533 ps.
+65 ps of static slack. Transmission selection meets both clocks. Its guard band first ran from the
+replica time through the distance to the next close to the launch decision, in about 3.8 ns, and its static
+slack moved between -68 and +274 ps across runs with small changes elsewhere in the unit, with a fifth of
+the 6,400 ps period taken on each side. The gate window now registers the times to the next close and
+opening ahead of the decision. At this revision the worst MAC path of the unit has +538 ps, from the epoch
+input to the hold marks of the window, the launcher's registers have +938 ps, from the replica time through
+the due comparison of the window's head event. Paths that start at the registered times to the next close
+have +3,335 ps or more, and paths from the launcher's own registers +2,661 ps or more. Five runs, with one
+and two threads, gave the same figures. The credit-based shapers are
+not among the 400 latest MAC paths, which end at +1,220 ps.
 
 The policer meets the core clock alone, with 18 ps of static slack and 24 ps by the layout estimate,
 in ``make synth-units`` with two threads. Synthesis builds every add as a ripple chain of full adders,
