@@ -46,6 +46,7 @@
 #define ALK_IRQ_STREAM_BLOCKED      0x00000400u
 #define ALK_IRQ_LEARN_DROPPED       0x00000800u
 #define ALK_IRQ_PPS                 0x00001000u
+#define ALK_IRQ_PFC_FORCED          0x00002000u
 #define ALK_TS_PENDING              0x0028u
 #define ALK_TS_PENDING_EN           0x002Cu
 #define ALK_TS_OVERFLOW             0x0030u
@@ -226,6 +227,7 @@
 #define ALK_CNT_DROP_OCTETS(port)   (ALK_CNT_BASE(port) + 0x1Cu)
 #define ALK_CNT_PFC(port)           (ALK_CNT_BASE(port) + 0x20u)
 #define ALK_CNT_PAUSE(port)         (ALK_CNT_BASE(port) + 0x24u)
+#define ALK_CNT_PFC_FORCED(port)    (ALK_CNT_BASE(port) + 0x28u)
 #define ALK_CNT_DROP(port, reason)  (ALK_CNT_BASE(port) + 0x40u + 4u * (uint32_t)(reason))
 #define ALK_CNT_LEARN               0x1800u
 #define ALK_CNT_LEARN_DROPS         0x1804u

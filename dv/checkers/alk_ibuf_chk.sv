@@ -48,7 +48,8 @@ module alk_ibuf_chk #(
     // flow control requests
     input logic                                  mac_clk,
     input logic                                  port_rst_mac,
-    input logic [          `ALK_NUM_CLASSES-1:0] pfc_req
+    input logic [          `ALK_NUM_CLASSES-1:0] xoff_mac,
+    input logic [          `ALK_NUM_CLASSES-1:0] pause_req
 );
 
   localparam int CELLS = 1024;
@@ -183,18 +184,26 @@ module alk_ibuf_chk #(
   a_held_matches_used :
   assert property (@(posedge clk) disable iff (rst) init_done |-> $countones(held) == used_count);
 
-  // pfc_req and the MAC reset of the cycle before
-  logic [`ALK_NUM_CLASSES-1:0] pfc_last;
-  logic                        rst_last;
+  // the request reads all ones in reset and takes only a value its synchronizers showed twice
+  logic [`ALK_NUM_CLASSES-1:0] pause_last;
+  logic [`ALK_NUM_CLASSES-1:0] xoff_last;
+  logic [`ALK_NUM_CLASSES-1:0] xoff_before;
+  logic                        mac_rst_last;
+
   always_ff @(posedge mac_clk) begin
-    pfc_last <= pfc_req;
-    rst_last <= port_rst_mac;
+    pause_last   <= pause_req;
+    xoff_last    <= xoff_mac;
+    xoff_before  <= xoff_last;
+    mac_rst_last <= port_rst_mac;
   end
 
-  // pfc_req held 24 MAC cycles after every change but the one a reset makes
-  a_pfc_req_hold :
+  a_pause_req_reset :
+  assert property (@(posedge mac_clk) port_rst_mac |=> pause_req == '1);
+
+  a_pause_req_settled :
   assert property (@(posedge mac_clk) disable iff (port_rst_mac)
-      !rst_last && (pfc_req != pfc_last) |=> (pfc_req == pfc_last) [* 23]);
+      !mac_rst_last && (pause_req != pause_last)
+      |-> (pause_req == xoff_last) && (pause_req == xoff_before));
 
 endmodule
 
@@ -243,7 +252,8 @@ bind alk_ibuf alk_ibuf_chk #(
     .take_valid      (u_voq.take_valid),
     .mac_clk         (mac_clk),
     .port_rst_mac    (port_rst_mac),
-    .pfc_req         (pfc_req)
+    .xoff_mac        (xoff_mac),
+    .pause_req       (pause_req)
 );
 
 module alk_ibuf_voq_chk #(

@@ -264,3 +264,55 @@ module alk_tsel_cbs_chk (
 endmodule
 
 bind alk_tsel_cbs alk_tsel_cbs_chk u_chk (.*);
+
+// pause request release
+module alk_tsel_control_chk (
+    input logic       clk,
+    input logic       rst,
+    input logic [7:0] pause_req,
+    input logic [7:0] pfc_req,
+    input logic       fetch,
+    input logic [1:0] first_waiting,
+    input logic       release_now,
+    input logic       forced_wait
+);
+
+  logic [7:0] pfc_last;
+  logic [7:0] pause_last;
+  logic       rst_last;
+  logic       fetch_last;
+
+  always_ff @(posedge clk) begin
+    pfc_last   <= pfc_req;
+    pause_last <= pause_req;
+    rst_last   <= rst;
+    fetch_last <= fetch;
+  end
+
+  a_reset_all_ones :
+  assert property (@(posedge clk) rst |-> pfc_req == '1)
+  else $error("pfc_req not all ones in reset");
+
+  // every value holds 24 MAC cycles
+  a_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      (pfc_req != pfc_last) |=> (pfc_req == pfc_last) [* 23])
+  else $error("pfc_req changed within 24 MAC cycles of its last change");
+
+  a_takes_request :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst_last && (pfc_req != pfc_last) |-> pfc_req == pause_last)
+  else $error("pfc_req took a value the request did not have");
+
+  a_not_behind_decision :
+  assert property (@(posedge clk) disable iff (rst)
+      release_now |-> !first_waiting[0] && !fetch_last)
+  else $error("pause request released behind a decided express frame or a fetch");
+
+  a_forced_only_pending :
+  assert property (@(posedge clk) disable iff (rst) release_now |-> pause_req != pfc_req)
+  else $error("release with nothing pending");
+
+endmodule
+
+bind alk_tsel_control alk_tsel_control_chk u_chk (.*);

@@ -145,6 +145,7 @@ module tb_csr #(
   logic [S*9-1:0] adm_ctrl;
   logic [N*12*32-1:0] cfg_tsel;
   logic [N*32-1:0] tsel_status;
+  logic [N-1:0] tsel_evt_forced = '0;
 
   alk_csr #(
       .NUM_PORTS(N)
@@ -277,7 +278,8 @@ module tb_csr #(
       .adm_len           (adm_len),
       .adm_ctrl          (adm_ctrl),
       .cfg_tsel          (cfg_tsel),
-      .tsel_status       (tsel_status)
+      .tsel_status       (tsel_status),
+      .tsel_evt_forced   (tsel_evt_forced)
   );
 
   int errors;

@@ -6,6 +6,7 @@
 rtl/tsel/alk_tsel_gate.v
 rtl/tsel/alk_tsel_cbs.v
 rtl/tsel/alk_tsel_queue.v
+rtl/tsel/alk_tsel_control.v
 rtl/tsel/alk_tsel_launch.v
 rtl/tsel/alk_tsel_egress.v
 -f rtl/port_tx/port_tx.f

@@ -48,7 +48,9 @@ module tb_egress;
   logic [63:0] mac_step_at = '0;
   logic mac_time_valid = 1'b0;
   logic [`ALK_MACCFG_W-1:0] mac_cfg = '0;
-  logic [NC-1:0] pfc_req = '0;
+  logic [NC-1:0] pause_req = '1;
+  wire [NC-1:0] pfc_req;
+  wire [1:0] chan_first_waiting;
   logic [NC-1:0] head_valid = '0;
   logic [NC*LW-1:0] head_len = '0;
   logic [3:0] head_count = '0;
@@ -118,7 +120,8 @@ module tb_egress;
       .mac_step_at        (mac_step_at),
       .mac_time_valid     (mac_time_valid),
       .mac_cfg            (mac_cfg),
-      .mac_pfc_req        (pfc_req),
+      .mac_pause_req      (pause_req),
+      .pfc_req            (pfc_req),
       .launch             (launch),
       .launch_len         (launch_len),
       .flush              (flush),
@@ -126,6 +129,7 @@ module tb_egress;
       .chan_head_ready    (chan_head_ready),
       .chan_frame_done    (chan_frame_done),
       .chan_busy          (chan_busy),
+      .chan_first_waiting (chan_first_waiting),
       .tx_hold            (tx_hold)
   );
 
@@ -156,6 +160,7 @@ module tb_egress;
       .chan_head_ready (chan_head_ready),
       .chan_frame_done (chan_frame_done),
       .chan_busy       (chan_busy),
+      .chan_first_waiting(chan_first_waiting),
       .m_txe_tvalid    (tvalid[0]),
       .m_txe_tready    (tready[0]),
       .m_txe_tdata     (tdata[0]),
@@ -528,6 +533,9 @@ module tb_egress;
   int line_free_errors = 0;
   int line_last_id = 0;
   bit line_check_free = 1;
+  // the interface lets a MAC take the first beat of a preemptable frame while held and cut it
+  // after 64 bytes; by default the model waits for the release
+  bit line_hold_first = 0;
   longint line_cycle = 0;
 
   // each waiting control frame's change cycle and the control frames ahead of it then
@@ -555,7 +563,9 @@ module tb_egress;
       line_pfc_seen = pfc_req;
       line_free_by = -1;
       line_ready = 2'b00;
+      pfc_model_reset();
     end else begin
+      pfc_model_cycle(moved_e, moved_p);
       // the cycle that ends here
       if (line_control_left > 0) begin
         line_owed += (line_control_left == 8) ? 8 : 0;
@@ -596,6 +606,7 @@ module tb_egress;
         line_cuts++;
       end
       if (pfc_req != line_pfc_seen) begin
+        pfc_model_change();
         line_change_cycle.push_back(line_cycle);
         line_change_ahead.push_back(line_controls_waiting + (line_control_left > 0));
         line_controls_waiting++;
@@ -611,7 +622,7 @@ module tb_egress;
         longint waited;
         int limit;
         waited = line_cycle + 1 - line_change_cycle.pop_front();
-        limit = frame_duration(1518) + frame_duration(64) * line_change_ahead.pop_front();
+        limit = frame_duration(2000) + frame_duration(64) * line_change_ahead.pop_front();
         if (waited > line_control_worst) line_control_worst = waited;
         if (waited > limit) begin
           line_control_late++;
@@ -619,12 +630,14 @@ module tb_egress;
           $error("control frame starts %0d cycles after its change, limit %0d", waited, limit);
         end
         if (line_preempt) line_controls_between++;
+        pfc_model_start();
         line_controls_waiting--;
         line_controls_sent++;
         line_control_left = 8;
         line_ready = 2'b00;
       end else if (tvalid[0] || (!line_preempt && !tvalid[1])) line_ready = 2'b01;
-      else if (!tx_hold || !mac_cfg[`ALK_MACCFG_PREEMPT_EN]) line_ready = 2'b10;
+      else if (!tx_hold || !mac_cfg[`ALK_MACCFG_PREEMPT_EN] || (line_hold_first && !line_preempt))
+        line_ready = 2'b10;
       else line_ready = 2'b01;
 
       // the first cycle after an express frame in which a new frame could start
@@ -782,6 +795,7 @@ module tb_egress;
 `include "tb_egress_gate.svh"
 `include "tb_egress_line.svh"
 `include "tb_egress_fit.svh"
+`include "tb_egress_pfc.svh"
 
   // test steps
   task automatic wait_mac(input int cycles);
@@ -1075,6 +1089,13 @@ module tb_egress;
       "flush_long": run_flush_long();
       "control_held": run_control_held();
       "control": run_control();
+      "control_sweep": run_control_sweep(1'b0);
+      "control_sweep_preempt": run_control_sweep(1'b1);
+      "control_hold_edge": run_control_hold_edge();
+      "control_packed": run_control_packed(1'b0);
+      "control_conforming": run_control_packed(1'b1);
+      "control_forced": run_control_forced();
+      "control_reset": run_control_reset();
       "fetch_margin": run_fetch_margin();
       default: begin
         errors++;

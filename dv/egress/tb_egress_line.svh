@@ -362,7 +362,7 @@
             wait_replica(h + 700 + i * 1400 + $urandom % 400);
             @(posedge mac_clk);
             #0.02;
-            pfc_req = pfc_req ^ NC'(1 << ($urandom % NC));
+            pause_req = pause_req ^ NC'(1 << ($urandom % NC));
             changes++;
           end
         end
@@ -372,7 +372,7 @@
     wait_drained(100);
     $display("control_held: %0d request changes, %0d control frames, %0d of them between the fragments of a held frame, worst delay %0d cycles, %0d late (limit %0d cycles plus %0d for each control frame ahead)",
              changes, line_controls_sent, line_controls_between, line_control_worst,
-             line_control_late, frame_duration(1518), frame_duration(64));
+             line_control_late, frame_duration(2000), frame_duration(64));
     if (line_controls_sent != changes) begin
       errors++;
       $error("%0d control frames for %0d changes", line_controls_sent, changes);
@@ -391,9 +391,8 @@
 
   // Pause requests change while best-effort frames run up to the class 7 openings. In the first
   // part every change comes in the middle of an express frame, ahead of the next decision and at
-  // least 1 us before an opening, and no class 7 frame may start late. In the second part the
-  // changes come at any time, at most one in any microsecond, and a class 7 frame may be delayed by
-  // one control frame and the beats of one returned frame, as the interface specification allows.
+  // least 1 us before an opening. In the second part the changes come at any time, at most one in
+  // any microsecond. No class 7 frame may start late and no fetched frame may be flushed.
   task automatic run_control();
     longint t0;
     longint opens[$];
@@ -450,18 +449,20 @@
             wait_replica(r_at(mac_edges) + 1000 + $urandom % 400);
           end
           #0.02;
-          pfc_req = pfc_req ^ NC'(1 << ($urandom % NC));
+          pause_req = pause_req ^ NC'(1 << ($urandom % NC));
           changes++;
         end
       end
     join
     wait_drained(400);
     check_openings("control", part_ids[0], part_opens[0], 6, worst_first);
-    // a change after a frame was fetched can make it miss its close, and its beats in the channel
-    // are then dropped ahead of the class 7 frame, 6.4 ns for each 8 bytes of a frame up to 800 B
-    check_openings("control", part_ids[1], part_opens[1], 6 + 71 + 640, worst_any);
-    $display("control: %0d request changes, %0d control frames; worst class 7 start error %0d ns with changes inside frames (limit 6.4 ns), %0d ns with changes at any time (limit 6.4 + 70.4 + 640 ns)",
+    check_openings("control", part_ids[1], part_opens[1], 6, worst_any);
+    $display("control: %0d request changes, %0d control frames; worst class 7 start error %0d ns with changes inside frames, %0d ns with changes at any time (limit 6.4 ns)",
              changes, line_controls_sent, worst_first, worst_any);
+    if (flushes_seen != 0) begin
+      errors++;
+      $error("%0d flushes, none expected", flushes_seen);
+    end
     if (line_controls_sent < 100) begin
       errors++;
       $error("only %0d control frames were sent", line_controls_sent);

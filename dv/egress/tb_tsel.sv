@@ -166,7 +166,8 @@ module tb_tsel;
       .mac_step_at        (64'd0),
       .mac_time_valid     (1'b1),
       .mac_cfg            (mac_cfg),
-      .mac_pfc_req        (8'h00),
+      .mac_pause_req      (8'hff),
+      .pfc_req            (),
       .launch             (launch),
       .launch_len         (launch_len),
       .flush              (flush),
@@ -174,6 +175,7 @@ module tb_tsel;
       .chan_head_ready    (2'b00),
       .chan_frame_done    (2'b00),
       .chan_busy          (2'b00),
+      .chan_first_waiting (2'b00),
       .tx_hold            (tx_hold)
   );
 

@@ -124,3 +124,34 @@ egress_fetch_margin_FILES := dv/egress/tb_egress.f
 egress_fetch_margin_TOP := tb_egress
 egress_fetch_margin_SEED := 29
 egress_fetch_margin_ARGS := +test=fetch_margin
+
+TESTS += egress_control_sweep egress_control_sweep_preempt egress_control_hold_edge
+TESTS += egress_control_packed egress_control_conforming egress_control_forced egress_control_reset
+egress_control_sweep_FILES := dv/egress/tb_egress.f
+egress_control_sweep_TOP := tb_egress
+egress_control_sweep_SEED := 31
+egress_control_sweep_ARGS := +test=control_sweep
+egress_control_sweep_preempt_FILES := dv/egress/tb_egress.f
+egress_control_sweep_preempt_TOP := tb_egress
+egress_control_sweep_preempt_SEED := 32
+egress_control_sweep_preempt_ARGS := +test=control_sweep_preempt
+egress_control_hold_edge_FILES := dv/egress/tb_egress.f
+egress_control_hold_edge_TOP := tb_egress
+egress_control_hold_edge_SEED := 33
+egress_control_hold_edge_ARGS := +test=control_hold_edge
+egress_control_packed_FILES := dv/egress/tb_egress.f
+egress_control_packed_TOP := tb_egress
+egress_control_packed_SEED := 34
+egress_control_packed_ARGS := +test=control_packed
+egress_control_conforming_FILES := dv/egress/tb_egress.f
+egress_control_conforming_TOP := tb_egress
+egress_control_conforming_SEED := 35
+egress_control_conforming_ARGS := +test=control_conforming
+egress_control_forced_FILES := dv/egress/tb_egress.f
+egress_control_forced_TOP := tb_egress
+egress_control_forced_SEED := 36
+egress_control_forced_ARGS := +test=control_forced
+egress_control_reset_FILES := dv/egress/tb_egress.f
+egress_control_reset_TOP := tb_egress
+egress_control_reset_SEED := 37
+egress_control_reset_ARGS := +test=control_reset

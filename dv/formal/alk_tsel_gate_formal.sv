@@ -101,6 +101,10 @@ module alk_tsel_gate_formal (
   logic                        hold_evt_valid;
   logic [              CW-1:0] hold_evt_class;
   logic [                 7:0] flush_count;
+  logic [                 2:0] forced_count;
+  logic [              NC-1:0] pfc_req;
+  logic                        step_valid;
+  logic [              SW-1:0] step_in;
   logic [                 1:0] credit_negative;
 
   wire [`ALK_TS_ELAPSED_W-1:0] elapsed;
@@ -126,6 +130,8 @@ module alk_tsel_gate_formal (
       .close_held     (close_held),
       .open_valid     (open_valid),
       .open_in        (open_in),
+      .step_valid     (step_valid),
+      .step_in        (step_in),
       .elapsed        (elapsed),
       .time_jump      (time_jump),
       .event_count    (event_count)
@@ -147,9 +153,12 @@ module alk_tsel_gate_formal (
       .close_held     (close_held),
       .open_valid     (open_valid),
       .open_in        (open_in),
+      .step_valid     (step_valid),
+      .step_in        (step_in),
       .elapsed        (elapsed),
       .time_jump      (time_jump),
-      .pfc_req        ({`ALK_NUM_CLASSES{1'b0}}),
+      .pause_req      ({NC{1'b1}}),
+      .pfc_req        (pfc_req),
       .status_valid   (status_valid),
       .status_data    (status_data),
       .fetch_valid    (fetch_valid),
@@ -162,10 +171,12 @@ module alk_tsel_gate_formal (
       .chan_head_ready(chan_head_ready),
       .chan_frame_done(chan_frame_done),
       .chan_busy      (chan_busy),
+      .chan_first_waiting(2'b00),
       .hold_evt_valid (hold_evt_valid),
       .hold_evt_ready (hold_evt_ready),
       .hold_evt_class (hold_evt_class),
       .flush_count    (flush_count),
+      .forced_count   (forced_count),
       .credit_negative(credit_negative)
   );
 

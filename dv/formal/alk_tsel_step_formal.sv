@@ -124,6 +124,10 @@ module alk_tsel_step_formal (
   logic                        hold_evt_valid;
   logic [              CW-1:0] hold_evt_class;
   logic [                 7:0] flush_count;
+  logic [                 2:0] forced_count;
+  logic [              NC-1:0] pfc_req;
+  logic                        step_valid;
+  logic [              SW-1:0] step_in;
   logic [                 1:0] credit_negative;
 
   alk_tsel_gate u_gate (
@@ -146,6 +150,8 @@ module alk_tsel_step_formal (
       .close_held     (close_held),
       .open_valid     (open_valid),
       .open_in        (open_in),
+      .step_valid     (step_valid),
+      .step_in        (step_in),
       .event_count    (event_count)
   );
 
@@ -165,6 +171,10 @@ module alk_tsel_step_formal (
       .close_held     (close_held),
       .open_valid     (open_valid),
       .open_in        (open_in),
+      .step_valid     (step_valid),
+      .step_in        (step_in),
+      .pause_req      ({NC{1'b1}}),
+      .pfc_req        (pfc_req),
       .status_valid   (status_valid),
       .status_data    (status_data),
       .fetch_valid    (fetch_valid),
@@ -177,10 +187,12 @@ module alk_tsel_step_formal (
       .chan_head_ready(chan_head_ready),
       .chan_frame_done(chan_frame_done),
       .chan_busy      (chan_busy),
+      .chan_first_waiting(2'b00),
       .hold_evt_valid (hold_evt_valid),
       .hold_evt_ready (hold_evt_ready),
       .hold_evt_class (hold_evt_class),
       .flush_count    (flush_count),
+      .forced_count   (forced_count),
       .credit_negative(credit_negative)
   );
 

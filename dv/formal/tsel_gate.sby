@@ -18,9 +18,9 @@ model: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-base: read_slang -D ALK_PROOF alk_tsel_gate.v alk_tsel_cbs.v alk_tsel_launch.v alk_tsel_queue.v alk_tsel_gate_props.sv alk_tsel_gate_formal.sv --top alk_tsel_gate_formal
-model: read_slang -D ALK_PROOF -D ALK_PROOF_MODEL alk_tsel_gate.v alk_tsel_cbs.v alk_tsel_launch.v alk_tsel_queue.v alk_tsel_gate_props.sv alk_tsel_gate_formal.sv --top alk_tsel_gate_formal
-cover: read_slang -D ALK_PROOF alk_tsel_gate.v alk_tsel_cbs.v alk_tsel_launch.v alk_tsel_queue.v alk_tsel_gate_props.sv alk_tsel_gate_formal.sv --top alk_tsel_gate_formal
+base: read_slang -D ALK_PROOF alk_tsel_gate.v alk_tsel_cbs.v alk_tsel_launch.v alk_tsel_control.v alk_tsel_queue.v alk_tsel_gate_props.sv alk_tsel_gate_formal.sv --top alk_tsel_gate_formal
+model: read_slang -D ALK_PROOF -D ALK_PROOF_MODEL alk_tsel_gate.v alk_tsel_cbs.v alk_tsel_launch.v alk_tsel_control.v alk_tsel_queue.v alk_tsel_gate_props.sv alk_tsel_gate_formal.sv --top alk_tsel_gate_formal
+cover: read_slang -D ALK_PROOF alk_tsel_gate.v alk_tsel_cbs.v alk_tsel_launch.v alk_tsel_control.v alk_tsel_queue.v alk_tsel_gate_props.sv alk_tsel_gate_formal.sv --top alk_tsel_gate_formal
 prep -top alk_tsel_gate_formal
 flatten
 memory_map -formal
@@ -35,6 +35,7 @@ rtl/tsel/alk_tsel_duration.vh
 rtl/tsel/alk_tsel_gate.v
 rtl/tsel/alk_tsel_cbs.v
 rtl/tsel/alk_tsel_launch.v
+rtl/tsel/alk_tsel_control.v
 rtl/tsel/alk_tsel_queue.v
 dv/formal/alk_tsel_gate_props.sv
 dv/formal/alk_tsel_gate_formal.sv

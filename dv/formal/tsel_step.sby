@@ -16,9 +16,9 @@ timeout 4000
 smtbmc bitwuzla
 
 [script]
-base: read_slang -D ALK_PROOF alk_tsel_gate.v alk_tsel_cbs.v alk_tsel_launch.v alk_tsel_gate_props.sv alk_tsel_step_formal.sv --top alk_tsel_step_formal
-model: read_slang -D ALK_PROOF -D ALK_PROOF_MODEL alk_tsel_gate.v alk_tsel_cbs.v alk_tsel_launch.v alk_tsel_gate_props.sv alk_tsel_step_formal.sv --top alk_tsel_step_formal
-cover: read_slang -D ALK_PROOF alk_tsel_gate.v alk_tsel_cbs.v alk_tsel_launch.v alk_tsel_gate_props.sv alk_tsel_step_formal.sv --top alk_tsel_step_formal
+base: read_slang -D ALK_PROOF alk_tsel_gate.v alk_tsel_cbs.v alk_tsel_launch.v alk_tsel_control.v alk_tsel_gate_props.sv alk_tsel_step_formal.sv --top alk_tsel_step_formal
+model: read_slang -D ALK_PROOF -D ALK_PROOF_MODEL alk_tsel_gate.v alk_tsel_cbs.v alk_tsel_launch.v alk_tsel_control.v alk_tsel_gate_props.sv alk_tsel_step_formal.sv --top alk_tsel_step_formal
+cover: read_slang -D ALK_PROOF alk_tsel_gate.v alk_tsel_cbs.v alk_tsel_launch.v alk_tsel_control.v alk_tsel_gate_props.sv alk_tsel_step_formal.sv --top alk_tsel_step_formal
 prep -top alk_tsel_step_formal
 flatten
 memory_map -formal
@@ -33,5 +33,6 @@ rtl/tsel/alk_tsel_duration.vh
 rtl/tsel/alk_tsel_gate.v
 rtl/tsel/alk_tsel_cbs.v
 rtl/tsel/alk_tsel_launch.v
+rtl/tsel/alk_tsel_control.v
 dv/formal/alk_tsel_gate_props.sv
 dv/formal/alk_tsel_step_formal.sv

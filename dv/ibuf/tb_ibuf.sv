@@ -81,7 +81,7 @@ module tb_ibuf;
   logic m_cell_first;
   logic [63:0] m_cell_data;
   logic [`ALK_CH_W-1:0] m_cell_hdr;
-  logic [NC-1:0] pfc_req;
+  logic [NC-1:0] pause_req;
   logic evt_drop;
   logic [2:0] evt_drop_class;
   logic evt_pfc;
@@ -157,7 +157,7 @@ module tb_ibuf;
       .m_cell_first     (m_cell_first),
       .m_cell_data      (m_cell_data),
       .m_cell_hdr       (m_cell_hdr),
-      .pfc_req          (pfc_req),
+      .pause_req          (pause_req),
       .cfg_lossless_mask(cfg_lossless_mask),
       .cfg_pause_mode   (cfg_pause_mode),
       .cfg_cell_min     (cfg_cell_min),
@@ -472,7 +472,7 @@ module tb_ibuf;
   realtime pfc_rise_time = 0;
   logic pfc_mac = 1'b0;
   always @(posedge mac_clk) begin
-    if (pfc_req[pfc_class] && !pfc_mac) begin
+    if (pause_req[pfc_class] && !pfc_mac) begin
       pfc_rise_time = $realtime;
       pfc_rises++;
       if (honour_pfc) begin
@@ -481,12 +481,12 @@ module tb_ibuf;
             ("pfc rose with %0d descriptors and %0d cells", m_dc[pfc_class], m_cc[pfc_class]))
       end
     end
-    if (!pfc_req[pfc_class] && pfc_mac && honour_pfc) begin
+    if (!pause_req[pfc_class] && pfc_mac && honour_pfc) begin
       `CHECK(
           m_dc[pfc_class] <= desc_xon[pfc_class] + PFC_SLACK && m_cc[pfc_class] <= cell_xon[pfc_class] + PFC_SLACK && (m_dc[pfc_class] >= desc_xon[pfc_class] - PFC_SLACK || m_cc[pfc_class] >= cell_xon[pfc_class] - PFC_SLACK),
           ("pfc fell with %0d descriptors and %0d cells", m_dc[pfc_class], m_cc[pfc_class]))
     end
-    pfc_mac <= pfc_req[pfc_class];
+    pfc_mac <= pause_req[pfc_class];
   end
 
   // requests raised, as the MAC sees them
@@ -495,12 +495,13 @@ module tb_ibuf;
   always @(posedge mac_clk) begin
     if (port_rst_mac || rst) mac_settle = 0;
     else if (mac_settle < 8) mac_settle++;
-    if (mac_settle == 8 && |(pfc_req & ~pfc_seen)) mac_raises++;
-    pfc_seen <= pfc_req;
+    if (mac_settle == 8 && |(pause_req & ~pfc_seen)) mac_raises++;
+    pfc_seen <= pause_req;
   end
 
-  // Every change of pfc_req must come at least PFC_HOLD MAC cycles after the one before, a reset
-  // aside, and a settled request must reach pfc_req within PFC_LATENCY MAC cycles.
+  // The request follows every settled change with no hold of its own, since transmission selection
+  // paces pfc_req, so changes closer than PFC_HOLD MAC cycles must be seen. A settled request must
+  // reach pause_req within PFC_LATENCY MAC cycles.
   localparam int PFC_HOLD = 24;
   localparam int PFC_LATENCY = 28;
   bit hold_checks = 1'b0;
@@ -508,28 +509,23 @@ module tb_ibuf;
   bit hold_after_reset = 1'b1;
   int hold_since = PFC_HOLD;
   int hold_changes = 0;
-  int hold_at_limit = 0;
+  int hold_short = 0;
   logic [NC-1:0] hold_prev = '0;
   always @(posedge mac_clk) begin
     if (hold_after_reset) begin
       hold_since = PFC_HOLD;
     end else begin
       hold_since++;
-      if (pfc_req !== hold_prev) begin
+      if (pause_req !== hold_prev) begin
         hold_changes++;
-        if (hold_since == PFC_HOLD) hold_at_limit++;
-        if (hold_checks) begin
-          `CHECK(
-              hold_since >= PFC_HOLD,
-              ("pfc_req changed from %b to %b %0d MAC cycles after its last change", hold_prev, pfc_req, hold_since))
-        end
+        if (hold_checks && hold_since < PFC_HOLD) hold_short++;
         hold_since = 0;
       end
     end
     if (pause_checks && !port_rst_mac) begin
-      `CHECK(pfc_req == '0 || pfc_req == '1, ("pfc_req %b in PAUSE mode", pfc_req))
+      `CHECK(pause_req == '0 || pause_req == '1, ("pause_req %b in PAUSE mode", pause_req))
     end
-    hold_prev = pfc_req;
+    hold_prev = pause_req;
     hold_after_reset = port_rst_mac;
   end
 
@@ -565,8 +561,8 @@ module tb_ibuf;
     flow_update();
     for (int c = 0; c < NC; c++) want[c] = cfg_pause_mode ? exp_pause : exp_xoff[c];
     `CHECK(
-        pfc_req == want,
-        ("pfc_req %b, model %b with %0d cells and %0d descriptors", pfc_req, want, m_ctot, m_dtot))
+        pause_req == want,
+        ("pause_req %b, model %b with %0d cells and %0d descriptors", pause_req, want, m_ctot, m_dtot))
     flow_compares++;
   endtask
 
@@ -1004,11 +1000,11 @@ module tb_ibuf;
     drain();
     send_frames(20, 0);
     drain();
-    `CHECK(pfc_req == '0, ("pfc still asserted after the drain"))
+    `CHECK(pause_req == '0, ("pfc still asserted after the drain"))
   endtask
 
   // Two lossless classes that request at one cell and release at none, so that every frame raises
-  // and lowers its class and pfc_req would change in close or consecutive MAC cycles. First frames
+  // and lowers its class and pause_req would change in close or consecutive MAC cycles. First frames
   // at random gaps, then one at a time with grants held and the drain in steps, compared with the
   // model, then PAUSE mode at random gaps.
   task automatic test_pfc_hold();
@@ -1031,11 +1027,12 @@ module tb_ibuf;
     send_frames(300, 0);
     drain();
     repeat (PFC_LATENCY) @(posedge mac_clk);
-    `CHECK(pfc_req == '0, ("pfc_req %b after the drain", pfc_req))
-    `CHECK(hold_at_limit > 10,
-           ("only %0d of %0d changes waited for the end of a hold", hold_at_limit, hold_changes))
-    $display("random gaps: %0d changes of pfc_req, %0d at the end of a hold", hold_changes,
-             hold_at_limit);
+    `CHECK(pause_req == '0, ("pause_req %b after the drain", pause_req))
+    `CHECK(hold_short > 10,
+           ("only %0d of %0d changes came within %0d cycles of the one before", hold_short,
+            hold_changes, PFC_HOLD))
+    $display("random gaps: %0d changes of pause_req, %0d within %0d cycles of the one before",
+             hold_changes, hold_short, PFC_HOLD);
 
     exact_mode  = 1'b1;
     quiet_mode  = 1'b1;
@@ -1063,16 +1060,16 @@ module tb_ibuf;
     repeat (PFC_LATENCY) @(posedge mac_clk);
     pause_checks  = 1'b1;
     hold_changes  = 0;
-    hold_at_limit = 0;
+    hold_short    = 0;
     send_frames(200, 0);
     drain();
     repeat (PFC_LATENCY) @(posedge mac_clk);
-    `CHECK(pfc_req == '0, ("pfc_req %b after the drain in PAUSE mode", pfc_req))
-    `CHECK(
-        hold_at_limit > 10,
-        ("PAUSE mode: only %0d of %0d changes waited for the end of a hold", hold_at_limit, hold_changes))
-    $display("PAUSE mode: %0d changes of pfc_req, %0d at the end of a hold", hold_changes,
-             hold_at_limit);
+    `CHECK(pause_req == '0, ("pause_req %b after the drain in PAUSE mode", pause_req))
+    `CHECK(hold_short > 10,
+           ("PAUSE mode: only %0d of %0d changes came within %0d cycles of the one before",
+            hold_short, hold_changes, PFC_HOLD))
+    $display("PAUSE mode: %0d changes of pause_req, %0d within %0d cycles of the one before",
+             hold_changes, hold_short, PFC_HOLD);
     `CHECK(flow_compares > 10, ("only %0d flow control comparisons", flow_compares))
   endtask
 
@@ -1216,17 +1213,17 @@ module tb_ibuf;
     send_frames(2, 0);
     wait_processed();
     repeat (40) @(posedge clk);
-    `CHECK(pfc_req[0], ("pfc_req not asserted with class 0 held"))
+    `CHECK(pause_req[0], ("pause_req not asserted with class 0 held"))
     port_rst_mac <= 1'b1;
     repeat (20) @(posedge clk);
-    `CHECK(pfc_req == '0, ("pfc_req not cleared by the MAC reset"))
+    `CHECK(pause_req == '1, ("pause_req %b in a MAC reset, all ones expected", pause_req))
     port_rst_mac <= 1'b0;
     repeat (40) @(posedge clk);
-    `CHECK(pfc_req[0], ("pfc_req not restored after the MAC reset"))
+    `CHECK(pause_req[0], ("pause_req not restored after the MAC reset"))
     `CHECK(dut.u_admit.total_cells_reg != 0, ("MAC reset disturbed the core side"))
     drain();
     repeat (40) @(posedge clk);
-    `CHECK(pfc_req == '0, ("pfc_req still asserted after the drain"))
+    `CHECK(pause_req == '0, ("pause_req still asserted after the drain"))
   endtask
 
   initial begin

@@ -137,7 +137,8 @@ module alk_csr #(
     output wire [               (NUM_PORTS+2)*`ALK_LEN_W-1:0] adm_len,
     output wire [       (NUM_PORTS+2)*`ALK_SCH_ADMCTRL_W-1:0] adm_ctrl,
     output wire [       NUM_PORTS*`ALK_CSR_TSEL_WORDS*32-1:0] cfg_tsel,
-    input  wire [                           NUM_PORTS*32-1:0] tsel_status
+    input  wire [                           NUM_PORTS*32-1:0] tsel_status,
+    input  wire [                              NUM_PORTS-1:0] tsel_evt_forced
 );
 
   localparam N = NUM_PORTS;
@@ -302,6 +303,7 @@ module alk_csr #(
       .psfp_evt_blocked  (psfp_evt_blocked),
       .fdb_evt_learn_drop(fdb_evt_learn_drop),
       .pps               (pps),
+      .tsel_evt_forced   (|tsel_evt_forced),
       .change_error_flag (change_error_flag),
       .irq               (irq),
       .counter_clear     (counter_clear),
@@ -362,6 +364,7 @@ module alk_csr #(
       .commit_len         (commit_len),
       .tsel_evt_hold      (tsel_evt_hold),
       .tsel_evt_hold_class(tsel_evt_hold_class),
+      .tsel_evt_forced    (tsel_evt_forced),
       .pst_valid          (pst_valid),
       .pst_data           (pst_data),
       .fdb_evt_learn      (fdb_evt_learn),

@@ -25,6 +25,7 @@ module alk_csr_counters #(
     input  wire [NUM_PORTS*`ALK_LEN_W-1:0] commit_len,
     input  wire [           NUM_PORTS-1:0] tsel_evt_hold,
     input  wire [         NUM_PORTS*3-1:0] tsel_evt_hold_class,
+    input  wire [           NUM_PORTS-1:0] tsel_evt_forced,
     input  wire                            pst_valid,
     input  wire [          `ALK_PST_W-1:0] pst_data,
     input  wire                            fdb_evt_learn,
@@ -79,6 +80,7 @@ module alk_csr_counters #(
   reg     [       N*`ALK_CLASS_W-1:0] obuf_class_reg;
   reg     [                    N-1:0] pfc_reg;
   reg     [                    N-1:0] pause_reg;
+  reg     [                    N-1:0] forced_reg;
   reg     [                    N-1:0] hold_reg;
   reg     [       N*`ALK_CLASS_W-1:0] hold_class_reg;
   reg                                 pst_reg;
@@ -140,6 +142,7 @@ module alk_csr_counters #(
       obuf_reg         <= {N{1'b0}};
       pfc_reg          <= {N{1'b0}};
       pause_reg        <= {N{1'b0}};
+      forced_reg       <= {N{1'b0}};
       hold_reg         <= {N{1'b0}};
       pst_reg          <= 1'b0;
       global_event_reg <= 3'b000;
@@ -155,6 +158,7 @@ module alk_csr_counters #(
       obuf_reg         <= obuf_evt_discard;
       pfc_reg          <= ibuf_evt_pfc;
       pause_reg        <= ibuf_evt_pause;
+      forced_reg       <= tsel_evt_forced;
       hold_reg         <= tsel_evt_hold;
       pst_reg          <= pst_valid;
       global_event_reg <= {fdb_evt_age, fdb_evt_learn_drop, fdb_evt_learn};
@@ -197,6 +201,7 @@ module alk_csr_counters #(
           {1'b0, runt_error_reg[p] || runt_short_reg[p]};
       port_inc[(p*PORT_SLOTS+`ALK_CNT_PFC)*PORT_INC_W] = pfc_reg[p];
       port_inc[(p*PORT_SLOTS+`ALK_CNT_PAUSE)*PORT_INC_W] = pause_reg[p];
+      port_inc[(p*PORT_SLOTS+`ALK_CNT_PFC_FORCED)*PORT_INC_W] = forced_reg[p];
       if (ver_reg[p]) begin
         port_inc[(p*PORT_SLOTS+`ALK_CNT_RX_OCTETS)*PORT_INC_W+:LW] = ver_len_reg[p*LW+:LW];
       end

@@ -135,7 +135,8 @@
 `define ALK_CNT_DROP_OCTETS     7
 `define ALK_CNT_PFC             8
 `define ALK_CNT_PAUSE           9
-`define ALK_CNT_PORT_NAMED      10
+`define ALK_CNT_PFC_FORCED      10
+`define ALK_CNT_PORT_NAMED      11
 `define ALK_CNT_REASON          16
 `define ALK_CNT_CLASS_TX        0
 `define ALK_CNT_CLASS_IBUF      1
@@ -171,7 +172,8 @@
 `define ALK_CSR_IRQ_BLOCKED     10
 `define ALK_CSR_IRQ_LEARN_DROP  11
 `define ALK_CSR_IRQ_PPS         12
-`define ALK_CSR_IRQ_W           13
+`define ALK_CSR_IRQ_PFC_FORCED  13
+`define ALK_CSR_IRQ_W           14
 
 // reset values
 `define ALK_CSR_ID_VALUE        32'h414C_4B54

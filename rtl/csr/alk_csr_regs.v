@@ -36,6 +36,7 @@ module alk_csr_regs #(
     input  wire                        psfp_evt_blocked,
     input  wire                        fdb_evt_learn_drop,
     input  wire                        pps,
+    input  wire                        tsel_evt_forced,
     output wire                        change_error_flag,
     output wire                        irq,
     output reg                         counter_clear,
@@ -87,6 +88,7 @@ module alk_csr_regs #(
   reg                         irq_blocked_reg;
   reg                         irq_learn_drop_reg;
   reg                         irq_pps_reg;
+  reg                         irq_forced_reg;
   reg                         pps_prev_reg;
   reg                         irq_reg;
   wire [           IRQ_W-1:0] irq_status;
@@ -198,6 +200,7 @@ module alk_csr_regs #(
       irq_blocked_reg        <= 1'b0;
       irq_learn_drop_reg     <= 1'b0;
       irq_pps_reg            <= 1'b0;
+      irq_forced_reg         <= 1'b0;
       pps_prev_reg           <= 1'b0;
     end else begin
       pps_prev_reg <= pps;
@@ -216,10 +219,12 @@ module alk_csr_regs #(
       irq_learn_drop_reg <= (irq_learn_drop_reg && !irq_clear[`ALK_CSR_IRQ_LEARN_DROP]) ||
           fdb_evt_learn_drop;
       irq_pps_reg <= (irq_pps_reg && !irq_clear[`ALK_CSR_IRQ_PPS]) || (pps && !pps_prev_reg);
+      irq_forced_reg <= (irq_forced_reg && !irq_clear[`ALK_CSR_IRQ_PFC_FORCED]) || tsel_evt_forced;
     end
   end
 
   assign irq_status = {
+    irq_forced_reg,
     irq_pps_reg,
     irq_learn_drop_reg,
     irq_blocked_reg,

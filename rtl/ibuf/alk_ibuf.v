@@ -30,7 +30,7 @@ module alk_ibuf #(
     output wire                                  m_cell_first,
     output wire [               `ALK_DATA_W-1:0] m_cell_data,
     output wire [                 `ALK_CH_W-1:0] m_cell_hdr,
-    output wire [          `ALK_NUM_CLASSES-1:0] pfc_req,
+    output wire [          `ALK_NUM_CLASSES-1:0] pause_req,
     input  wire [          `ALK_NUM_CLASSES-1:0] cfg_lossless_mask,
     input  wire                                  cfg_pause_mode,
     input  wire [       `ALK_NUM_CLASSES*11-1:0] cfg_cell_min,
@@ -62,8 +62,6 @@ module alk_ibuf #(
   localparam REC_W = 2 * CELL_W + CNT_W + LW + 3 + TAG_W;
   localparam [`ALK_SLOT_W-1:0] PHASE_WRITE_A = 3'd3;
   localparam [`ALK_SLOT_W-1:0] PHASE_WRITE_B = 3'd7;
-  localparam HOLD_W = 5;
-  localparam [HOLD_W-1:0] HOLD_LAST = 5'd23;
 
   wire              free_init_done;
   wire              voq_init_done;
@@ -133,12 +131,9 @@ module alk_ibuf #(
   wire [  CELL_W:0] ram_raddr;
   wire [     255:0] ram_rdata;
 
-  reg  [    NC-1:0] pfc_req_reg;
+  reg  [    NC-1:0] pause_req_reg;
   wire [    NC-1:0] xoff_mac;
   reg  [    NC-1:0] xoff_prev_reg;
-  reg  [HOLD_W-1:0] pfc_hold_reg;
-  wire              pfc_settled;
-  wire              pfc_take;
 
   // The core reset is registered once per buffer, and that copy resets the buffer, so the
   // reset from the port loads one flop here. The keep attribute stops synthesis from joining
@@ -376,28 +371,21 @@ module alk_ibuf #(
       .q  (xoff_mac)
   );
 
-  // Every change of pfc_req costs a control frame on the line, so a value is held for 24 MAC
-  // cycles. A change is taken once it has shown for two cycles, because the bits of one change
-  // can leave their synchronizers a cycle apart.
-  assign pfc_settled = (xoff_mac == xoff_prev_reg);
-  assign pfc_take = pfc_settled && (xoff_mac != pfc_req_reg) && (pfc_hold_reg == HOLD_LAST);
-
+  // A change is taken once it has shown for two cycles, because the bits of one change can leave
+  // their synchronizers a cycle apart. The request reads all ones in reset and until the first
+  // settled value, so a port reset never lets the partner resume.
   always @(posedge mac_clk) begin
     if (port_rst_mac) begin
-      xoff_prev_reg <= {NC{1'b0}};
-      pfc_req_reg   <= {NC{1'b0}};
-      pfc_hold_reg  <= HOLD_LAST;
+      xoff_prev_reg <= {NC{1'b1}};
+      pause_req_reg <= {NC{1'b1}};
     end else begin
       xoff_prev_reg <= xoff_mac;
-      if (pfc_take) begin
-        pfc_req_reg  <= xoff_mac;
-        pfc_hold_reg <= {HOLD_W{1'b0}};
-      end else if (pfc_hold_reg != HOLD_LAST) begin
-        pfc_hold_reg <= pfc_hold_reg + 1'b1;
+      if (xoff_mac == xoff_prev_reg) begin
+        pause_req_reg <= xoff_mac;
       end
     end
   end
 
-  assign pfc_req = pfc_req_reg;
+  assign pause_req = pause_req_reg;
 
 endmodule

@@ -27,6 +27,7 @@ module alk_port_tx (
     output wire [             1:0] chan_head_ready,
     output wire [             1:0] chan_frame_done,
     output wire [             1:0] chan_busy,
+    output wire [             1:0] chan_first_waiting,
     output wire                    m_txe_tvalid,
     input  wire                    m_txe_tready,
     output wire [ `ALK_DATA_W-1:0] m_txe_tdata,
@@ -53,6 +54,8 @@ module alk_port_tx (
   wire [2*`ALK_KEEP_W-1:0] tkeep;
   wire [              1:0] first_accept;
   wire [              1:0] first_waiting;
+
+  assign chan_first_waiting = first_waiting;
   wire [         2*CW-1:0] frame_class;
   wire [              1:0] frame_ptp;
   wire [              1:0] rec_valid;

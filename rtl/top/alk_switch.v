@@ -214,6 +214,8 @@ module alk_switch #(
   wire [2*N-1:0]                chan_head_ready;
   wire [2*N-1:0]                chan_frame_done;
   wire [2*N-1:0]                chan_busy;
+  wire [2*N-1:0]                chan_first_waiting;
+  wire [N*NC-1:0]               pause_req;
   wire [N-1:0]                  txts_valid;
   wire [N*`ALK_TSREC_W-1:0]     txts_data;
   wire [N-1:0]                  obuf_evt_discard;
@@ -228,6 +230,7 @@ module alk_switch #(
   wire [N*4-1:0]                flush_frames;
   wire [N-1:0]                  tsel_evt_hold;
   wire [N*CW-1:0]               tsel_evt_hold_class;
+  wire [N-1:0]                  tsel_evt_forced;
   wire [N*`ALK_TSEL_CFG_WORDS*32-1:0] cfg_tsel;
   wire [N*32-1:0]               tsel_status;
   wire [N-1:0]                  tsel_tbl_done_port;
@@ -361,7 +364,7 @@ module alk_switch #(
           .m_cell_first     (icell_first[p]),
           .m_cell_data      (icell_data[p*DW+:DW]),
           .m_cell_hdr       (icell_hdr[p*`ALK_CH_W+:`ALK_CH_W]),
-          .pfc_req          (pfc_req[p*NC+:NC]),
+          .pause_req        (pause_req[p*NC+:NC]),
           .cfg_lossless_mask(cfg_lossless_mask),
           .cfg_pause_mode   (cfg_pause_mode),
           .cfg_cell_min     (cfg_cell_min),
@@ -475,6 +478,7 @@ module alk_switch #(
           .tsel_status        (tsel_status[p*32+:32]),
           .tsel_evt_hold      (tsel_evt_hold[p]),
           .tsel_evt_hold_class(tsel_evt_hold_class[p*CW+:CW]),
+          .tsel_evt_forced    (tsel_evt_forced[p]),
           .mac_clk            (mac_clk[p]),
           .port_rst_mac       (port_rst_mac[p]),
           .mac_sched_ns       (mac_sched_ns[p*`ALK_STIME_W+:`ALK_STIME_W]),
@@ -483,7 +487,8 @@ module alk_switch #(
           .mac_step_at        (mac_step_at[p*`ALK_STIME_W+:`ALK_STIME_W]),
           .mac_time_valid     (mac_time_valid[p]),
           .mac_cfg            (mac_cfg[p*`ALK_MACCFG_W+:`ALK_MACCFG_W]),
-          .mac_pfc_req        (pfc_req[p*NC+:NC]),
+          .mac_pause_req      (pause_req[p*NC+:NC]),
+          .pfc_req            (pfc_req[p*NC+:NC]),
           .launch             (launch[p*2+:2]),
           .launch_len         (launch_len[p*2*`ALK_LEN_W+:2*`ALK_LEN_W]),
           .flush              (flush[p*2+:2]),
@@ -491,6 +496,7 @@ module alk_switch #(
           .chan_head_ready    (chan_head_ready[p*2+:2]),
           .chan_frame_done    (chan_frame_done[p*2+:2]),
           .chan_busy          (chan_busy[p*2+:2]),
+          .chan_first_waiting (chan_first_waiting[p*2+:2]),
           .tx_hold            (tx_hold[p])
       );
 
@@ -521,6 +527,7 @@ module alk_switch #(
           .chan_head_ready(chan_head_ready[p*2+:2]),
           .chan_frame_done(chan_frame_done[p*2+:2]),
           .chan_busy      (chan_busy[p*2+:2]),
+          .chan_first_waiting(chan_first_waiting[p*2+:2]),
           .m_txe_tvalid   (m_txe_tvalid[p]),
           .m_txe_tready   (m_txe_tready[p]),
           .m_txe_tdata    (m_txe_tdata[p*DW+:DW]),
@@ -861,6 +868,7 @@ module alk_switch #(
       .commit_len       (commit_len),
       .tsel_evt_hold    (tsel_evt_hold),
       .tsel_evt_hold_class(tsel_evt_hold_class),
+      .tsel_evt_forced  (tsel_evt_forced),
       .pst_valid        (pst_valid),
       .pst_data         (pst_data),
       .psfp_evt_blocked (psfp_evt_blocked),

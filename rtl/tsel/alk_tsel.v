@@ -58,6 +58,7 @@ module alk_tsel #(
     output wire [                           31:0] tsel_status,
     output wire                                   tsel_evt_hold,
     output wire [               `ALK_CLASS_W-1:0] tsel_evt_hold_class,
+    output wire                                   tsel_evt_forced,
     // MAC domain
     input  wire                                   mac_clk,
     input  wire                                   port_rst_mac,
@@ -67,7 +68,8 @@ module alk_tsel #(
     input  wire [               `ALK_STIME_W-1:0] mac_step_at,
     input  wire                                   mac_time_valid,
     input  wire [              `ALK_MACCFG_W-1:0] mac_cfg,
-    input  wire [           `ALK_NUM_CLASSES-1:0] mac_pfc_req,
+    input  wire [           `ALK_NUM_CLASSES-1:0] mac_pause_req,
+    output wire [           `ALK_NUM_CLASSES-1:0] pfc_req,
     output wire [                            1:0] launch,
     output wire [               2*`ALK_LEN_W-1:0] launch_len,
     output wire [                            1:0] flush,
@@ -75,6 +77,7 @@ module alk_tsel #(
     input  wire [                            1:0] chan_head_ready,
     input  wire [                            1:0] chan_frame_done,
     input  wire [                            1:0] chan_busy,
+    input  wire [                            1:0] chan_first_waiting,
     output wire                                   tx_hold
 );
 
@@ -151,6 +154,7 @@ module alk_tsel #(
       .tsel_status        (tsel_status),
       .tsel_evt_hold      (tsel_evt_hold),
       .tsel_evt_hold_class(tsel_evt_hold_class),
+      .tsel_evt_forced    (tsel_evt_forced),
       .mac_clk            (mac_clk),
       .port_rst_mac       (port_rst_mac),
       .mac_sched_ns       (mac_sched_ns),
@@ -159,7 +163,8 @@ module alk_tsel #(
       .mac_step_at        (mac_step_at),
       .mac_time_valid     (mac_time_valid),
       .mac_cfg            (mac_cfg),
-      .mac_pfc_req        (mac_pfc_req),
+      .mac_pause_req      (mac_pause_req),
+      .pfc_req            (pfc_req),
       .launch             (launch),
       .launch_len         (launch_len),
       .flush              (flush),
@@ -167,6 +172,7 @@ module alk_tsel #(
       .chan_head_ready    (chan_head_ready),
       .chan_frame_done    (chan_frame_done),
       .chan_busy          (chan_busy),
+      .chan_first_waiting (chan_first_waiting),
       .tx_hold            (tx_hold)
   );
 

@@ -40,7 +40,8 @@
 `define ALK_TS_ST_EPOCH        15:12
 `define ALK_TS_ST_FLUSHES      23:16
 `define ALK_TS_ST_EVENTS       28:24
-`define ALK_TS_ST_W            29
+`define ALK_TS_ST_FORCED       31:29
+`define ALK_TS_ST_W            32
 
 // launcher timing
 `define ALK_TS_WINDOW          17
@@ -62,5 +63,15 @@
 `define ALK_TS_ELAPSED_W       5
 `define ALK_TS_TIME_SAT_W      14
 `define ALK_TS_READY_QUIET     8
+
+// pause request release
+`define ALK_TS_PFC_HOLD        24
+`define ALK_TS_FORCED_AGE      150
+`define ALK_TS_AGE_W           8
+// the control frame's span in the opening test: A + 14 cycles and 12.2 ns, in 1/5 ns
+`define ALK_TS_CONTROL_SPAN    14
+`define ALK_TS_CONTROL_FIFTHS  61
+// a preemptable frame in a hold is cut after its shortest fragment
+`define ALK_TS_FRAGMENT_CYCLES 11
 
 `endif

@@ -19,6 +19,7 @@ module alk_tsel_egress (
     output wire [                           31:0] tsel_status,
     output wire                                   tsel_evt_hold,
     output wire [               `ALK_CLASS_W-1:0] tsel_evt_hold_class,
+    output wire                                   tsel_evt_forced,
     // MAC domain
     input  wire                                   mac_clk,
     input  wire                                   port_rst_mac,
@@ -28,7 +29,8 @@ module alk_tsel_egress (
     input  wire [               `ALK_STIME_W-1:0] mac_step_at,
     input  wire                                   mac_time_valid,
     input  wire [              `ALK_MACCFG_W-1:0] mac_cfg,
-    input  wire [           `ALK_NUM_CLASSES-1:0] mac_pfc_req,
+    input  wire [           `ALK_NUM_CLASSES-1:0] mac_pause_req,
+    output wire [           `ALK_NUM_CLASSES-1:0] pfc_req,
     output wire [                            1:0] launch,
     output wire [               2*`ALK_LEN_W-1:0] launch_len,
     output wire [                            1:0] flush,
@@ -36,6 +38,7 @@ module alk_tsel_egress (
     input  wire [                            1:0] chan_head_ready,
     input  wire [                            1:0] chan_frame_done,
     input  wire [                            1:0] chan_busy,
+    input  wire [                            1:0] chan_first_waiting,
     output wire                                   tx_hold
 );
 
@@ -191,12 +194,15 @@ module alk_tsel_egress (
   wire [                   NC-1:0] open_valid;
   wire [NC*`ALK_TS_TIME_SAT_W-1:0] open_in;
   wire [     `ALK_TS_WINDOW_W-1:0] event_count;
+  wire                             step_valid;
+  wire [     `ALK_TS_TIME_SAT_W-1:0] step_in;
   wire [    `ALK_TS_ELAPSED_W-1:0] elapsed;
   wire                             time_jump;
   wire                             hold_evt_valid;
   wire                             hold_evt_ready;
   wire [                   CW-1:0] hold_evt_class;
   wire [                      7:0] flush_count;
+  wire [                      2:0] forced_count;
   wire [                      1:0] credit_negative;
 
   alk_tsel_gate u_gate (
@@ -219,6 +225,8 @@ module alk_tsel_egress (
       .close_held     (close_held),
       .open_valid     (open_valid),
       .open_in        (open_in),
+      .step_valid     (step_valid),
+      .step_in        (step_in),
       .elapsed        (elapsed),
       .time_jump      (time_jump),
       .event_count    (event_count)
@@ -232,7 +240,8 @@ module alk_tsel_egress (
       .cfg_ready      (cfg_arrived),
       .guard_skip     (mac_tsel_cfg[`ALK_TS_MC_GUARD_SKIP]),
       .shaper_cfg     (mac_tsel_cfg[`ALK_TS_MC_CBS_LSB+:2*SHW]),
-      .pfc_req        (mac_pfc_req),
+      .pause_req      (mac_pause_req),
+      .pfc_req        (pfc_req),
       .gate_state     (gate_state),
       .gate_ready     (gate_ready),
       .tx_hold        (tx_hold),
@@ -241,6 +250,8 @@ module alk_tsel_egress (
       .close_held     (close_held),
       .open_valid     (open_valid),
       .open_in        (open_in),
+      .step_valid     (step_valid),
+      .step_in        (step_in),
       .elapsed        (elapsed),
       .time_jump      (time_jump),
       .status_valid   (status_valid),
@@ -255,10 +266,12 @@ module alk_tsel_egress (
       .chan_head_ready(chan_head_ready),
       .chan_frame_done(chan_frame_done),
       .chan_busy      (chan_busy),
+      .chan_first_waiting(chan_first_waiting),
       .hold_evt_valid (hold_evt_valid),
       .hold_evt_ready (hold_evt_ready),
       .hold_evt_class (hold_evt_class),
       .flush_count    (flush_count),
+      .forced_count   (forced_count),
       .credit_negative(credit_negative)
   );
 
@@ -301,6 +314,7 @@ module alk_tsel_egress (
   assign report[`ALK_TS_ST_EPOCH] = mac_epoch;
   assign report[`ALK_TS_ST_FLUSHES] = flush_count;
   assign report[`ALK_TS_ST_EVENTS] = event_count;
+  assign report[`ALK_TS_ST_FORCED] = forced_count;
 
   alk_cdc_bundle #(
       .WIDTH(RW)
@@ -316,6 +330,27 @@ module alk_tsel_egress (
       .dst_data (report_core)
   );
 
-  assign tsel_status = {{(32 - RW) {1'b0}}, report_core};
+  assign tsel_status = report_core;
+
+  // one event per forced release; a port reset clears the count with the ready bit, so only
+  // changes between two ready reports count
+  reg [2:0] forced_seen_reg;
+  reg       forced_ready_reg;
+  reg       evt_forced_reg;
+
+  always @(posedge clk_core) begin
+    if (port_rst_core) begin
+      forced_seen_reg  <= 3'd0;
+      forced_ready_reg <= 1'b0;
+      evt_forced_reg   <= 1'b0;
+    end else begin
+      forced_seen_reg <= report_core[`ALK_TS_ST_FORCED];
+      forced_ready_reg <= report_core[`ALK_TS_ST_READY];
+      evt_forced_reg   <= report_core[`ALK_TS_ST_READY] && forced_ready_reg
+          && (report_core[`ALK_TS_ST_FORCED] != forced_seen_reg);
+    end
+  end
+
+  assign tsel_evt_forced = evt_forced_reg;
 
 endmodule

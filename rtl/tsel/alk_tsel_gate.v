@@ -24,6 +24,8 @@ module alk_tsel_gate (
     output wire [                   `ALK_NUM_CLASSES-1:0] close_held,
     output wire [                   `ALK_NUM_CLASSES-1:0] open_valid,
     output wire [`ALK_NUM_CLASSES*`ALK_TS_TIME_SAT_W-1:0] open_in,
+    output wire                                           step_valid,
+    output wire [                 `ALK_TS_TIME_SAT_W-1:0] step_in,
     output wire [                  `ALK_TS_ELAPSED_W-1:0] elapsed,
     output wire                                           time_jump,
     output wire [                   `ALK_TS_WINDOW_W-1:0] event_count
@@ -393,6 +395,21 @@ module alk_tsel_gate (
     end
   endgenerate
 
+  // the step instant, taken like the event times
+  reg          step_valid_reg;
+  reg [SW-1:0] step_in_reg;
+
+  always @(posedge clk) begin
+    step_in_reg <= step_left;
+    if (rst) begin
+      step_valid_reg <= 1'b0;
+    end else begin
+      step_valid_reg <= step_pending_before_reg;
+    end
+  end
+
+  assign step_valid  = step_valid_reg;
+  assign step_in     = step_in_reg;
   assign close_valid = close_valid_reg;
   assign close_in    = close_in_reg;
   assign close_held  = close_held_reg;

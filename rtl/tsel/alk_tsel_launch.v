@@ -12,7 +12,8 @@ module alk_tsel_launch (
     input  wire                                           cfg_ready,
     input  wire                                           guard_skip,
     input  wire [                 2*`ALK_TS_MC_CBS_W-1:0] shaper_cfg,
-    input  wire [                   `ALK_NUM_CLASSES-1:0] pfc_req,
+    input  wire [                   `ALK_NUM_CLASSES-1:0] pause_req,
+    output wire [                   `ALK_NUM_CLASSES-1:0] pfc_req,
     input  wire [                   `ALK_NUM_CLASSES-1:0] gate_state,
     input  wire                                           gate_ready,
     input  wire                                           tx_hold,
@@ -21,6 +22,8 @@ module alk_tsel_launch (
     input  wire [                   `ALK_NUM_CLASSES-1:0] close_held,
     input  wire [                   `ALK_NUM_CLASSES-1:0] open_valid,
     input  wire [`ALK_NUM_CLASSES*`ALK_TS_TIME_SAT_W-1:0] open_in,
+    input  wire                                           step_valid,
+    input  wire [                 `ALK_TS_TIME_SAT_W-1:0] step_in,
     input  wire [                  `ALK_TS_ELAPSED_W-1:0] elapsed,
     input  wire                                           time_jump,
     input  wire                                           status_valid,
@@ -35,10 +38,12 @@ module alk_tsel_launch (
     input  wire [                                    1:0] chan_head_ready,
     input  wire [                                    1:0] chan_frame_done,
     input  wire [                                    1:0] chan_busy,
+    input  wire [                                    1:0] chan_first_waiting,
     output wire                                           hold_evt_valid,
     input  wire                                           hold_evt_ready,
     output wire [                       `ALK_CLASS_W-1:0] hold_evt_class,
     output wire [                                    7:0] flush_count,
+    output wire [                                    2:0] forced_count,
     output wire [                                    1:0] credit_negative
 );
 
@@ -59,6 +64,8 @@ module alk_tsel_launch (
   localparam [BW-1:0] AHEAD_LIMIT = 11'd32;
   localparam [BW-1:0] FETCH_LEAD = `ALK_TS_FETCH_LEAD;
   localparam [XW-1:0] CONTROL = `ALK_TS_CONTROL_CYCLES;
+  localparam [DW-1:0] FRAGMENT = `ALK_TS_FRAGMENT_CYCLES;
+  localparam [BW-1:0] CONTROL_SPAN = `ALK_TS_CONTROL_SPAN;
 
   // latest head status, with the guard term 32 * D + 55 of each head frame
   reg                         status_seen_reg;
@@ -78,8 +85,8 @@ module alk_tsel_launch (
   reg  [                 7:0] flush_count_reg;
 
   // MAC control frames still ahead on the line
-  reg  [              NC-1:0] pfc_seen_reg;
   reg  [              XW-1:0] control_reg;
+  reg  [                 3:0] hold_idle_reg;
 
   // hold events, one per frame that waits for its gate or the guard band
   reg  [              NC-1:0] hold_seen_reg;
@@ -115,6 +122,7 @@ module alk_tsel_launch (
   // channel queues
   wire [                 1:0] queue_count      [0:1];
   wire [              DW-1:0] next_duration    [0:1];
+  wire [              CW-1:0] next_class       [0:1];
   wire [              DW-1:0] remaining        [0:1];
   wire [              NC-1:0] queued_chan      [0:1];
   wire [              NC-1:0] sending_chan     [0:1];
@@ -136,6 +144,7 @@ module alk_tsel_launch (
           .head_class   (head_class[ch]),
           .head_duration(head_duration[ch]),
           .next_duration(next_duration[ch]),
+          .next_class   (next_class[ch]),
           .flush_frames (flush_frames[ch*2+:2]),
           .queued_class (queued_chan[ch]),
           .sending_class(sending_chan[ch]),
@@ -264,6 +273,10 @@ module alk_tsel_launch (
     end
   endgenerate
 
+  // a pause request release takes its cycle, and a forced one stops every decision until it goes
+  wire       launch_block;
+  wire [1:0] chan_room;
+
   // selection and launch per channel
   generate
     for (ch = 0; ch < 2; ch = ch + 1) begin : g_chan
@@ -326,11 +339,27 @@ module alk_tsel_launch (
           + ((ch == 0) ? {{(BW - XW) {1'b0}}, control_reg} : backlog[0]);
       wire late = !gate_state[hc] || !(skip[hc] || !closes
           || clears(head_margin, ahead_of_head, elapsed_5));
+
+      // fetched frames must keep their final check behind one more control frame; a frame fetched
+      // ahead of its opening is left to the opening test
+      wire [BW-1:0] head_after = ahead_of_head + CONTROL_SPAN;
+      wire head_room = (queue_count[ch] == 2'd0) || !gate_state[hc] || !closes || skip[hc]
+          || clears(head_margin, head_after, elapsed_5);
+      wire [CW-1:0] second_class = next_class[ch];
+      wire signed [GW-1:0] next_margin = $signed({1'b0, scaled_5(close_in[second_class*SW+:SW])})
+          - $signed({{(GW - NW) {1'b0}}, need_of(next_duration[ch])});
+      wire next_room = (queue_count[ch] != 2'd2) || !gate_state[second_class]
+          || !close_valid[second_class] || skip[second_class]
+          || clears(next_margin, head_after + {{(BW - DW) {1'b0}}, head_duration[ch]}, elapsed_5);
+
+      assign chan_room[ch] = head_room && next_room;
+
       wire busy_fail = queued && !free && chan_head_ready[ch] && (flush_frames[ch*2+:2] == 2'd1)
           && !prefetch[hc] && late;
 
       if (ch == 0) begin : g_express
-        assign start[ch] = ready_to_go && chan_head_ready[ch] && gate_ok && credit_ok[hc];
+        assign start[ch] = ready_to_go && chan_head_ready[ch] && gate_ok && credit_ok[hc]
+            && !launch_block;
         assign fail[ch]  = (ready_to_go && !gate_ok && !prefetch[hc]) || busy_fail;
       end else begin : g_preempt
         // the MAC sends express frames first, so a preemptable frame must also fit after the
@@ -340,7 +369,7 @@ module alk_tsel_launch (
         wire held = tx_hold && mac_cfg[`ALK_MACCFG_PREEMPT_EN];
 
         assign start[ch] = ready_to_go && chan_head_ready[ch] && gate_ok && credit_ok[hc]
-            && express_known && after_express && !held;
+            && express_known && after_express && !held && !launch_block;
         // a frame that cannot end before its close after the express frames is flushed at once,
         // not when they end, so it does not hold back a frame of another class whose window opens
         // meanwhile
@@ -356,7 +385,7 @@ module alk_tsel_launch (
 
   assign fetch_chan = (want == 2'b11) ? turn_reg : want[1];
   assign fetch_go = (status_seen_reg && (window < WINDOW_MAX) && fetch_ready && (want != 2'b00)
-      && !fetch_block) ? (fetch_chan ? 2'b10 : 2'b01) : 2'b00;
+      && !fetch_block && !launch_block) ? (fetch_chan ? 2'b10 : 2'b01) : 2'b00;
   assign fetch_class = pick_class[fetch_chan];
   assign fetch_len = head_len_reg[fetch_class*LW+:LW];
   assign fetch_valid = |fetch_go;
@@ -391,26 +420,70 @@ module alk_tsel_launch (
     end
   end
 
-  // Control frames: each change of the pause request puts one ahead of every frame not yet on
-  // the line, counted from the cycle after the change. A frame that starts takes the control
-  // frames still counted into its own time on the line, since they go just before it, and with
-  // nothing started they run down once neither channel has a frame on the line.
-  wire control_due = (pfc_req != pfc_seen_reg);
+  // pause request release
+  wire held_line = tx_hold && mac_cfg[`ALK_MACCFG_PREEMPT_EN];
+  wire [DW-1:0] preempt_line = (held_line && (remaining[1] > FRAGMENT)) ? FRAGMENT : remaining[1];
+  wire [BW-1:0] line_ahead = {{(BW - DW) {1'b0}}, remaining[0]} + {{(BW - XW) {1'b0}}, control_reg}
+      + {{(BW - DW) {1'b0}}, preempt_line};
+  wire release_now;
+  wire forced_wait;
+  wire          port_ready = mac_cfg[`ALK_MACCFG_DELIVERED] && mac_cfg[`ALK_MACCFG_TX_EN]
+      && mac_time_valid && cfg_ready && gate_ready;
+
+  alk_tsel_control u_control (
+      .clk           (clk),
+      .rst           (rst),
+      .ready         (port_ready),
+      .pause_req     (pause_req),
+      .pfc_req       (pfc_req),
+      .fetch         (fetch_valid),
+      .first_waiting (chan_first_waiting),
+      .preempt_launch(launch[1]),
+      .held          (held_line),
+      .ahead         (line_ahead),
+      .fetched_room  (chan_room == 2'b11),
+      .gate_state    (gate_state),
+      .close_valid   (close_valid),
+      .close_in      (close_in),
+      .open_valid    (open_valid),
+      .open_in       (open_in),
+      .step_valid    (step_valid),
+      .step_in       (step_in),
+      .elapsed       (elapsed),
+      .release_now   (release_now),
+      .forced_wait   (forced_wait),
+      .forced_count  (forced_count)
+  );
+
+  assign launch_block = release_now || forced_wait;
+
+  // Control frames: each release puts one ahead of every frame not yet on the line, counted on the
+  // release edge, so a decision in the next cycle already sees it. A frame that starts takes the
+  // control frames still counted into its own time on the line, since they go just before it. With
+  // nothing started they run down once neither channel has a frame on the line, or once the MAC
+  // has been held for a fragment with the express line idle, as the control frame then goes
+  // between the fragments.
+  wire control_idle = (hold_idle_reg == FRAGMENT[3:0]);
   wire control_sent = (control_reg != {XW{1'b0}}) && (remaining[0] == {DW{1'b0}})
-      && (remaining[1] == {DW{1'b0}}) && !chan_busy[1];
+      && (((remaining[1] == {DW{1'b0}}) && !chan_busy[1]) || control_idle);
   wire [XW:0] control_left = (start != 2'b00) ? {(XW + 1) {1'b0}}
       : {1'b0, control_reg} - {{XW{1'b0}}, control_sent};
-  wire [XW:0] control_sum = control_left + (control_due ? {1'b0, CONTROL} : {(XW + 1) {1'b0}});
+  wire [XW:0] control_sum = control_left + (release_now ? {1'b0, CONTROL} : {(XW + 1) {1'b0}});
 
   assign start_delay[0] = control_reg;
   assign start_delay[1] = start[0] ? {XW{1'b0}} : control_reg;
 
   always @(posedge clk) begin
-    pfc_seen_reg <= pfc_req;
     if (rst) begin
-      control_reg <= {XW{1'b0}};
+      control_reg   <= {XW{1'b0}};
+      hold_idle_reg <= 4'd0;
     end else begin
       control_reg <= control_sum[XW] ? {XW{1'b1}} : control_sum[XW-1:0];
+      if (!held_line || chan_busy[0] || (remaining[0] != {DW{1'b0}})) begin
+        hold_idle_reg <= 4'd0;
+      end else if (!control_idle) begin
+        hold_idle_reg <= hold_idle_reg + 4'd1;
+      end
     end
   end
 

@@ -14,6 +14,7 @@ module alk_tsel_queue (
     output wire [    `ALK_CLASS_W-1:0] head_class,
     output wire [`ALK_TS_DURATION_W-1:0] head_duration,
     output wire [`ALK_TS_DURATION_W-1:0] next_duration,
+    output wire [    `ALK_CLASS_W-1:0] next_class,
     output wire [                 1:0] flush_frames,
     output wire [`ALK_NUM_CLASSES-1:0] queued_class,
     output wire [`ALK_NUM_CLASSES-1:0] sending_class,
@@ -46,6 +47,7 @@ module alk_tsel_queue (
   assign head_class = class_reg[0];
   assign head_duration = frame_duration(len_reg[0]);
   assign next_duration = frame_duration(len_reg[1]);
+  assign next_class = class_reg[1];
   assign remaining = remaining_reg;
   assign current_class = current_class_reg;
   assign launch = launch_reg;

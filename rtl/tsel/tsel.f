@@ -2,6 +2,7 @@
 rtl/tsel/alk_tsel_gate.v
 rtl/tsel/alk_tsel_cbs.v
 rtl/tsel/alk_tsel_queue.v
+rtl/tsel/alk_tsel_control.v
 rtl/tsel/alk_tsel_launch.v
 rtl/tsel/alk_tsel_egress.v
 rtl/tsel/alk_tsel_walker_exec.v
