@@ -19,11 +19,12 @@ SYN_UNIT_RESETS_alk_psfp    := rst
 SYN_UNIT_RESETS_alk_tsel    := rst_core port_rst_core port_rst_mac
 SYN_UNIT_RESETS_alk_port_tx := port_rst_core port_rst_mac
 
-SYN_UNIT_MAC_PORTS_alk_tsel    := mac_sched_ns* mac_epoch* mac_step_pending mac_step_at* mac_time_valid mac_pfc_req* \
-                                  mac_cfg* launch* launch_len* flush* flush_frames* chan_head_ready* \
-                                  chan_frame_done* chan_busy* tx_hold
+SYN_UNIT_MAC_PORTS_alk_tsel    := mac_sched_ns* mac_epoch* mac_step_pending mac_step_at* mac_time_valid \
+                                  mac_pause_req* pfc_req* mac_cfg* launch* launch_len* flush* flush_frames* \
+                                  chan_head_ready* chan_frame_done* chan_busy* chan_first_waiting* tx_hold
 SYN_UNIT_MAC_PORTS_alk_port_tx := mac_time* launch* launch_len* flush flush[*] flush_frames* \
-                                  chan_head_ready* chan_frame_done* chan_busy* m_txe_* m_txp_* m_txts_*
+                                  chan_head_ready* chan_frame_done* chan_busy* chan_first_waiting* m_txe_* \
+                                  m_txp_* m_txts_*
 
 SYN_UNIT_CHECKS := $(foreach u,$(SYN_UNITS),synth-unit/$(u))
 

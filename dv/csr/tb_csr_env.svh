@@ -191,6 +191,7 @@
   // inputs to a directed test, and a mode of 4 raises every event in every cycle on spread counters
   int          event_mode;
   bit          force_learn_drop;
+  bit          force_forced;
   int          hot_filter;
   int          hot_meter;
   longint unsigned count_port[N][32];
@@ -244,6 +245,7 @@
       commit_class[p*3+:3] = event_mode == 2 ? 3'd7 : 3'($urandom);
       commit_len[p*11+:11] = event_mode == 2 ? 11'd2047 : 11'($urandom_range(64, 2000));
       tsel_evt_hold[p]    = chance(6);
+      tsel_evt_forced[p]  = chance(13) || (p == 0 && force_forced);
       tsel_evt_hold_class[p*3+:3] = event_mode == 2 ? 3'd7 : 3'($urandom);
     end
     fdb_evt_learn      = chance(4);
@@ -300,6 +302,7 @@
         if (ibuf_evt_pfc[p]) count_port[p][8] += 1;
         if (ibuf_evt_pause[p]) count_port[p][9] += 1;
         if (tsel_evt_hold[p]) count_class[p][tsel_evt_hold_class[p*3+:3]][3] += 1;
+        if (tsel_evt_forced[p]) count_port[p][10] += 1;
       end
       if (fdb_evt_learn) count_global[0] += 1;
       if (fdb_evt_learn_drop) count_global[1] += 1;
@@ -463,7 +466,7 @@
     add(MGMT_MASK, K_RW, 0, 32'hFFFF);
     add(LOSSLESS_MASK, K_RW, 0, 32'hFF);
     add(IBUF_SHARED, K_RW, (1 << 16) | 768, 32'h000F_07FF);
-    add(IRQ_ENABLE, K_RW, 0, 32'h1FFF);
+    add(IRQ_ENABLE, K_RW, 0, 32'h3FFF);
     add(TS_PENDING_EN, K_RW, 0, (64'd1 << (2 * N)) - 1);
     add(TS_OVERFLOW_EN, K_RW, 0, (64'd1 << (2 * N)) - 1);
     add(TIME_INCR_FRAC, K_RW, 32'hE000_0000, '1);
@@ -522,7 +525,7 @@
   function automatic void unmapped_list(ref bit [15:0] list[$]);
     list = '{16'h003C, 16'h005C, 16'h007C, 16'h0114, 16'h011C, 16'h03A0, 16'h041C, 16'h0514,
              16'h051C, 16'h0538, 16'h0554, 16'h05FC, 16'h0600, 16'h0700, 16'h0800, 16'h0FFC,
-             16'h1028, 16'h1030, 16'h103C, 16'h180C, 16'h2010, 16'h3FFC, 16'h4018, 16'h401C,
+             16'h102C, 16'h1030, 16'h103C, 16'h180C, 16'h2010, 16'h3FFC, 16'h4018, 16'h401C,
              16'h4040, 16'h4054, 16'h4078, 16'h4834, 16'h483C, 16'h8000, 16'hFFFC};
     list.push_back(SCH_BASE + 64 * S);
     list.push_back(TSEL_BASE + 64 * N);

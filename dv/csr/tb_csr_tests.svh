@@ -374,7 +374,7 @@
   endtask
 
   function automatic bit port_slot(input int k);
-    return k < 10 || k >= 16;
+    return k < 11 || k >= 16;
   endfunction
 
   task automatic check_all_counters(input string when);
@@ -1015,7 +1015,7 @@
     bit [63:0] expected;
     bit [31:0] word, mask_word;
     int        earlier;
-    wr(IRQ_STATUS, 32'h1FFF);
+    wr(IRQ_STATUS, 32'h3FFF);
     pending_hold_min = 60;
     pending_hold_max = 160;
 
@@ -1136,7 +1136,7 @@
     int        earlier_commits;
     int        earlier_steps;
     int        polls;
-    wr(IRQ_STATUS, 32'h1FFF);
+    wr(IRQ_STATUS, 32'h3FFF);
     wait_commit_lead();
     offset = 64'd5000;
     wr(STEP_OFFSET_LO, offset[31:0]);
@@ -1158,7 +1158,7 @@
     check(word[8] && !word[0], $sformatf("step status %h after a step in a commit's lead", word));
     rd(IRQ_STATUS, word);
     check(word[8], $sformatf("interrupt status %h after a step in a commit's lead", word));
-    wr(IRQ_STATUS, 32'h1FFF);
+    wr(IRQ_STATUS, 32'h3FFF);
 
     // the lead holds until the schedule time reaches the commit time, and clears right after
     while (sched_now + 64'd7 * 40 < expected) @(posedge clk_core);
@@ -1199,7 +1199,7 @@
     check(!word[1] && word[3], $sformatf("commit status %h after the step", word));
     wait_engines();
     wait_commit_lead();
-    wr(IRQ_STATUS, 32'h1FFF);
+    wr(IRQ_STATUS, 32'h3FFF);
   endtask
 
   // a commit and a time set in each other's lead: the later request is refused
@@ -1208,7 +1208,7 @@
     bit [31:0] word;
     int        earlier_commits;
     int        earlier_sets;
-    wr(IRQ_STATUS, 32'h1FFF);
+    wr(IRQ_STATUS, 32'h3FFF);
     wait_commit_lead();
 
     // a set in a commit's lead never reaches the time unit and is flagged
@@ -1234,7 +1234,7 @@
     check(!word[9], $sformatf("step status %h after a time set past the lead", word));
 
     // a commit in the set's lead is refused
-    wr(IRQ_STATUS, 32'h1FFF);
+    wr(IRQ_STATUS, 32'h3FFF);
     earlier_commits = commit_pulses;
     commit(32'h2, expected);
     check(commit_pulses == earlier_commits, "a commit in a time set's lead was sent");
@@ -1268,7 +1268,7 @@
     check(!word[1] && word[3], $sformatf("commit status %h after the set's lead", word));
     wait_engines();
     wait_commit_lead();
-    wr(IRQ_STATUS, 32'h1FFF);
+    wr(IRQ_STATUS, 32'h3FFF);
   endtask
 
   // schedule time read while a step is pending, up to and past the step
@@ -1312,7 +1312,7 @@
     int        earlier;
     bit        found;
     bit [3:0]  epoch;
-    wr(IRQ_STATUS, 32'h1FFF);
+    wr(IRQ_STATUS, 32'h3FFF);
     wait_commit_lead();
     epoch  = sched_epoch;
     offset = {$urandom, $urandom};
@@ -1488,6 +1488,12 @@
         @(negedge clk_core);
         force_learn_drop = 1'b0;
       end
+      13: begin
+        @(negedge clk_core);
+        force_forced = 1'b1;
+        @(negedge clk_core);
+        force_forced = 1'b0;
+      end
       default: begin
         @(negedge clk_core);
         pps = 1'b1;
@@ -1500,8 +1506,8 @@
 
   task automatic test_irq();
     bit [31:0] word;
-    int        sources[$] = '{2, 3, 4, 5, 6, 7, 8, 10, 11, 12};
-    wr(IRQ_STATUS, 32'h1FFF);
+    int        sources[$] = '{2, 3, 4, 5, 6, 7, 8, 10, 11, 12, 13};
+    wr(IRQ_STATUS, 32'h3FFF);
     wr(IRQ_ENABLE, 0);
     rd_expect(IRQ_STATUS, 0, "before the sources");
     foreach (sources[k]) begin
@@ -1510,7 +1516,7 @@
       rd(IRQ_STATUS, word);
       check(word == (32'h1 << b), $sformatf("interrupt status %h after source %0d", word, b));
       check(!irq, $sformatf("irq for source %0d without its enable", b));
-      wr(IRQ_ENABLE, 32'h1FFF & ~(32'h1 << b));
+      wr(IRQ_ENABLE, 32'h3FFF & ~(32'h1 << b));
       repeat (3) @(posedge clk_core);
       check(!irq, $sformatf("irq for source %0d with the other enables", b));
       wr(IRQ_ENABLE, 32'h1 << b);
