@@ -130,8 +130,9 @@ Each port has two AXI4-Stream masters in its MAC domain, express (``m_txe_*``) a
      - out
      - 8
      - Per-class pause request. The MAC sends PFC frames (IEEE 802.1Q, clause 36) for the classes whose bit is
-       asserted, or a PAUSE frame in PAUSE mode, where all eight bits are equal, as described under Transmit
-       pacing. After every change outside reset, ``pfc_req`` keeps its new value for at least 24 MAC cycles.
+       asserted, or a PAUSE frame in PAUSE mode, where all eight bits are equal. Transmission selection
+       releases each change as described under Transmit pacing. After every change ``pfc_req`` keeps its new
+       value for at least 24 MAC cycles. It is all ones while the port's MAC domain is held in reset.
 
 Frames leave unmodified, FCS included. Once a frame's first beat is valid, ``tvalid`` stays high until its last
 beat is accepted, so the MAC never sees an underrun. The egress time stamp is the PTP time at the start of the
@@ -179,33 +180,78 @@ as a 64-byte frame, eight cycles of data followed by the gap. A preempted frame 
 waiting, through a long express window for example, therefore never holds back a control frame.
 
 A control frame waits only for the fragment on the line and for the control frames ahead of it. It starts at
-most 194 MAC cycles (1,241.6 ns, D of a 1518-byte frame) after its change, plus 12 cycles (76.8 ns) for each
-control frame still waiting or on the line at the change. Because ``pfc_req`` holds every value for at least
-24 cycles, at most eight control frames can be ahead, and an XOFF leaves the MAC at most 1,856 ns after its
-change.
+most 254 MAC cycles (1,625.6 ns, D of a 2,000-byte frame) after its change, plus 12 cycles (76.8 ns) for each
+control frame still waiting or on the line at the change.
 
-Transmission selection counts each control frame as 12 MAC cycles (D of a 64-byte frame) of the line, from
-the cycle after the change on, so a frame decided after the change never overruns its close because of it.
-A frame can still be delayed by up to 11 cycles (70.4 ns) for each control frame that goes ahead of it and
-was not counted at its decision, that is for each change from its decision to the acceptance of its first
-beat. These are two to four cycles when nothing is ahead of the frame on the line, but a frame decided while
-control frames are still ahead of it waits longer, and more than one change can then fall in that time.
-Such a frame can end up to 70.4 ns after its gate closes for each of these changes. The delays cannot be
-avoided by transmission selection, because a control frame goes ahead of every frame not yet accepted, a
-launched frame cannot be withdrawn (AXI4-Stream), and ``pfc_req`` is never held back, so that an XOFF leaves
-as early as possible. The cases are these:
+Transmission selection decides when a change of the port's pause request reaches ``pfc_req``. The input
+buffer's request Q is synchronized into the MAC domain and taken once it has shown the same value for two
+cycles. P is ``pfc_req``. A, the line ahead of a control frame in MAC cycles, is the sum of the rest of the
+express frame on the line (D from its decision), the control frames counted and not yet sent, and the
+preemptable frame on the line. While ``tx_hold`` is high and preemption is enabled, the preemptable frame
+counts at most 11 cycles (its shortest fragment), and a preemptable frame that is decided and not yet
+accepted counts 11 cycles. A change is pending while Q differs from P. P takes Q at the end of MAC cycle n
+when all of the following hold:
 
-* A frame waiting for its gate starts within 6.4 ns of the opening plus 70.4 ns for each change from the
-  decision of the last frame before the opening to its own first accepted beat. A change before that
-  decision was counted for that frame, which therefore ended before the opening together with its control
-  frames. A later change delays either that frame past its close or, once it has started, the waiting
-  frame at the opening.
-* A change after a frame was fetched ahead and before it is decided can leave the frame too little time
-  before its close. The frame is returned to its queue and sent later, and its beats, which still reach the
-  transmit channel, are dropped there at 8 bytes per MAC cycle ahead of the next frame of the channel. Only
-  the beats already in the channel (at most 32) and those that arrive in the few MAC cycles the flush takes
-  to reach its core side are dropped this way, and the rest never enter it. A scheduled frame queued behind
-  it starts late by up to 70.4 ns plus 6.4 ns for every 8 bytes so dropped.
+#. P has held its value for at least 24 cycles.
+#. No frame was fetched in cycle n - 1, and no express frame is between its decision and its first accepted
+   beat. A preemptable frame between its decision and its first beat holds the release too, unless the MAC
+   is held and the frame was decided before cycle n - 1, or the release is forced.
+#. The release is forced, because the change has been pending for 150 cycles, or in cycle n - 1 it found
+   room. Room means that R + 6.4 ns x (A + 14) + 12.2 ns, with R the replica time of that cycle, lies before the next opening of every closed
+   class and before the close of every open class, unless the class opens again after that close and that
+   opening also lies beyond. While a step is pending every class counts as opening at the step instant. In
+   addition every fetched frame not yet decided must pass its final check with 14 more cycles ahead of it,
+   except a frame fetched ahead of its opening, which the opening test covers.
+
+While the port is not ready to send (transmission disabled, no valid replica, or the gate state and
+configuration not yet received after a reset), rule 3 is taken as met. Changes while pending merge, so the
+value of Q in cycle n is sent, and a request that returns to P sends nothing. No frame is decided or fetched
+in the cycle of a release, and once a change is forced none is decided or fetched until it is released.
+Each release counts a control frame of 12 cycles from the next cycle on, so every frame decided after it
+allows for the control frame.
+
+With a MAC that follows the pacing rule above, a release that is not forced never puts a control frame
+ahead of a decided frame, never delays a frame waiting for its gate beyond 6.4 ns of its opening, and never
+makes a fetched frame fail its final check. A forced release can delay the frame at the next opening and
+can make fetched frames fail their final check. It is counted in ``CNT_PFC_FORCED`` of the port and sets
+``IRQ_STATUS.PFC_FORCED``. No release is forced, and the 6.4 ns start bound holds with PFC active, when
+the gate control list has, within every span of 150 MAC cycles (960 ns), a gap of at least 102 ns free of
+gate events (openings and closes) after the end of the last frame before it. A list that alternates two
+128 ns entries with a frame waiting at every opening has no such gap.
+
+P reads all ones while the port's MAC domain is held in reset, so the partner stays paused. After the
+reset the port is not ready, and the first request is released at once.
+
+The worst delay from an XOFF decision in the input buffer to the start of its control frame at the MAC is
+the sum below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cycles
+     - Time (ns)
+   * - XOFF register, core domain
+     - 1 core
+     - 1.9
+   * - Synchronizer, settling and request register
+     - 4
+     - 25.6
+   * - Pending until forced, the hold of the value before included
+     - 150
+     - 960.0
+   * - Frames decided before the release reach their first beat
+     - 14
+     - 89.6
+   * - ``pfc_req`` register
+     - 1
+     - 6.4
+   * - Frame on the line, 2,000 bytes
+     - 254
+     - 1,625.6
+   * - Total
+     -
+     - 2,709.1
 
 Management
 ==========

@@ -113,12 +113,14 @@ the status one cycle later.
        time step took effect. [8] ``STEP_REFUSED`` (W1C), a step request was refused. [9]
        ``REPLICA_UNLOCKED`` (RO), some bit of ``REPLICA_UNLOCK`` enabled in ``REPLICA_UNLOCK_EN`` is set. [10]
        ``STREAM_BLOCKED`` (W1C), a stream filter became blocked. [11] ``LEARN_DROPPED`` (W1C), the MAC table
-       dropped a learn request. [12] ``PPS`` (W1C), a rising edge of the pulse per second.
+       dropped a learn request. [12] ``PPS`` (W1C), a rising edge of the pulse per second. [13]
+       ``PFC_FORCED`` (W1C), some port released a pause request change by force (Transmit pacing, interface
+       specification), counted in the port's ``CNT_PFC_FORCED``.
    * - 0x0024
      - ``IRQ_ENABLE``
      - RW
      - 0x00000000
-     - [12:0] one enable per ``IRQ_STATUS`` bit.
+     - [13:0] one enable per ``IRQ_STATUS`` bit.
    * - 0x0028
      - ``TS_PENDING``
      - RO
@@ -676,6 +678,12 @@ at once.
      - RO
      - 0x00000000
      - PAUSE requests raised by the ibuf of the port (``ibuf_evt_pause``).
+   * - +0x28
+     - ``CNT_PFC_FORCED``
+     - RO
+     - 0x00000000
+     - Changes of the port's ``pfc_req`` that transmission selection released by force, after 150 MAC cycles
+       pending without room before the next opening (``tsel_evt_forced``).
    * - +0x40 + 4·r
      - ``CNT_DROP[r]``
      - RO

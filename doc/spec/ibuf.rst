@@ -38,7 +38,7 @@ Port                  Dir   Width                          Description
 ``grant_out``         in    4                              granted output
 ``grant_class``       in    3                              granted class
 ``m_cell_*``          out   valid, first, data 64, hdr 32  granted cell towards the crossbar
-``pfc_req``           out   8                              per-class request in the MAC domain
+``pause_req``         out   8                              per-class request in the MAC domain
 ``cfg_*``             in    see below                      admission and flow control settings
 ``evt_drop``          out   1                              one pulse per frame dropped by admission
 ``evt_drop_class``    out   3                              class of that frame, valid with ``evt_drop``
@@ -297,25 +297,17 @@ single state is computed the same way from ``C`` and ``D`` against the class 0
 thresholds, and all eight bits follow it whatever the lossless mask.
 
 The states are registered in the core domain and pass a two-flop
-synchronizer in the MAC domain. ``pfc_req`` is a register in the MAC domain
-that takes the synchronized request at the end of a MAC cycle in which all
-of the following hold.
+synchronizer in the MAC domain. ``pause_req`` is a register in the MAC
+domain that takes the synchronized request at the end of a MAC cycle in
+which it has the same value as in the cycle before. This keeps the bits of
+one change together when their synchronizers resolve a cycle apart, as the
+eight equal bits of PAUSE mode must be. A change reaches ``pause_req`` one
+core cycle and three to four MAC cycles after the counts cross.
 
-* The synchronized request differs from ``pfc_req``.
-* The synchronized request has the same value as in the cycle before.
-* ``pfc_req`` has held its value for at least 24 cycles, this one included.
-
-Every change of ``pfc_req`` makes the MAC send a control frame, so each
-value is held for 24 MAC cycles (153.6 ns) and control frames take at most
-44% of the line. A request that returns to the value of ``pfc_req`` within
-the hold is never sent, and the value in force when the hold ends is taken
-at once. The second condition keeps the bits of one change together when
-their synchronizers resolve a cycle apart, as the eight equal bits of PAUSE
-mode must be.
-
-A change therefore reaches ``pfc_req`` one core cycle and three to four MAC
-cycles after the counts cross, or up to 22 MAC cycles later when ``pfc_req``
-changed within the 23 cycles before.
+``pause_req`` goes to transmission selection, which decides when each change
+reaches the port's ``pfc_req`` and holds every value of ``pfc_req`` for 24
+MAC cycles (Transmit pacing, interface specification). ``pause_req`` itself
+has no hold.
 
 For the counters, ``evt_pfc`` pulses one core cycle after a cycle in which
 some bit of the core-side request rose in PFC mode, and ``evt_pause`` after
@@ -329,29 +321,26 @@ stopping. That round trip is made of the parts below.
 ======================================================== =====================
 Part                                                     Time
 ======================================================== =====================
-counts to ``pfc_req``                                    1 core cycle and 4
-                                                         MAC cycles, 27.5 ns
-hold of the change before                                at most 22 MAC
-                                                         cycles, 140.8 ns
-MAC's frame in progress, 2,000 B with preamble and gap   1,616 ns
+counts to the start of the control frame at the MAC      2,709.1 ns
 control frame                                            67.2 ns
 link both ways, partner's reaction and frame in progress set by the link and
                                                          the partner
 ======================================================== =====================
 
-Control frames of earlier changes do not lengthen the wait for the line,
-because each takes 67.2 ns and changes are at least 153.6 ns apart. The
-switch's own part is 1,851.5 ns. At line rate, 65 B frames bring two cells
-every 68.0 ns and 64 B frames flooded to fifteen outputs bring fifteen
-descriptors every 67.2 ns. Counting the frame in progress at the crossing,
-the switch's part takes at most 29 frames, which is 58 cells or 435
-descriptors in these worst cases. The hold alone adds at most three frames
-(6 cells or 45 descriptors). The rest of the room, 1,024 cells less
-``cfg_cell_xoff[c]`` and 2,048 descriptors less ``cfg_desc_xoff[c]`` (the
-totals in PAUSE mode), less the cells of frames waiting for their verdict,
-must cover the link and the partner. A 64 B frame flooded to fifteen outputs
-takes one cell and fifteen descriptors, so the descriptor threshold is
-usually the one that fires first.
+The first part is the worst delay of the interface specification (Transmit
+pacing). It includes the pending time of a change, up to 150 MAC cycles until
+transmission selection releases it by force, the frames decided before the
+release and a 2,000-byte frame on the line. The switch's own part is
+2,776.3 ns. At line rate, 65 B frames bring two cells every 68.0 ns and 64 B
+frames flooded to fifteen outputs bring fifteen descriptors every 67.2 ns.
+Counting the frame in progress at the crossing, the switch's part takes at
+most 42 frames of 65 B (84 cells) or 43 flooded 64 B frames (645
+descriptors).
+The rest of the room, 1,024 cells less ``cfg_cell_xoff[c]`` and 2,048
+descriptors less ``cfg_desc_xoff[c]`` (the totals in PAUSE mode), less the
+cells of frames waiting for their verdict, must cover the link and the
+partner. A 64 B frame flooded to fifteen outputs takes one cell and fifteen
+descriptors, so the descriptor threshold is usually the one that fires first.
 
 Configuration
 -------------
@@ -384,9 +373,9 @@ list and writes all 2,048 descriptor numbers into the pool. ``init_done``
 rises 2,049 cycles after the release. Beats and verdicts are ignored until then, and the first beat can
 arrive in the first cycle in which ``init_done`` is high.
 
-``port_rst_mac`` clears ``pfc_req`` while it is asserted and ends the hold,
-so a request is taken in the first cycles after the reset, and it touches
-nothing else. A frame cut short by a port reset reaches the buffer as a frame whose
+``port_rst_mac`` sets ``pause_req`` to all ones while it is asserted, so the
+partner is never released by a reset, and the synchronized request is taken
+in the first cycles after it. It touches nothing else. A frame cut short by a port reset reaches the buffer as a frame whose
 last beat carries ``error`` and is freed at its verdict.
 
 Verification
@@ -401,8 +390,8 @@ that every granted cell leaves exactly eight cycles later for eight cycles.
 It checks that the flag for more than one descriptor equals the comparison
 of head and tail in every valid VOQ, and that the free cell count kept for
 the VOQ limit is always ``1024 - C``. In the MAC domain it checks that
-``pfc_req`` keeps every value for 24 cycles after a change, except the change
-made by a reset.
+``pause_req`` is all ones in reset and takes only a value that the
+synchronizers showed in two cycles in a row.
 
 The unit testbench drives random frames and verdicts, grants eligible VOQs at
 random as a scheduler would, and checks every delivered cell against its own
@@ -425,7 +414,7 @@ limits         six rounds of small random limits with grants held, every rule re
 lossy_flood    64 B frames to fifteen outputs with grants held, descriptors run out at
                frame 137, then exactly the last descriptor is used
 pfc_flood      a lossless class floods 64 B frames to fifteen outputs while two are
-               never granted, the sender obeys ``pfc_req`` after 64 MAC cycles, and no
+               never granted, the sender obeys ``pause_req`` after 64 MAC cycles, and no
                frame may be lost
 burst          back-to-back frames of 64 B to 260 B that fill the staging FIFO, with
                the model predicting every truncation from the slot schedule
@@ -433,13 +422,14 @@ pause          PFC levels per class, on cells and on descriptors, and PAUSE mode
                totals, compared exactly with the model at quiet points while filling and
                draining in steps
 reset          core reset in mid-traffic, a beat in the first cycle of ``init_done``,
-               MAC reset with ``pfc_req`` asserted
+               MAC reset with ``pause_req`` asserted, all ones in the reset
 pfc_hold       two lossless classes at XOFF 1 and XON 0, so that every frame raises
                and lowers its class, first at random gaps, then one frame at a time
-               with the drain in steps, then PAUSE mode at random gaps. Every change
-               of ``pfc_req`` must come at least 24 MAC cycles after the one before,
-               more than ten must come exactly then, the eight bits must be equal in
-               PAUSE mode, and ``pfc_req`` must equal the model at every quiet point
+               with the drain in steps, then PAUSE mode at random gaps. More than ten
+               changes of ``pause_req`` must come within 24 MAC cycles of the one
+               before, since the hold is transmission selection's, the eight bits
+               must be equal in PAUSE mode, and ``pause_req`` must equal the model at
+               every quiet point
 ============== ==========================================================================
 
 Wherever the testbench compares ``pfc_req`` with the model, it first waits 28

@@ -80,6 +80,11 @@ Ports
      - 2
      - MAC
      - From the launch cycle to the cycle of the last accepted beat.
+   * - ``chan_first_waiting``
+     - out
+     - 2
+     - MAC
+     - From the launch cycle to the cycle in which the first beat is accepted.
    * - ``m_txe_*``, ``m_txp_*``
      - out, ``tready`` in
      - 1, 64, 8, 1
@@ -116,7 +121,10 @@ and each further beat in the cycle after the previous one is accepted, so a fram
 never offered.
 
 ``chan_busy`` is high in the launch cycle and until the last beat is accepted, and ``chan_frame_done`` is
-high in the cycle that beat is accepted.
+high in the cycle that beat is accepted. ``chan_first_waiting`` is high in the launch cycle and until the
+first beat is accepted, that cycle included. Transmission selection releases no change of the pause request
+while it is high on the express channel, and it comes from registers only, because the release blocks the
+launch decision in its own cycle.
 
 Commits and flushes
 ===================

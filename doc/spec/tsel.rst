@@ -85,6 +85,11 @@ Ports
      - 1, 3
      - core
      - One pulse per frame that waited for its gate or the guard band, with its class.
+   * - ``tsel_evt_forced``
+     - out
+     - 1
+     - core
+     - One pulse per forced release of the pause request.
    * - ``mac_clk``, ``port_rst_mac``
      - in
      - 1
@@ -105,11 +110,16 @@ Ports
      - 32
      - MAC
      - MAC-domain configuration (``ALK_MACCFG_*``).
-   * - ``mac_pfc_req``
+   * - ``mac_pause_req``
      - in
      - 8
      - MAC
-     - The port's ``pfc_req`` as the MAC sees it, for the control frames it inserts.
+     - Settled pause request of the port's input buffer.
+   * - ``pfc_req``
+     - out
+     - 8
+     - MAC
+     - Pause request to the MAC, released by the launcher (MAC control frames below).
    * - ``launch``, ``launch_len``
      - out
      - 2, 22
@@ -120,7 +130,7 @@ Ports
      - 2, 4
      - MAC
      - Drop the channel's oldest fetched frames, their number (1 or 2) at ``[ch*2 +: 2]``.
-   * - ``chan_head_ready``, ``chan_frame_done``, ``chan_busy``
+   * - ``chan_head_ready``, ``chan_frame_done``, ``chan_busy``, ``chan_first_waiting``
      - in
      - 2
      - MAC
@@ -197,6 +207,8 @@ Unlisted bits are ignored. The two shapers must name different classes.
      - FLUSHES, channel flushes since the port reset, mod 256.
    * - [28:24]
      - EVENTS, gate events in the window.
+   * - [31:29]
+     - FORCED, forced releases of the pause request since the port reset, mod 8.
 
 The word is copied from the MAC domain through a bundle crossing and is a few cycles old when read.
 
@@ -618,22 +630,36 @@ nearest the opening time.
 MAC control frames
 ==================
 
-Each change of ``mac_pfc_req`` makes the MAC send a 64-byte control frame ahead of every frame whose first
-beat it has not accepted, once no fragment is on the line, also between the fragments of a preempted frame
-(Transmit pacing, interface specification). From the cycle after the change, the launcher counts 12 cycles (D of a 64-byte frame) per
-control frame in the express backlog, at most 127 cycles. The next frame that starts on either channel goes
-after the control frames counted so far, so they are added to that frame's time on the line (the express
-frame takes them when both start in one cycle) and the count clears. With no frame started, the count goes
-down by one in each cycle in which neither channel has a frame on the line by its prediction and the
-preemptable channel is not busy, which is never earlier than the MAC sends them. While a preempted frame is
-held, the MAC sends them between its fragments before the count runs down, so the count is then longer than
-the line needs, which only makes the checks that use it stricter until the next start clears it. The time a frame of a
-shaped class counts as sending does not include the control frames.
+``alk_tsel_control`` owns ``pfc_req``. It applies the release rule of the interface specification (Transmit
+pacing) to ``mac_pause_req``, the input buffer's settled request, in two stages:
 
-A frame decided before the change whose first beat the MAC has not yet taken is delayed by the control
-frame, up to 70.4 ns, as the interface specification states. A change after a frame was fetched and before
-it is decided can make it fail its final check. It is then flushed, and its beats in the channel delay the
-next frame of the channel (see Channel flush).
+* In cycle n - 1 it registers the room test (``room_reg``). The opening test takes, per class, the registered
+  time to the next opening or close less the elapsed ns, as the guard band does, and requires
+  5 x (O - R) > 32 x (A + 14) + 61 in 1/5 ns. ``alk_tsel_gate`` supplies the time to a pending step in the
+  same form (``step_valid``, ``step_in``). The fetched-frame test checks the head frame and the frame
+  behind it on each channel with 14 cycles added to what is ahead of them.
+* In cycle n the release is an AND of registers and ``chan_first_waiting`` from ``alk_port_tx``: a change
+  pending, the 24-cycle hold over (``hold_count_reg``), no fetch in cycle n - 1 (``fetch_seen_reg``), no
+  express frame waiting for its first beat, and no preemptable one unless the MAC is held and its launch
+  pulse is not in this cycle, or the release is forced. It needs ``room_reg``, the forced age
+  (``pending_age_reg`` at 149) or a port that is not ready.
+
+A release loads ``pfc_req_reg`` and blocks ``start`` and the fetch in its cycle. While a forced release
+waits, every start and fetch is blocked. ``pfc_req`` reads all ones in reset. The reset sets the hold to
+expired and clears the age and ``forced_count_reg``, which counts forced releases made while the port is
+ready.
+
+Each release adds 12 cycles (D of a 64-byte frame) to the control count on its edge, at most 127 cycles.
+The count is part of the express backlog. The next frame that starts on either channel goes after the
+control frames counted so far, so they are added to that frame's time on the line (the express frame takes
+them when both start in one cycle) and the count clears. With no frame started, the count goes down by one
+in each cycle in which neither channel has a frame on the line by its prediction and the preemptable channel
+is not busy, or once the MAC has been held for 11 cycles with the express line idle, because the MAC then
+sends the control frames between the fragments of the held frame. The time a frame of a shaped class counts
+as sending does not include the control frames.
+
+The core half keeps the last FORCED field of the status word and pulses ``tsel_evt_forced`` when it changes
+between two reports with READY set. A port reset clears the field together with READY, so it gives no pulse.
 
 Channel flush
 =============
@@ -721,11 +747,13 @@ Readiness). ``rst_core`` resets the walker, and the core domain reaches the rest
 Limits
 ======
 
-* A MAC control frame for a change of ``pfc_req`` in the cycles from a frame's decision to its first
-  accepted beat delays that frame by up to 70.4 ns. A launched frame cannot be withdrawn (AXI4-Stream), so
-  the guard band does not cover that delay. A frame decided while counted control frames are still ahead of
-  it waits longer for its first beat, so more than one such change can reach it, and a frame waiting for
-  its gate behind it is delayed as well (Transmit pacing, interface specification).
+* A forced release of the pause request can delay the frame at the next opening, make fetched frames fail
+  their final check, and put a control frame ahead of a preemptable frame that is decided and waits behind
+  an express frame.
+* The opening test and the guard band see only the events in the window. An opening or a close further
+  ahead than the walker has sent is not seen, so a change released just before it can delay a frame at
+  that opening, and a frame decided before its close is sent can overrun it. The walker does not yet send
+  the time up to which it has sent every event, which would close both cases.
 * An express frame that is fetched after a preemptable frame has started preempts it, so that frame can end
   after its close. A frame fetched behind it is flushed at once, but beats of it that had already entered
   the channel FIFO are dropped only after the preempted frame ends, one per MAC cycle, and the next frame of
@@ -841,25 +869,57 @@ closed, reset to zero with nothing waiting, within hiCredit and loCredit).
        late in the class 0 window
      - 11 flushes, all behind the preempted frame on the wire, every class 0 frame decided in its window
    * - ``egress_control``
-     - paced line, 228 changes of ``pfc_req`` while frames run up to 60 class 7 openings: for the first 30
-       inside express frames and not in the microsecond before an opening, for the last 30 at any time and
-       at most one per microsecond
-     - worst start error 3 ns, and 111 ns with changes at any time (a control frame and a returned frame,
-       limit 6.4 + 70.4 ns + 6.4 ns per 8 bytes of the longest frame, 800 bytes)
+     - paced line, 228 changes of the pause request while frames run up to 60 class 7 openings: for the
+       first 30 inside express frames and not in the microsecond before an opening, for the last 30 at any
+       time and at most one per microsecond
+     - worst start error 4 ns in both parts (limit 6.4 ns), no flush
    * - ``egress_control_held``
      - paced line with preemption, 1518-byte class 0 frames cut by a Set-And-Hold-MAC event and held for
-       8 us in each of 6 rounds, class 7 express frames and 5 changes of ``pfc_req`` in every hold
-     - every control frame between the fragments of the held frame, worst 29 cycles from its change
-       (limit 194 cycles plus 12 for each control frame ahead)
+       8 us in each of 6 rounds, class 7 express frames and 5 changes of the request in every hold
+     - all 30 control frames between the fragments of the held frame, worst 18 cycles from the change of
+       ``pfc_req`` (limit 254 cycles plus 12 for each control frame ahead)
+   * - ``egress_control_sweep``
+     - guard band, one change of the request in each MAC cycle from 60 before to 6 after a class 7 opening,
+       a 1518-byte class 1 frame ending near the opening and the class 7 frame fetched ahead, 67 openings
+     - worst start error 4 ns, no flush, 67 control frames, worst 84 cycles from the request
+   * - ``egress_control_sweep_preempt``
+     - the same with class 1 preemptable under GUARD_SKIP and a Set-And-Hold-MAC event at the opening
+     - worst start error 4 ns, no flush, worst 79 cycles from the request
+   * - ``egress_control_hold_edge``
+     - preemption, HOLD_ADVANCE 100, 120 and 300 ns, a 1518-byte class 0 frame decided 3, 2 and 1 cycles
+       before the rise of ``tx_hold`` and a change of the request in the cycle after its decision, with a MAC
+       that takes a preemptable first beat while held
+     - every offset reached for each advance, no preemptable decision in the hold, worst class 7 start
+       error 4 ns, no express flush
+   * - ``egress_control_packed``
+     - entries of 128 ns opening classes 4 to 7 in turn with a 64-byte frame at every opening, a change
+       every 1.5 us
+     - all 16 releases forced and 16 reported, 16 of 197 frames late (up to one rotation, 513 ns)
+   * - ``egress_control_conforming``
+     - the same list with every fourth entry 512 ns long
+     - no forced release, no late frame (worst 2 ns)
+   * - ``egress_control_forced``
+     - preemption, the packed list on classes 6 and 7, 2,000-byte preemptable class 1 frames back to back
+       and 2,000-byte express class 2 frames
+     - 8 of 17 releases forced and 8 reported, worst 376 cycles from the request to its control frame
+       (limit 419)
+   * - ``egress_control_reset``
+     - MAC reset with a change pending behind a decided frame that the MAC does not take, and with a
+       change in the hold of the one before
+     - ``pfc_req`` all ones in reset, the request released 2 cycles after the reset in both cases
 
 Every test also checks the gate states against the model and the occupancy of every launched frame. The
 ``alk_obuf`` flush is tested with the real buffer in ``obuf_flush``.
 
-The last seven tests run the MAC as one line shared by both channels, paced by the transmit pacing of the
-interface specification, with preemption and a control frame for each change of ``pfc_req``. After every
-express frame it checks that the next first beat is possible no later than two cycles after the frame's
-duration from its deciding cycle, and for every control frame that it starts within the worst delay of the
-interface specification. Each of these tests fails on a copy of the unit with its fix taken out:
+The tests from ``egress_pacing`` on run the MAC as one line shared by both channels, paced by the transmit
+pacing of the interface specification, with preemption and a control frame for each change of ``pfc_req``.
+After every express frame it checks that the next first beat is possible no later than two cycles after the
+frame's duration from its deciding cycle, and for every control frame that it starts within 254 cycles of
+the change of ``pfc_req`` plus 12 for each control frame ahead. For every change of ``pfc_req`` it also
+checks that the value before held 24 cycles, that every frame decided up to the release had its first beat
+taken (a preemptable frame in a hold or behind a forced release aside), and that the control frame starts
+within 419 cycles (150 + 14 + 1 + 254) of the cycle in which the request first differed from ``pfc_req``.
+It counts the forced releases by the rule and compares them with the FORCED field of the status word. Each of these tests fails on a copy of the unit with its fix taken out:
 ``egress_pacing`` with the duration ceil((L + 20) / 8) + 1 (a class 7 frame 8 ns late),
 ``egress_fetch_lead`` without the 16-cycle lead (19 flushes, class 7 up to 38 ns late),
 ``egress_fetch_margin`` without the cycle in hand behind a backlog (2 flushes),
@@ -867,7 +927,9 @@ interface specification. Each of these tests fails on a copy of the unit with it
 without the flush behind a busy channel (no flush behind the preempted frame) and ``egress_flush_long``
 without the discard of flushed beats at the core side of ``alk_port_tx`` (16 class 0 frames outside their
 window). ``egress_control_held`` fails with a line that keeps control frames behind a preempted frame until
-it ends (control frames up to 1,285 cycles after their change).
+it ends (control frames up to 1,285 cycles after their change). ``egress_control_hold_edge`` fails when a
+preemptable frame in a hold no longer holds the release in the cycle of its launch pulse (class 7 up to 50 ns
+late).
 The gate timing registered ahead was checked by running every ``tb_egress`` test with and without it and
 comparing the launch log (frame, channel and cycle of every launch). Of 7,504 launches in 24 tests, two
 differ, both in ``egress_epoch``: a frame due in the cycle after a step is decided one cycle later, because
