@@ -197,9 +197,9 @@ when all of the following hold:
    beat. A preemptable frame between its decision and its first beat holds the release too, unless the MAC
    is held and the frame was decided before cycle n - 1, or the release is forced.
 #. The release is forced, because the change has been pending for 150 cycles, or in cycle n - 1 it found
-   room. Room means that R + 6.4 ns x (A + 14) + 12.2 ns, with R the replica time of that cycle, lies before the next opening of every closed
-   class and before the close of every open class, unless the class opens again after that close and that
-   opening also lies beyond. While a step is pending every class counts as opening at the step instant. In
+   room. Room means that R + 6.4 ns x (A + 14) + 12.2 ns, with R the replica time of that cycle, lies
+   before the next opening of every closed class and before the close of every open class, unless the
+   class opens again after that close and that opening also lies beyond. While a step is pending every class counts as opening at the step instant. In
    addition every fetched frame not yet decided must pass its final check with 14 more cycles ahead of it,
    except a frame fetched ahead of its opening, which the opening test covers.
 
