@@ -955,8 +955,8 @@ too. Steps, holds and frames are not part of this test.
 The unit inside the switch is not covered by these tests.
 
 Synthesis of ``alk_tsel`` alone (``make synth-units``) at the ASAP7 slow corner, with a 1.875 ns core
-clock and a 6.4 ns MAC clock, gives 49,992 cells, 11,557 of them registers. A fifth of each period is taken
-outside the unit on every port. The results are in ps.
+clock and a 6.4 ns MAC clock, gives 51,878 cells, 11,605 of them registers. A fifth of each period is taken
+outside the unit on every port. The results are in ps, from one run with one thread.
 
 .. list-table::
    :header-rows: 1
@@ -964,28 +964,23 @@ outside the unit on every port. The results are in ps.
    * - MAC clock paths
      - Worst static slack
    * - Whole MAC domain, from ``mac_epoch`` to the hold marks of the window
-     - +538
+     - +362
    * - ``flush`` outputs
-     - +620
+     - +719
    * - Launcher registers, from the replica time through the head event of the window (the gate states)
-       to the fetch decision
-     - +938
-   * - From the registered times to the next close, through the guard band, at any endpoint
-     - +3,335
-   * - From any register of the launcher (worst from the control frame count, through the backlog and the
-       guard band)
-     - +2,661
+       to the fetch and hold decisions
+     - +1,134
+   * - Pause request release (``alk_tsel_control``) and the launch and fetch blocks it drives
+     - above +1,542, not among the 1,000 worst MAC endpoints
 
 The guard band takes the times to the next close and opening from registers, as described under Duration and
 guard band, so the replica time reaches a launch decision only through the due comparison of the head event
-and through ``elapsed``. Before those times were registered, the guard band was the worst MAC path and its
-slack moved between -68 and +274 ps across runs with small changes elsewhere in the unit. Five runs of this
-revision, with one and two threads, gave the same netlist figures and endpoints. In the 4-port build of the
-whole switch (``make synth``), where the replica time comes from a register, the launcher's worst MAC path has
-+1,950 ps on every port, and every MAC clock has its worst path in the time replica. The subtraction of the
-replica time from each window entry works on the low 36 bits, because an event of the current epoch is at most
-2 us ahead and at most a cycle time and its extension old. The core clock is met with +179 ps, from the
-``step_offset`` input to the walker's offset of the view time for a pending step.
+and through ``elapsed``. The release stage is an AND of registers and ``chan_first_waiting``, which comes
+from registers of ``alk_port_tx``. The subtraction of the replica time from each window entry works on the
+low 36 bits, because an event of the current epoch is at most 2 us ahead and at most a cycle time and its
+extension old. The core clock misses by 70 ps in this run, at 56 endpoints in the walker, which this revision
+does not change: its running sum of intervals and the core reset into its change-time adder. The revision
+before, without the release, met the core clock with +179 ps.
 
 The egress testbench also runs under Verilator with assertions on. Its line coverage over the seventeen
 ``tb_egress`` tests reaches every line with coverage points of ``alk_tsel_launch``, ``alk_tsel_cbs``,
