@@ -66,12 +66,11 @@ module alk_tsel_control (
       wire [SW-1:0] open_left = open_in[c*SW+:SW];
       wire [SW-1:0] close_left = close_in[c*SW+:SW];
       wire open_clear = !open_valid[c] || fits_before(open_left, used);
+      wire close_clear = !close_valid[c] || fits_before(close_left, used);
       // an open class may close inside the span when the event that opens it next lies beyond
       wire reopens_later = !open_valid[c] || ((open_left > close_left) && open_clear);
 
-      assign class_room[c] = gate_state[c] ? (!close_valid[c] || fits_before(
-          close_left, used
-      ) || reopens_later) : open_clear;
+      assign class_room[c] = gate_state[c] ? (close_clear || reopens_later) : open_clear;
     end
   endgenerate
 
@@ -91,14 +90,17 @@ module alk_tsel_control (
   wire release_go = pending && hold_done && line_clear && (forced || room_reg || !ready);
 
   always @(posedge clk) begin
-    fetch_seen_reg <= fetch;
-    room_reg       <= room_next;
     if (rst) begin
+      fetch_seen_reg   <= 1'b0;
+      room_reg         <= 1'b0;
       pfc_req_reg      <= {NC{1'b1}};
       hold_count_reg   <= HOLD_LAST;
       pending_age_reg  <= {AW{1'b0}};
       forced_count_reg <= 3'd0;
     end else begin
+      fetch_seen_reg <= fetch;
+      room_reg       <= room_next;
+
       if (release_go) begin
         pfc_req_reg    <= pause_req;
         hold_count_reg <= 5'd0;
