@@ -571,6 +571,8 @@ class alk_tests;
     env.tx[2].stopped = 1;
     env.tx[3].stopped = 1;
     set_idle(0, 0);
+    // pfc_req is all ones while the port is held in reset, so only the requests of the flood count
+    env.rx[0].pause_seen = 0;
     for (int i = 0; i < frames; i++)
       env.rx[0].send(env.make(0, 48'hFFFFFFFFFFFF, env.station(0, 0), 64, 1, 1, 3));
     while (env.rx[0].busy() && env.rx[0].pause_seen == 0) env.core_cycles(64);
@@ -938,6 +940,7 @@ class alk_tests;
     for (int p = 0; p < num_ports; p++) begin
       env.rx[p].idle_min = (p < 4) ? 200 : 0;
       env.rx[p].idle_max = (p < 4) ? 400 : 0;
+      env.rx[p].pause_seen = 0;
     end
     for (int i = 0; i < frames; i++)
       for (int p = 0; p < num_ports; p++) begin
