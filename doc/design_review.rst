@@ -8,7 +8,8 @@ queues, errors and resets in mid-operation) and recomputed the budgets. A second
 cases R1 to R5. The later changes of the architecture were reviewed in the same way, which added cases R7 to
 R11: the refusal of a time step and a commit during each other's lead, the fixed read latencies of the
 counters with the mirror RAMs of the stream and meter groups, the stream gates across a time step, and the
-transmit pacing of the MAC with its control frames and the launcher's frame duration. Every fix below is
+transmit pacing of the MAC with its control frames and the launcher's frame duration. The release of
+``pfc_req`` by the launcher was reviewed the same way, which added cases R12 to R17. Every fix below is
 part of the architecture. The last column names the test or run that covers the case, or says that it does
 not exist yet.
 
@@ -210,8 +211,9 @@ not exist yet.
        synchronized request is taken once it has shown for two cycles, so the bits of one change stay
        together. The XOFF headroom includes the extra delay, at most 147.2 ns (one cycle of agreement and 22
        of hold).
-     - ``ibuf_pfc_hold`` (every frame changes ``pfc_req``, in PFC and PAUSE mode), the bound assertion on
-       the hold in every test with an input buffer, ``top_pfc``, ``top_congestion``.
+     - ``ibuf_pfc_hold`` (every frame changes the request, in PFC and PAUSE mode), the bound assertion on
+       the hold, now in the launcher's checker and run in every test with transmission selection,
+       ``top_pfc``, ``top_congestion``.
    * - R10
      - Preemption is on and a Set-And-Hold-MAC opens a 100 us express window. A 1,518-byte preemptable frame
        is cut after 64 bytes and stays in progress until the release. Class 3 crosses XOFF 1 us into the
@@ -221,7 +223,7 @@ not exist yet.
      - A control frame is sent as express traffic between the fragments of a preempted frame and is counted
        in the express channel's backlog, so its wait is bounded by one express frame.
      - Built as proposed. The transmit pacing rule of the interface specification sends a control frame
-       between the fragments of a preempted frame and bounds its wait at 194 MAC cycles plus 12 for each
+       between the fragments of a preempted frame and bounds its wait at 254 MAC cycles plus 12 for each
        control frame ahead. ``egress_control_held`` and ``top_control_held`` hold a cut frame for 8 us with
        changes of ``pfc_req`` in the hold and check every control frame against that bound.
    * - R11
@@ -232,3 +234,58 @@ not exist yet.
      - The rule says that the count drops by 8 and never below 0.
      - The wording of the interface specification is changed as proposed. The transmit model of the
        testbench, whose utilization in ``top_line_rate`` would exceed the line with the short gap.
+   * - R12
+     - Guard band, a list of two 128 ns entries alternating between classes 6 and 7, a 64-byte frame waiting
+       at every opening and a change of the pause request pending. Every cycle is too close before an
+       opening, so the change is released only by force and the frame at the next opening starts late. The
+       specification allows the list.
+     - critical
+     - The interface specification states the schedule condition under which the 6.4 ns bound holds with
+       PFC active: within every 150 MAC cycles, a gap of at least 102 ns free of gate events after the last
+       frame. Forced releases are counted per port (``CNT_PFC_FORCED``) with an interrupt. The conflict with
+       the requirements remains open.
+     - ``egress_control_packed`` (every release forced and counted, frames late) and
+       ``egress_control_conforming`` (none forced, none late).
+   * - R13
+     - Preemption, HOLD_ADVANCE 120 ns, a 1,518-byte preemptable frame decided in the last cycle before
+       ``tx_hold`` rises and a change pending. The room test of that cycle does not see the frame, the next
+       cycle exempts it because the MAC is held, and the control frame goes ahead of it, so the express
+       frame at the opening starts 19.2 ns late.
+     - major
+     - While ``tx_hold`` is high, a decided preemptable frame whose first beat is not accepted counts 11
+       cycles in A, and it holds the release in the cycle of its launch pulse.
+     - ``egress_control_hold_edge`` at HOLD_ADVANCE 100, 120 and 300 ns, with a MAC that takes a preemptable
+       first beat while held. Without the fix it measures class 7 up to 50 ns late.
+   * - R14
+     - Preemption, a 2,000-byte preemptable frame and then a 2,000-byte express frame decided just before a
+       change is forced. The preemptable frame waits behind the express frame, and its first beat would hold
+       the release for up to 255 cycles.
+     - major
+     - Behind a forced release a waiting preemptable frame holds nothing. The worst delay from XOFF to the
+       control frame start is 27.5 ns + 6.4 ns x (150 + 15 + 254) = 2,709.1 ns.
+     - ``egress_control_forced`` runs 2,000-byte frames on both channels under a list that forces every
+       release and checks each control frame against 419 cycles from the request. The exact directed
+       case is not written.
+   * - R15
+     - The opening test and the guard band look only at the events in the window. An opening 1,450 ns ahead
+       that the walker has not yet sent is not seen, so a control frame can delay the frame there, and in
+       guard band mode a 2,000-byte frame can be decided before its close is sent and overrun it.
+     - major
+     - The walker is to send the time up to which it has sent every event, and the launcher is to treat
+       every class as closing and opening there.
+     - Not built. No test.
+   * - R16
+     - A MAC reset of port p alone while its input buffer is above XOFF. ``pfc_req`` went to 0 in reset, so
+       the MAC sent XON and the partner resumed, and the new XOFF waited up to the forced release.
+     - minor
+     - ``pfc_req`` and the input buffer's request are all ones while the port is held in reset, and while
+       the launcher is not ready a pending change is released at once.
+     - ``egress_control_reset`` (a change pending and one in its hold at the reset). The top-level case with
+       the buffer between XOFF and its headroom is not written.
+   * - R17
+     - The 15-way 64-byte lossless flood needs more descriptors than the pool holds with a forced release
+       age of 320 cycles.
+     - critical
+     - The forced release age is 150 MAC cycles, which gives the 2,709.1 ns above. The XOFF levels follow
+       from it.
+     - The levels and ``top_flood15_lossless`` are not part of this change.
