@@ -1,7 +1,4 @@
-  // Pause request pacing, checked at the MAC. Every value of pfc_req holds 24 cycles, a change
-  // takes effect only with no frame between its decision and its first beat (a preemptable frame
-  // in a hold, or behind a forced release, aside), and every control frame starts within the
-  // worst delay from the cycle in which the request first differed from pfc_req.
+  // pause request pacing at the MAC
   localparam int PFC_HOLD = 24;
   localparam int FORCED_AGE = 150;
   // forced release age, 14 cycles for decided frames to reach their first beat, the pfc_req
