@@ -955,7 +955,7 @@ too. Steps, holds and frames are not part of this test.
 The unit inside the switch is not covered by these tests.
 
 Synthesis of ``alk_tsel`` alone (``make synth-units``) at the ASAP7 slow corner, with a 1.875 ns core
-clock and a 6.4 ns MAC clock, gives 51,878 cells, 11,605 of them registers. A fifth of each period is taken
+clock and a 6.4 ns MAC clock, gives 51,907 cells, 11,605 of them registers. A fifth of each period is taken
 outside the unit on every port. The results are in ps, from one run with one thread.
 
 .. list-table::
@@ -964,23 +964,24 @@ outside the unit on every port. The results are in ps, from one run with one thr
    * - MAC clock paths
      - Worst static slack
    * - Whole MAC domain, from ``mac_epoch`` to the hold marks of the window
-     - +362
+     - +419
    * - ``flush`` outputs
-     - +719
+     - +578
    * - Launcher registers, from the replica time through the head event of the window (the gate states)
        to the fetch and hold decisions
-     - +1,134
+     - +1,030
    * - Pause request release (``alk_tsel_control``) and the launch and fetch blocks it drives
-     - above +1,542, not among the 1,000 worst MAC endpoints
+     - above +1,400, not among the 1,000 worst MAC endpoints
 
 The guard band takes the times to the next close and opening from registers, as described under Duration and
 guard band, so the replica time reaches a launch decision only through the due comparison of the head event
 and through ``elapsed``. The release stage is an AND of registers and ``chan_first_waiting``, which comes
 from registers of ``alk_port_tx``. The subtraction of the replica time from each window entry works on the
 low 36 bits, because an event of the current epoch is at most 2 us ahead and at most a cycle time and its
-extension old. The core clock misses by 70 ps in this run, at 56 endpoints in the walker, which this revision
-does not change: its running sum of intervals and the core reset into its change-time adder. The revision
-before, without the release, met the core clock with +179 ps.
+extension old. The core clock is met with +27 ps, on the walker's running sum of intervals, which this
+revision does not change. One run made before the release's pipeline registers were reset missed it by 70 ps
+on the same sum and on the core reset into the walker's change-time adder, and the revision without the
+release met it with +179 ps, so that path moves by some 250 ps with changes elsewhere in the unit.
 
 The egress testbench also runs under Verilator with assertions on. Its line coverage over the seventeen
 ``tb_egress`` tests reaches every line with coverage points of ``alk_tsel_launch``, ``alk_tsel_cbs``,
