@@ -713,6 +713,13 @@ frame that arrives later than 1 us fails the test.
        slowest calculator, frames stamped before and after every step
      - 640 frames, 327 gate drops, all as predicted, every gate ready at most 13,828 cycles (25.9 us)
        after the announcement, 6.9 us before the step
+   * - ``psfp_step_deep``
+     - All 256 gates run the whole pool as one list of 2,048 intervals of 2 us, steps of +8.05 ms, -4.15 ms,
+       -54 us and +4.04 ms that land in the last entry, on the first and last entry starts and in the last ns
+       of the cycle, with the slowest calculator, frames stamped before every step, in its first
+       microsecond and around the next two events of each landing gate
+     - 652 frames, 290 gate drops, all as predicted, every gate ready 14,044 cycles (26.3 us) after the
+       announcement
    * - ``psfp_budget_wrap``
      - A gate of two 2,000 ns intervals with a 300-octet budget, frames 256 events apart
      - 12 frames, 3 gate drops, all as predicted

@@ -445,6 +445,13 @@ with the library.
        progress at the landing follows in the next epoch with a ``restart``, and every slot on both sides
        of the step is checked. Before the walker kept the cut cycle across the ``restart``, the windows
        still to come before the step were lost and their slots showed the window before them.
+   * - ``sched_walk_step_deep_forward``, ``sched_walk_step_deep_back``
+     - 1,024 windows of 32 ns, a step of about +1.2 ms or -49 us that lands 5 ns into window 1,023, and
+       every slot on both sides of the step checked. Both fail and are known failures: the skip into the
+       new cycle takes about 9.6 us, so 624 slots after the step have no window and the next 433 take a
+       window that has already ended.
+   * - ``sched_walk_step_first``
+     - The same table and a step back that lands on the start of window 0. Every slot gets its window.
    * - ``sched_walk_set``
      - The same list, then a time set of 5 ms forward that lands one cycle after a slot's time is taken.
        The cycles of the old epoch are dropped, a ``restart`` comes alone, and the list continues from the

@@ -453,6 +453,12 @@ epoch and after a reset, time order within an epoch at the ring input and output
    * - ``walker_step``
      - running lists, steps forward and backward, one back past the base time
      - pass, 1,728 ns
+   * - ``walker_step_deep``
+     - 256 entries of 128 ns on all ports, steps of about +1.2 ms, -1.1 ms, -38 us and +60 us whose landings
+       fall in the last entry, on the first entry, in the last ns of the cycle and elsewhere
+     - fail (known): every event matches the model and, when the master jumps, every port has sent the
+       events of the next 1,988 ns, but the first events after a landing near the cycle end are sent only
+       1,422 ns ahead (NOW 1,444 ns), below the 1.5 us given under Known limitations
    * - ``walker_reset``
      - 24 port resets in mid-schedule, 60 % ready
      - pass, first event after a resend at most 16 ns late

@@ -1161,6 +1161,109 @@ module tb_psfp;
     end
   endtask
 
+  // A timed step of about approx ns, moved so that the landing falls at position within the cycles of
+  // a list counted from origin.
+  task automatic step_landing(longint approx, u64 origin, u64 cycle, u64 position, output u64 landing);
+    u64 at;
+    longint phase;
+    longint offset;
+    @(posedge clk);
+    at = sched_now + `ALK_STEP_LEAD_NS;
+    phase = (longint'(at) + approx - longint'(origin)) % longint'(cycle);
+    if (phase < 0) phase += longint'(cycle);
+    // the landing nearest to the requested step
+    offset = longint'(position) - phase;
+    if (offset > longint'(cycle / 2)) offset -= longint'(cycle);
+    if (offset <= -longint'(cycle / 2)) offset += longint'(cycle);
+    offset += approx;
+    landing = u64'(longint'(at) + offset);
+    step_pending <= 1'b1;
+    step_at      <= at;
+    step_offset  <= u64'(offset);
+    step_epoch   <= sched_epoch + 1'b1;
+    @(posedge clk);
+    while (sched_now < step_at) @(posedge clk);
+    step_apply <= 1'b1;
+    @(posedge clk);
+    step_apply   <= 1'b0;
+    step_pending <= 1'b0;
+    step_total   <= step_total + u64'(offset);
+    sched_epoch  <= step_epoch;
+    @(posedge clk);
+  endtask
+
+  // Every gate runs the whole pool as one list of the shortest intervals. Each step lands 5 ns into
+  // the last entry of gate 0, on the start of the first entry of gate 1, in the last ns of the cycle of
+  // gate 2, on the start of the last entry of gate 3 and in the last ns of the first entry of gate 4.
+  task automatic test_step_deep();
+    u64 ct, origin, cycle, land, first_change, last_change, next;
+    longint shift[`ALK_SG_GATES];
+    u64 position[`ALK_SG_GATES];
+    longint deep_steps[] = '{64'sd9_000_000, -64'sd4_500_000, -64'sd40_000, 64'sd4_100_000};
+    longint after_landing[] = '{0, 1, 2, 20, 100, 400, 900};
+    longint around_next[] = '{-20, -1, 0, 1, 20};
+    for (int i = 0; i < `ALK_SG_POOL; i++)
+      pool_write(i, entry(i % 3 != 1, `ALK_SG_MIN_NS, i % 2 == 0, 3'(i)));
+    cycle = `ALK_SG_POOL * `ALK_SG_MIN_NS;
+    position[0] = cycle - `ALK_SG_MIN_NS + 5;
+    position[1] = 0;
+    position[2] = cycle - 1;
+    position[3] = cycle - `ALK_SG_MIN_NS;
+    position[4] = `ALK_SG_MIN_NS - 1;
+    // the other gates land within the last 50 entries or the first three, so every change falls
+    // within 100 us of the commit
+    for (int g = 5; g < `ALK_SG_GATES; g++)
+      position[g] = (position[0] + cycle - $urandom_range(100_000)) % cycle;
+    // the parameter writes take about 10 us before the commit
+    origin = sched_now + 60_000;
+    for (int g = 0; g < `ALK_SG_GATES; g++) begin
+      shift[g] = longint'(position[0]) - longint'(position[g]);
+      if (shift[g] > longint'(cycle / 2)) shift[g] -= longint'(cycle);
+      if (shift[g] < -longint'(cycle / 2)) shift[g] += longint'(cycle);
+      stream_add(g, 1, g, 0, 0);
+      param_write(g, param(u64'(longint'(origin) + shift[g]), cycle, 0, 0, `ALK_SG_POOL));
+    end
+    commit_gates(ct);
+    first_change = '1;
+    last_change = 0;
+    for (int g = 0; g < `ALK_SG_GATES; g++) begin
+      if (commits_m[g][0].change < first_change) first_change = commits_m[g][0].change;
+      if (commits_m[g][0].change > last_change) last_change = commits_m[g][0].change;
+    end
+    if (first_change != origin - 3994 || last_change > origin + 100_000)
+      fail("test set-up: the lists do not start as planned");
+    wait_until(last_change + 3000);
+    foreach (deep_steps[k]) begin
+      u64 e = sched_now + `ALK_STEP_LEAD_NS;
+      wait_until(e - `ALK_STEP_LEAD_NS + 200);
+      e = sched_now + `ALK_STEP_LEAD_NS - 2;
+      for (int i = 0; i < 40; i++) begin
+        int g = (i < 20) ? i % 5 : $urandom_range(255);
+        add_frame(i % N, g, e - $urandom_range(900), 64, 3'(i), 0, 100 + $urandom_range(700));
+      end
+      step_landing(deep_steps[k], origin, cycle, position[0], land);
+      stamp_shift = step_total;
+      $display("step %0d ns: landing %0d, gates ready %0d cycles after the announcement",
+               longint'(land) - longint'(step_at), land, step_armed_cycles);
+      checks++;
+      if ((land - origin) % cycle != position[0]) fail("test set-up: gate 0 does not land as planned");
+      for (int g = 0; g < 5; g++) begin
+        foreach (after_landing[i]) add_frame((g + i) % N, g, land + after_landing[i], 64, 3'(i), 0, 300);
+        next = land + `ALK_SG_MIN_NS - position[g] % `ALK_SG_MIN_NS;
+        foreach (around_next[i]) begin
+          if (longint'(next) + around_next[i] >= longint'(land))
+            add_frame((g + i + 7) % N, g, u64'(longint'(next) + around_next[i]), 64, 3'(i), 0, 300);
+          add_frame((g + i + 11) % N, g, u64'(longint'(next) + `ALK_SG_MIN_NS + around_next[i]), 64, 3'(i),
+                    0, 300);
+        end
+      end
+      for (int i = 0; i < 40; i++)
+        add_frame(i % N, $urandom_range(255), land + $urandom_range(20_000), 64, 3'(i), 0,
+                  100 + $urandom_range(600));
+      drain();
+    end
+  endtask
+
   // A budget stored with sequence s must not serve the interval 256 events later, which has the
   // same sequence and the same list entry.
   task automatic test_budget_wrap();
@@ -1207,6 +1310,7 @@ module tb_psfp;
       "line_rate": test_line_rate();
       "step": test_step();
       "step_long": test_step_long();
+      "step_deep": test_step_deep();
       "step_change": test_step_change();
       "step_init": test_step_init();
       "budget_wrap": test_budget_wrap();

@@ -72,3 +72,9 @@ psfp_step_init_FILES := $(PSFP_TB_FILES)
 psfp_step_init_TOP   := tb_psfp
 psfp_step_init_SEED  := 42
 psfp_step_init_ARGS  := +test=step_init
+
+TESTS += psfp_step_deep
+psfp_step_deep_FILES := $(PSFP_TB_FILES)
+psfp_step_deep_TOP   := tb_psfp
+psfp_step_deep_SEED  := 43
+psfp_step_deep_ARGS  := +test=step_deep +calc_worst

@@ -161,6 +161,8 @@ module tb_sched_walk #(
   bit stepping;
   longint step_time;
   longint step_by;
+  int land_window;
+  longint land_into;
   bit presented;
   // a time set: the old time at which it lands, its value, and the restart that follows it
   bit setting;
@@ -172,6 +174,10 @@ module tb_sched_walk #(
   longint slots_checked;
   longint valid_slots;
   longint stepped_slots;
+  // slots after the step that miss their window, and the last of them
+  longint missed_after_step;
+  longint stale_after_step;
+  longint last_bad_after_step;
 
   // slot counts per window occurrence
   int run_list;
@@ -449,10 +455,18 @@ module tb_sched_walk #(
             valid_slots++;
             if (resv_valid !== 1'b1) begin
               fail($sformatf("slot time %0d: no window, expected %0d of list %0d", t, index, list));
+              if (e > 0) begin
+                missed_after_step++;
+                last_bad_after_step = t;
+              end
             end else if (resv_classes !== classes[list][index] ||
                          resv_map !== expected_map(list, index)) begin
               fail($sformatf("slot time %0d: window classes %h, expected %0d of list %0d (%h)", t,
                              resv_classes, index, list, classes[list][index]));
+              if (e > 0) begin
+                stale_after_step++;
+                last_bad_after_step = t;
+              end
             end
             close_run(list, ci, index);
           end
@@ -619,6 +633,9 @@ module tb_sched_walk #(
     slots_checked = 0;
     valid_slots = 0;
     stepped_slots = 0;
+    missed_after_step = 0;
+    stale_after_step = 0;
+    last_bad_after_step = 0;
     run_index = -1;
     run_slots = 0;
     check_from = 0;
@@ -626,6 +643,8 @@ module tb_sched_walk #(
     if (!$value$plusargs("test=%s", test_name)) test_name = "bounds";
     if (!$value$plusargs("ppm=%d", ppm)) ppm = 0;
     if (!$value$plusargs("offset=%d", step_by)) step_by = -700;
+    if (!$value$plusargs("land=%d", land_window)) land_window = 1023;
+    if (!$value$plusargs("into=%d", land_into)) land_into = 5;
     epoch = 0;
     stepping = 1'b0;
     step_time = 0;
@@ -715,6 +734,41 @@ module tb_sched_walk #(
         $display("step at %0d by %0d ns", step_time, step_by);
         run_schedule(timeline[$].stop - 100);
         if (stepped_slots < 100) fail($sformatf("%0d slots checked after the step", stepped_slots));
+      end
+      "step_deep": begin
+        // a full table of 32 ns windows, and a step of about the given offset adjusted so that the
+        // landing falls land_into ns into window land_window of its cycle
+        longint cycle_time;
+        longint landing;
+        longint first;
+        load_list(0, 1024, 32, 32);
+        swap_banks();
+        cycle_time = list_sum(0);
+        t0 = sched_now + 3000;
+        check_from = sched_now + 200;
+        step_time = t0 + 2 * cycle_time + cycle_time / 2 + 37;
+        landing = step_time + step_by - t0;
+        if (landing < 0) $fatal(1, "landing before the first cycle");
+        landing = t0 + (landing / cycle_time) * cycle_time + land_window * 32 + land_into;
+        step_by = landing - step_time;
+        step_at <= 64'(step_time);
+        step_offset <= 64'(step_by);
+        step_epoch <= 4'd1;
+        stepping = 1'b1;
+        step_timeline(t0, cycle_time, step_time, step_by, 3);
+        first = -1;
+        foreach (timeline[k]) if (timeline[k].restart) first = k;
+        if (first < 0 || timeline[first].from != landing ||
+            (landing - timeline[first].start) / 32 != land_window)
+          fail("the reference timeline does not land in the chosen window");
+        while (stepping) @(posedge clk);
+        $display("step at %0d by %0d ns, landing %0d ns into window %0d", step_time, step_by,
+                 land_into, land_window);
+        run_schedule(timeline[$].stop - 100);
+        if (stepped_slots < 1000) fail($sformatf("%0d slots checked after the step", stepped_slots));
+        $display("after the step: %0d slots without a window, %0d with a stale one, the last %0d ns after the landing",
+                 missed_after_step, stale_after_step,
+                 (missed_after_step + stale_after_step > 0) ? last_bad_after_step - landing : 0);
       end
       "set": begin
         // the same list before and after a set of 5 ms forward; the new epoch starts at the view time

@@ -182,3 +182,21 @@ sched_walk_set_FILES := $(WALK_TB_FILES)
 sched_walk_set_TOP   := tb_sched_walk
 sched_walk_set_SEED  := 48
 sched_walk_set_ARGS  := +test=set
+
+TESTS += sched_walk_step_deep_forward
+sched_walk_step_deep_forward_FILES := $(WALK_TB_FILES)
+sched_walk_step_deep_forward_TOP   := tb_sched_walk
+sched_walk_step_deep_forward_SEED  := 49
+sched_walk_step_deep_forward_ARGS  := +test=step_deep +offset=1200000 +land=1023 +into=5
+
+TESTS += sched_walk_step_deep_back
+sched_walk_step_deep_back_FILES := $(WALK_TB_FILES)
+sched_walk_step_deep_back_TOP   := tb_sched_walk
+sched_walk_step_deep_back_SEED  := 50
+sched_walk_step_deep_back_ARGS  := +test=step_deep +offset=-50000 +land=1023 +into=5
+
+TESTS += sched_walk_step_first
+sched_walk_step_first_FILES := $(WALK_TB_FILES)
+sched_walk_step_first_TOP   := tb_sched_walk
+sched_walk_step_first_SEED  := 51
+sched_walk_step_first_ARGS  := +test=step_deep +offset=-50000 +land=0 +into=0

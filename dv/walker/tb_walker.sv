@@ -51,6 +51,50 @@ module tb_walker;
     @(posedge clk);
   endtask
 
+  // a step of about the given offset, moved so that the landing falls at position within cycles of
+  // length cycle counted from origin
+  task automatic request_step_to(longint signed approx, longint unsigned origin, longint unsigned cycle,
+                                 longint unsigned position);
+    longint unsigned at;
+    longint signed offset;
+    longint signed phase;
+    @(posedge clk);
+    at = sched_now + `ALK_STEP_LEAD_NS;
+    phase = longint'(at) + approx - longint'(origin);
+    phase = phase % longint'(cycle);
+    if (phase < 0) phase += longint'(cycle);
+    // the landing nearest to the requested step
+    offset = longint'(position) - phase;
+    if (offset > longint'(cycle / 2)) offset -= longint'(cycle);
+    if (offset <= -longint'(cycle / 2)) offset += longint'(cycle);
+    offset += approx;
+    step_at <= at;
+    step_offset <= offset;
+    step_epoch <= sched_epoch + 1;
+    step_pending <= 1;
+    $display("step at %0d by %0d ns", at, offset);
+    @(posedge clk);
+    wait (!step_pending);
+    // when the master jumps, every port has sent its change points up to the normal lead past the landing
+    for (int p = 0; p < NP; p++) begin
+      automatic byte unsigned gate;
+      automatic bit [1:0] operation;
+      automatic longint unsigned since, next;
+      if (last_epoch[p] != sched_epoch) begin
+        $error("port %0d: no event of the new epoch at the step", p);
+        errors++;
+        continue;
+      end
+      model[p].at(last_time[p], gate, operation, since, next);
+      if (next < sched_now + 1900) begin
+        $error("port %0d: at the step only change points before %0d sent, landing %0d", p, next, sched_now);
+        errors++;
+      end
+      if (next - sched_now < min_sent_at_step) min_sent_at_step = next - sched_now;
+    end
+    @(posedge clk);
+  endtask
+
   // per-port signals
   logic commit_valid[NP];
   logic [63:0] commit_time;
@@ -322,6 +366,8 @@ module tb_walker;
   // a walk that no commit or step interrupts keeps its events the lookahead ahead, less the view pipeline;
   // while the list timer waits for the calculator the walk can fall behind, by at most the queue
   longint signed min_lead_allowed = 1900;
+  longint signed min_now_lead = 64'sh7FFF_FFFF_FFFF_FFFF;
+  longint unsigned min_sent_at_step = 64'hFFFF_FFFF_FFFF_FFFF;
   int calc_extra = 0;
   int calc_hold = 0;
   bit measure_lead = 0;
@@ -357,6 +403,15 @@ module tb_walker;
         end
         if (now_flag) begin
           now_events[p]++;
+          // the first event after a step, so every change point of the old epoch before the step was sent
+          if (started[p] && !expect_now[p] && epoch != last_epoch[p] && epoch == step_epoch) begin
+            model[p].at(last_time[p], want_gate, want_op, since, next);
+            if (next < step_at) begin
+              $error("port %0d: change point %0d before the step at %0d never sent", p, next, step_at);
+              errors++;
+            end
+            if (measure_lead && lead < min_now_lead) min_now_lead = lead;
+          end
           model[p].at(t, want_gate, want_op, since, next);
           if (expect_now[p] && (t > sched_now || next + 32 < sched_now)) begin
             $error("port %0d: resend starts at %0d, not with the event in force at %0d", p, t, sched_now);
@@ -556,6 +611,56 @@ module tb_walker;
         repeat (3000) @(posedge clk);
         request_step(64);
         repeat (3000) @(posedge clk);
+      end
+      "step_deep": begin
+        // full lists of the shortest entries; the landing of every step falls on a chosen entry of each port,
+        // 5 ns into the last entry on port 0, on the first entry's start on port 1, the last ns of the cycle
+        // on port 2, the start of the last entry on port 3, the last ns of the first entry on port 4
+        automatic longint unsigned cycle = 256 * `ALK_GCE_MIN_NS;
+        automatic longint unsigned origin = sched_now - 1_000_000_000;
+        automatic longint unsigned position[NP];
+        position[0] = 255 * `ALK_GCE_MIN_NS + 5;
+        position[1] = 0;
+        position[2] = cycle - 1;
+        position[3] = 255 * `ALK_GCE_MIN_NS;
+        position[4] = `ALK_GCE_MIN_NS - 1;
+        for (int p = 5; p < NP; p++) position[p] = (p * 2311) % cycle;
+        min_lead_allowed = 1500;
+        for (int p = 0; p < NP; p++) begin
+          write_list(p, 256, `ALK_GCE_MIN_NS, `ALK_GCE_MIN_NS);
+          set_admin(p, origin + (position[0] + cycle - position[p]) % cycle, cycle, 0, 256, 1);
+        end
+        commit(all);
+        wait_change();
+        for (int p = 0; p < NP; p++) begin
+          model[p] = new();
+          void'(model[p].add_idle(0, adm_ctrl[p][7:0]));
+          list_seg[p] = model[p].add_list(adm_base[p], adm_cycle[p], adm_len[p], 0);
+          for (int i = 0; i < adm_len[p]; i++)
+            model[p].set_entry(list_seg[p], i, adm_iv[p][i], adm_st[p][i], adm_op[p][i]);
+        end
+        measure_lead = 1;
+        request_step_to(1_200_000, origin, cycle, position[0]);
+        repeat (3000) @(posedge clk);
+        request_step_to(-1_100_000, origin, cycle, position[0]);
+        repeat (3000) @(posedge clk);
+        request_step_to(-40_000, origin, cycle, position[0]);
+        repeat (3000) @(posedge clk);
+        request_step_to(70_000, origin, cycle, position[0]);
+        repeat (3000) @(posedge clk);
+        $display("smallest lead of the first event after a step: %0d ns", min_now_lead);
+        $display("at the step every port had sent its change points up to at least %0d ns past the landing",
+                 min_sent_at_step);
+        if (min_now_lead < min_lead_allowed) begin
+          $error("first event after a step sent only %0d ns ahead", min_now_lead);
+          errors++;
+        end
+        for (int p = 0; p < NP; p++) begin
+          if (now_events[p] < 5) begin
+            $error("port %0d: %0d NOW events, expected one per step", p, now_events[p]);
+            errors++;
+          end
+        end
       end
       "reset": begin
         min_lead_allowed = -50;

@@ -104,3 +104,8 @@ walker_short16_random_TOP         := tb_walker
 walker_short16_random_SEED        := 3
 walker_short16_random_ARGS        := +test=short16
 walker_short16_random_RANDOM_INIT := alk_tsel_walker alk_tsel_walker_exec alk_tsel_walker_ring alk_list_timer alk_list_timer_view alk_list_timer_change alk_list_timer_seq alk_list_timer_status alk_list_timer_add alk_ram_1r1w
+TESTS += walker_step_deep
+walker_step_deep_FILES := dv/walker/tb_walker.f
+walker_step_deep_TOP   := tb_walker
+walker_step_deep_SEED  := 4
+walker_step_deep_ARGS  := +test=step_deep
