@@ -198,12 +198,17 @@ Ports
    * - ``cycle_bank``, ``cycle_len``, ``cycle_idle``, ``cycle_epoch``
      - out
      - List bank and length, no list to walk, epoch of every time of the cycle.
-   * - ``cut_valid``, ``cut_end``
+   * - ``cut_valid``, ``cut_end``, ``cut_epoch``
      - out
-     - The cycle taken last now ends at ``cut_end``.
+     - The cycle taken last in ``cut_epoch`` now ends at ``cut_end``.
    * - ``restart``
      - out
      - Pulse before the first cycle of a new epoch.
+   * - ``land_valid``, ``land_ready``, ``land_start``, ``land_end``, ``land_from``, ``land_bank``,
+       ``land_len``, ``land_idle``, ``land_epoch``
+     - out, in
+     - Landing cycle of a step, handed over on its own when ``LAND`` is 1. Its fields hold until it is
+       taken.
    * - ``pending``, ``change_time``
      - out
      - ConfigPending and ConfigChangeTime.
@@ -260,6 +265,16 @@ A cut shortens the cycle taken last. It arrives at least 12 us before its new en
 step lead less the calculator's worst queue, and never in a cycle in which a cycle is offered. ``restart``
 precedes the first cycle of a new epoch. After a step the old cycle has already been cut at ``step_at``. After
 a time set the cycle in progress is abandoned.
+
+With ``LAND`` set to 1 (the reservation table), the landing cycle of a step does not wait for the cycles
+before the step. As soon as the position after the step is known, the sequencer prepares the landing
+cycle in a detour, also while a cycle of the old epoch waits to be taken, keeps it in handover registers of
+its own and offers it on ``land_valid`` once ``view_time`` passes ``step_at``. The cycles before the step
+are still handed out in order on ``cycle_valid``. When the last of them has been taken, the landing cycle
+is booked as taken, with the change it makes, and the cycles after it follow on ``cycle_valid``. A change of
+the step's epoch that falls inside a landing cycle already offered cuts that cycle, with ``cut_epoch`` the
+step's epoch. A time set drops the landing cycle. With ``LAND`` at 0 (the gate lists) the landing cycle
+comes in order on ``cycle_valid`` with ``restart``, as above.
 
 Bank 0 is operational after reset, and every change makes the other bank operational. The first cycle of a
 new schedule carries the new bank, lookahead before the change. ``pending`` falls, ``oper_*`` change and

@@ -270,22 +270,84 @@ holds to the end of its cycle, which also covers an extended last cycle, and a c
 or a step (``cut_valid``, ``cut_end``) simply ends where the next cycle's first record starts. An idle
 cycle gives one record without a reservation.
 
-The ``restart`` that comes with the first cycle of a new epoch after a step does not end the cycle in
-progress. That cycle was cut at ``step_at``, and its windows before the step are still walked and sent, so
-the slots before the step keep their windows. The walker takes the new epoch's cycle once the cut cycle is
-done. Only the ``restart`` of a time set, which comes without a cycle, abandons the cycle in progress.
+A window takes five cycles to walk, seven if it is sent, and a record is sent only when its start is within
+the list timer's view time (``sched_now`` plus 10,240 ns, ``ALK_SCHED_LOOKAHEAD_NS``) or belongs to another
+epoch than the view. Records wait in an 8-entry FIFO.
 
-A window takes five cycles to walk, and a record is sent only when its start is within the list timer's
-view time (``sched_now`` plus 10,240 ns, ``ALK_SCHED_LOOKAHEAD_NS``), or belongs to the next epoch. Records
-wait in an 8-entry FIFO. After a late start the walker skips at most 1,024 windows in 5,120 cycles (9.6 us),
-inside the lookahead.
+Walk contexts
+-------------
 
-After a step the skip into the new cycle starts only when the cut cycle is done. The last window before
-the step enters the FIFO at the latest when the slot time reaches the start of the eighth window before it,
-so the skip has at least the length of those eight windows before the first slot after the step needs its
-record. That is 256 ns, time for about 25 windows, when all eight are 32 ns long, and the full 9.6 us when
-they last that long together. A landing that needs a longer skip leaves the first slots after the step
-without a window until the record arrives.
+The walker has two walk contexts (``alk_sched_walk_ctx``), each with its own cycle registers, skip pipeline
+and record FIFO. The active context takes the cycles of the epoch in force, and its FIFO feeds the slots.
+The other context is free and holds nothing. The list timer hands the landing cycle of a step to the free
+context on a handover of its own (``land_valid``, ``land_ready`` and the ``land_*`` fields, as for a cycle)
+as soon as its view passes ``step_at``, whatever cycles before the step the active context has still to
+take. The skip into the landing cycle therefore runs during the step's lead, beside the walk of the cycles
+before the step. The list timer hands the later cycles of the step's epoch over in order, after the cut
+cycle, and each goes to the context that holds that epoch.
+
+At phase 7 of the slot whose time T is the first to carry the step's epoch, the free context becomes
+active. The old context holds only records before ``step_at``, never in force again, and is flushed, so
+it is free from the next cycle on. The slots up to the step keep the windows of the old context, and every
+slot from the first with T at or after ``step_at`` takes the records of the new one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Active context
+     - Free context
+   * - Cycle of the active epoch
+     - Takes it
+     - Unchanged
+   * - Landing cycle of a step
+     - Unchanged
+     - Takes it
+   * - Cycle of the free context's epoch
+     - Unchanged
+     - Takes it once the landing cycle is walked
+   * - Cut (``cut_valid``, ``cut_end``, ``cut_epoch``)
+     - Applied if it holds ``cut_epoch``
+     - Applied if it holds ``cut_epoch``
+   * - Slot epoch reaches the free context's epoch
+     - Flushed, becomes free
+     - Becomes active
+   * - Time set (``restart`` without a cycle)
+     - Abandons its cycle and takes the set's cycle, its records wait to be dropped as stale
+     - Flushed
+
+A change with a change time before ``step_at`` gives cycles of the old epoch that the active context takes
+before the step, and a change that the step jumps over gives a landing cycle of the admin bank, which the
+free context reads while the schedule is pending, so writes to that bank are refused. A cut of the step's
+epoch reaches the landing cycle in the free context, also before the step.
+
+The two contexts share the walker port of the table, one read per cycle. A table command goes first, then
+the active context, then the free one. The active context reads at most once in five cycles and a table
+command takes the port of its bank for at most two cycles in five, so a skipping context gets at least 11
+of every 20 cycles.
+
+Skip
+----
+
+A context reaches the window in force at ``cycle_from`` by a skip. It forms ``cycle_from`` minus
+``cycle_start`` in 32-bit halves over two cycles, then reads windows 0, 1, 2 and on, one for each granted
+cycle. Each duration is registered and added to a running sum of 34 bits with a sticky overflow, and the
+sum is compared with the offset in the next cycle. The first window whose sum passes the offset, or the
+last window of the list, is the one in force. At most three reads past it are dropped. The context then
+walks on from that window as above. The running sum is the one recurrence of the walker, a 34-bit add in
+a cycle. Since an offset inside a cycle is below 2\ :sup:`33` and the sum stops at the first window past
+it, the overflow is never reached before the window is found.
+
+The skip of a full table takes 1,024 reads plus about ten cycles. With the read port shared as above it
+ends within (N + 1) x 20/11 + 10 cycles for N windows skipped, 3.51 us for 1,024 windows. The landing cycle
+is handed over one lookahead (10,240 ns) before the step, and the calculator's answer is known by then
+because its worst queue (20.5 us) is shorter than the step lead less the lookahead (22,528 ns). The
+record of the landing window is therefore in the free context's FIFO well before the first slot after the
+step needs it, for any table of up to 1,024 windows of at least 32 ns, any position of ``step_at`` in its
+cycle and any change before it.
+
+A cycle that starts at ``cycle_from`` (every cycle except the first after a late start, a step or a time set)
+needs no skip and is walked from window 0 at once.
 
 Slot time
 ---------
@@ -447,11 +509,34 @@ with the library.
        still to come before the step were lost and their slots showed the window before them.
    * - ``sched_walk_step_deep_forward``, ``sched_walk_step_deep_back``
      - 1,024 windows of 32 ns, a step of about +1.2 ms or -49 us that lands 5 ns into window 1,023, and
-       every slot on both sides of the step checked. Both fail and are known failures: the skip into the
-       new cycle takes about 9.6 us, so 624 slots after the step have no window and the next 433 take a
-       window that has already ended.
+       every slot on both sides of the step checked. The free context takes the landing cycle 10,240 ns
+       before the step and has the landing record ready 8,172 ns before it, and every slot gets its window.
+       With one walk context the skip started only after the cut cycle, and 624 slots after the step had no
+       window and the next 433 took a window that had already ended.
    * - ``sched_walk_step_first``
      - The same table and a step back that lands on the start of window 0. Every slot gets its window.
+   * - ``sched_walk_step_early_forward``, ``sched_walk_step_early_back``
+     - As the deep steps, with ``step_at`` 100 ns after a cycle start, so the cut cycle is taken by the
+       active context only about 200 cycles before the step. The landing record is ready 8,171 ns before the
+       step.
+   * - ``sched_walk_step_change``
+     - As the early forward step, with a change to a second table of 1,024 windows 1 us before ``step_at``,
+       and the landing in window 1,023 of the second table.
+   * - ``sched_walk_step_commands``
+     - As the early forward step, with table reads of both banks back to back during the whole lead (5,230
+       reads). The landing record is ready 8,002 ns before the step.
+   * - ``sched_walk_step_admin``
+     - A step back that lands in window 1,023 of a table in the other bank, as when the step jumps over a
+       change.
+   * - ``sched_walk_step_cut``
+     - A step that lands 7 ns into window 0, whose landing cycle is cut 15 us after the landing once the
+       free context holds it. The cycles after the cut start from the cut.
+   * - ``sched_walk_step_twice``
+     - Two steps of about +1.2 ms, the second requested 32 cycles after the first step's instant, both landing
+       in window 1,023. The second step's instant falls 33 ns after a cycle start.
+   * - ``sched_walk_step_set``
+     - A time set of 5 ms forward while the free context still skips into the landing cycle of a pending
+       step. The set drops the step, the free context is flushed, and the list continues in the set time.
    * - ``sched_walk_set``
      - The same list, then a time set of 5 ms forward that lands one cycle after a slot's time is taken.
        The cycles of the old epoch are dropped, a ``restart`` comes alone, and the list continues from the

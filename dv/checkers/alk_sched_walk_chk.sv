@@ -23,7 +23,20 @@ module alk_sched_walk_chk #(
     input logic                                                   cut_valid,
     input logic [                               `ALK_STIME_W-1:0] cut_end,
     input logic                                                   restart,
-    input logic                                                   walk_grant,
+    input logic                                                   land_take,
+    input logic [                               `ALK_STIME_W-1:0] land_start,
+    input logic [                               `ALK_STIME_W-1:0] land_end,
+    input logic [                               `ALK_STIME_W-1:0] land_from,
+    input logic [                                 `ALK_LEN_W-1:0] land_len,
+    input logic                                                   land_idle,
+    input logic [                               `ALK_EPOCH_W-1:0] land_epoch,
+    input logic                                                   active,
+    input logic [                                            1:0] ctx_take,
+    input logic [                                            1:0] ctx_cut,
+    input logic [                                            1:0] ctx_abandon,
+    input logic [                                            1:0] ctx_flush,
+    input logic [                                            1:0] ctx_grant,
+    input logic [                         `ALK_SCHED_INDEX_W-1:0] walk_index,
     input logic [`ALK_RSV_PAIR_LSB+NUM_PORTS*`ALK_RSV_PAIR_W-1:0] walk_rdata,
     input logic                                                   resv_valid,
     input logic [                           `ALK_NUM_CLASSES-1:0] resv_classes,
@@ -85,15 +98,18 @@ module alk_sched_walk_chk #(
   record_t           in_force;
   logic              have_force;
 
-  // the windows of every cycle handed over, from its start and the durations as they are read
-  record_t           expected     [$];
-  logic              walking;
-  logic    [ TW-1:0] window_start;
-  logic    [ TW-1:0] walk_end;
-  logic    [ TW-1:0] walk_from;
-  logic    [EPW-1:0] walk_epoch;
-  int                walk_left;
-  logic              data_next;
+  // the windows of every cycle handed to each context, from its start and the durations as they
+  // are read; a window read again, or read ahead and dropped by the walker, is taken once
+  record_t           expected     [2][$];
+  logic              walking      [2];
+  logic    [ TW-1:0] window_start [2];
+  logic    [ TW-1:0] walk_end     [2];
+  logic    [ TW-1:0] walk_from    [2];
+  logic    [EPW-1:0] walk_epoch   [2];
+  int                walk_index_next[2];
+  int                walk_len     [2];
+  logic              data_next    [2];
+  int                data_index;
 
   function automatic record_t decode(input logic [LSB+N*RW-1:0] data, input logic [TW-1:0] start,
                                      input logic [EPW-1:0] epoch);
@@ -112,48 +128,65 @@ module alk_sched_walk_chk #(
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      expected.delete();
-      walking    <= 1'b0;
-      data_next  <= 1'b0;
+      for (int c = 0; c < 2; c++) begin
+        expected[c].delete();
+        walking[c]   <= 1'b0;
+        data_next[c] <= 1'b0;
+      end
       have_force <= 1'b0;
       checked    <= 1'b0;
     end else begin
-      data_next <= walk_grant;
+      data_index <= int'(walk_index);
+      for (int c = 0; c < 2; c++) begin
+        automatic logic from_land = land_take && (c != int'(active));
+        automatic logic [TW-1:0] t_start = from_land ? land_start : cycle_start;
+        automatic logic [TW-1:0] t_end = from_land ? land_end : cycle_end;
+        automatic logic [TW-1:0] t_from = from_land ? land_from : cycle_from;
+        automatic logic [`ALK_LEN_W-1:0] t_len = from_land ? land_len : cycle_len;
+        automatic logic t_idle = from_land ? land_idle : cycle_idle;
+        automatic logic [EPW-1:0] t_epoch = from_land ? land_epoch : cycle_epoch;
+        data_next[c] <= ctx_grant[c];
 
-      // only a time set abandons the cycle in progress; after a step the cut cycle runs to step_at
-      if (restart && !cycle_valid) begin
-        walking <= 1'b0;
-      end else if (cycle_valid && cycle_ready) begin
-        if (cycle_idle || cycle_len == '0) begin
-          automatic record_t r = '0;
-          r.start = (cycle_start < cycle_from) ? cycle_from : cycle_start;
-          r.epoch = cycle_epoch;
-          expected.push_back(r);
-          walking <= 1'b0;
-        end else begin
-          walking      <= 1'b1;
-          window_start <= cycle_start;
-          walk_end     <= cycle_end;
-          walk_from    <= cycle_from;
-          walk_epoch   <= cycle_epoch;
-          walk_left    <= int'(cycle_len);
-        end
-      end else if (walking) begin
-        if (cut_valid) walk_end <= cut_end;
-        if (data_next) begin
-          automatic logic [TW-1:0] window_end = window_start + TW'(walk_rdata[`ALK_RSV_DURATION]);
-          automatic logic last = (walk_left == 1);
-          if (window_start >= walk_end) begin
-            walking <= 1'b0;
+        // a time set abandons the cycle in progress, a flush also its records
+        if (ctx_flush[c]) begin
+          expected[c].delete();
+          walking[c] <= 1'b0;
+        end else if (ctx_abandon[c]) begin
+          walking[c] <= 1'b0;
+        end else if (ctx_take[c]) begin
+          if (t_idle || t_len == '0) begin
+            automatic record_t r = '0;
+            r.start = (t_start < t_from) ? t_from : t_start;
+            r.epoch = t_epoch;
+            expected[c].push_back(r);
+            walking[c] <= 1'b0;
           end else begin
-            if (last || window_end > walk_from) begin
-              expected.push_back(
-                  decode(
-                  walk_rdata, (window_start < walk_from) ? walk_from : window_start, walk_epoch));
+            walking[c]         <= 1'b1;
+            window_start[c]    <= t_start;
+            walk_end[c]        <= t_end;
+            walk_from[c]       <= t_from;
+            walk_epoch[c]      <= t_epoch;
+            walk_len[c]        <= int'(t_len);
+            walk_index_next[c] <= 0;
+          end
+        end else if (walking[c]) begin
+          if (ctx_cut[c]) walk_end[c] <= cut_end;
+          if (data_next[c] && data_index == walk_index_next[c]) begin
+            automatic logic [TW-1:0] window_end = window_start[c] +
+                TW'(walk_rdata[`ALK_RSV_DURATION]);
+            automatic logic last = (walk_index_next[c] == walk_len[c] - 1);
+            if (window_start[c] >= walk_end[c]) begin
+              walking[c] <= 1'b0;
+            end else begin
+              if (last || window_end > walk_from[c]) begin
+                expected[c].push_back(decode(
+                    walk_rdata, (window_start[c] < walk_from[c]) ? walk_from[c] : window_start[c],
+                    walk_epoch[c]));
+              end
+              window_start[c]    <= window_end;
+              walk_index_next[c] <= walk_index_next[c] + 1;
+              if (last) walking[c] <= 1'b0;
             end
-            window_start <= window_end;
-            walk_left    <= walk_left - 1;
-            if (last) walking <= 1'b0;
           end
         end
       end
@@ -167,15 +200,17 @@ module alk_sched_walk_chk #(
           slot_time  = slot_time + capture_offset[1];
           slot_epoch = capture_step_epoch[1];
         end
-        while (expected.size() > 0) begin
-          if (expected[0].epoch == slot_epoch && expected[0].start <= slot_time) begin
-            force_rec = expected.pop_front();
-            force_now = 1'b1;
-          end else if (expected[0].epoch != slot_epoch &&
-                       expected[0].epoch != EPW'(slot_epoch + 1)) begin
-            void'(expected.pop_front());
-          end else begin
-            break;
+        for (int c = 0; c < 2; c++) begin
+          while (expected[c].size() > 0) begin
+            if (expected[c][0].epoch == slot_epoch && expected[c][0].start <= slot_time) begin
+              force_rec = expected[c].pop_front();
+              force_now = 1'b1;
+            end else if (expected[c][0].epoch != slot_epoch &&
+                         expected[c][0].epoch != EPW'(slot_epoch + 1)) begin
+              void'(expected[c].pop_front());
+            end else begin
+              break;
+            end
           end
         end
         have_force  <= force_now;
@@ -247,9 +282,73 @@ bind alk_sched_walk alk_sched_walk_chk #(
     .cut_valid   (cut_valid),
     .cut_end     (cut_end),
     .restart     (restart),
-    .walk_grant  (walk_grant),
+    .land_take   (land_valid && land_ready),
+    .land_start  (land_start),
+    .land_end    (land_end),
+    .land_from   (land_from),
+    .land_len    (land_len),
+    .land_idle   (land_idle),
+    .land_epoch  (land_epoch),
+    .active      (active_reg),
+    .ctx_take    (ctx_take),
+    .ctx_cut     (ctx_cut),
+    .ctx_abandon (ctx_abandon),
+    .ctx_flush   (flush_reg),
+    .ctx_grant   (ctx_grant),
+    .walk_index  (walk_index),
     .walk_rdata  (walk_rdata),
     .resv_valid  (resv_valid),
     .resv_classes(resv_classes),
     .resv_map    (resv_map)
+);
+
+module alk_sched_walk_ctx_chk (
+    input logic                    clk,
+    input logic                    rst,
+    input logic [ `ALK_SLOT_W-1:0] slot_phase,
+    input logic                    step_pending,
+    input logic                    active,
+    input logic [             1:0] busy,
+    input logic [`ALK_EPOCH_W-1:0] epoch_0,
+    input logic [`ALK_EPOCH_W-1:0] epoch_1,
+    input logic [             1:0] req,
+    input logic [`ALK_EPOCH_W-1:0] slot_epoch
+);
+
+  logic same_epoch;
+  assign same_epoch = busy[0] && busy[1] && epoch_0 == epoch_1;
+
+  // Outside a step's lead at most one context holds a cycle. A time set drops a pending step, and
+  // the landing cycle it leaves in the free context is flushed once the list timer has seen the set.
+  a_one_free :
+  assert property (@(posedge clk) disable iff (rst)
+      !step_pending && busy == 2'b11 |-> ##[1:64] busy != 2'b11)
+  else $error("alk_sched_walk: both walk contexts hold a cycle outside a step's lead");
+
+  a_flip_at_epoch :
+  assert property (@(posedge clk) disable iff (rst)
+      active != $past(active) |-> slot_epoch != $past(slot_epoch) && $past(slot_phase) == 3'd7)
+  else $error("alk_sched_walk: the active context changed without a change of the slot epoch");
+
+  a_epoch_held_once :
+  assert property (@(posedge clk) disable iff (rst) !same_epoch)
+  else $error("alk_sched_walk: both walk contexts hold the same epoch");
+
+  a_read_own_epoch :
+  assert property (@(posedge clk) disable iff (rst) (req != 2'b00) |-> !same_epoch)
+  else $error("alk_sched_walk: a context reads while the other holds the same epoch");
+
+endmodule
+
+bind alk_sched_walk alk_sched_walk_ctx_chk u_alk_sched_walk_ctx_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .slot_phase  (slot_phase),
+    .step_pending(step_pending),
+    .active      (active_reg),
+    .busy        (ctx_busy),
+    .epoch_0     (ctx_epoch[0]),
+    .epoch_1     (ctx_epoch[1]),
+    .req         (ctx_req),
+    .slot_epoch  (slot_epoch_reg)
 );

@@ -59,6 +59,15 @@ module tb_list_timer;
   wire [3:0] cycle_epoch;
   wire cut_valid;
   wire [63:0] cut_end;
+  wire [3:0] cut_epoch;
+  wire land_valid;
+  wire [63:0] land_start;
+  wire [63:0] land_end;
+  wire [63:0] land_from;
+  wire land_bank;
+  wire [LEN_W-1:0] land_len;
+  wire land_idle;
+  wire [3:0] land_epoch;
   wire restart;
   wire [63:0] view_time;
   wire [3:0] view_epoch;
@@ -112,7 +121,17 @@ module tb_list_timer;
       .cycle_epoch     (cycle_epoch),
       .cut_valid       (cut_valid),
       .cut_end         (cut_end),
+      .cut_epoch       (cut_epoch),
       .restart         (restart),
+      .land_valid      (land_valid),
+      .land_ready      (1'b0),
+      .land_start      (land_start),
+      .land_end        (land_end),
+      .land_from       (land_from),
+      .land_bank       (land_bank),
+      .land_len        (land_len),
+      .land_idle       (land_idle),
+      .land_epoch      (land_epoch),
       .pending         (pending),
       .change_time     (change_time),
       .oper_base       (oper_base),

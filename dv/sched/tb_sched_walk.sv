@@ -41,6 +41,17 @@ module tb_sched_walk #(
   logic cycle_idle = 1'b0;
   logic [3:0] cycle_epoch = '0;
   logic restart = 1'b0;
+  logic land_valid = 1'b0;
+  logic land_ready;
+  logic [63:0] land_start = '0;
+  logic [63:0] land_end = '0;
+  logic [63:0] land_from = '0;
+  logic land_bank = 1'b0;
+  logic [`ALK_LEN_W-1:0] land_len = '0;
+  logic [3:0] land_epoch = '0;
+  logic cut_valid = 1'b0;
+  logic [63:0] cut_end = '0;
+  logic [3:0] cut_epoch = '0;
   logic [63:0] view_time = '0;
   logic [3:0] view_epoch = '0;
   logic step_pending = 1'b0;
@@ -117,8 +128,18 @@ module tb_sched_walk #(
       .cycle_len   (cycle_len),
       .cycle_idle  (cycle_idle),
       .cycle_epoch (cycle_epoch),
-      .cut_valid   (1'b0),
-      .cut_end     (64'd0),
+      .land_valid  (land_valid),
+      .land_ready  (land_ready),
+      .land_start  (land_start),
+      .land_end    (land_end),
+      .land_from   (land_from),
+      .land_bank   (land_bank),
+      .land_len    (land_len),
+      .land_idle   (1'b0),
+      .land_epoch  (land_epoch),
+      .cut_valid   (cut_valid),
+      .cut_end     (cut_end),
+      .cut_epoch   (cut_epoch),
       .restart     (restart),
       .walk_req    (walk_req),
       .walk_bank   (walk_bank),
@@ -163,7 +184,12 @@ module tb_sched_walk #(
   longint step_by;
   int land_window;
   longint land_into;
-  bit presented;
+  // the landing cycle of the step, handed over on its own, and a cut of it
+  int land_k;
+  bit land_taken;
+  longint land_taken_at;
+  bit cut_pending;
+  longint land_offer_end;
   // a time set: the old time at which it lands, its value, and the restart that follows it
   bit setting;
   longint set_time;
@@ -327,7 +353,7 @@ module tb_sched_walk #(
   // cycles of one list cut at the step instant, then the cycle in progress at the landing in the
   // next epoch, offered with a restart once the view passes the step instant
   task automatic step_timeline(longint first_start, longint cycle_time, longint at, longint offset,
-                               int cycles_after);
+                               int cycles_after, int after_list, longint cut_after);
     longint s = first_start;
     longint landing = at + offset;
     timeline.delete();
@@ -343,14 +369,95 @@ module tb_sched_walk #(
       s += cycle_time;
     end
     s = first_start + ((landing - first_start) / cycle_time) * cycle_time;
+    land_k = timeline.size();
+    land_taken = 1'b0;
     for (int k = 0; k < cycles_after; k++) begin
       cycle_t c;
       c.start = s + k * cycle_time;
       c.stop = c.start + cycle_time;
       c.from = (k == 0) ? landing : c.start;
-      c.list = 0;
+      c.list = after_list;
       c.epoch = 1;
       c.restart = (k == 0);
+      if (k == 0) land_offer_end = c.stop;
+      // a change cuts the landing cycle and starts the list again
+      if (cut_after > 0) begin
+        if (k == 0) c.stop = landing + cut_after;
+        else begin
+          c.start = landing + cut_after + (k - 1) * cycle_time;
+          c.stop = c.start + cycle_time;
+          c.from = c.start;
+        end
+      end
+      timeline.push_back(c);
+    end
+  endtask
+
+  // list 0 up to a change to list 1 at change_at, list 1 from there cut at the step, and the landing
+  // cycle of list 1 in epoch 1
+  task automatic change_step_timeline(longint first_start, longint change_at, longint at,
+                                      longint landing);
+    longint s = first_start;
+    longint cycle0 = list_sum(0);
+    longint cycle1 = list_sum(1);
+    timeline.delete();
+    while (s < change_at) begin
+      cycle_t c;
+      c.start = s;
+      c.stop = (s + cycle0 < change_at) ? s + cycle0 : change_at;
+      c.from = s;
+      c.list = 0;
+      c.epoch = 0;
+      c.restart = 0;
+      timeline.push_back(c);
+      s += cycle0;
+    end
+    s = change_at;
+    while (s < at) begin
+      cycle_t c;
+      c.start = s;
+      c.stop = (s + cycle1 < at) ? s + cycle1 : at;
+      c.from = s;
+      c.list = 1;
+      c.epoch = 0;
+      c.restart = 0;
+      timeline.push_back(c);
+      s += cycle1;
+    end
+    s = change_at + ((landing - change_at) / cycle1) * cycle1;
+    land_k = timeline.size();
+    land_taken = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      cycle_t c;
+      c.start = s + k * cycle1;
+      c.stop = c.start + cycle1;
+      c.from = (k == 0) ? landing : c.start;
+      c.list = 1;
+      c.epoch = 1;
+      c.restart = (k == 0);
+      if (k == 0) land_offer_end = c.stop;
+      timeline.push_back(c);
+    end
+  endtask
+
+  // a second step in epoch 1: its cycles are cut at the step and the landing cycle follows in epoch 2
+  task automatic second_step_timeline(longint first_start, longint cycle_time, longint at,
+                                      longint offset);
+    longint landing = at + offset;
+    longint s = first_start + ((landing - first_start) / cycle_time) * cycle_time;
+    while (timeline[$].epoch == 1 && timeline[$].start >= at) void'(timeline.pop_back());
+    foreach (timeline[k]) if (timeline[k].epoch == 1 && timeline[k].stop > at) timeline[k].stop = at;
+    land_k = timeline.size();
+    land_taken = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      cycle_t c;
+      c.start = s + k * cycle_time;
+      c.stop = c.start + cycle_time;
+      c.from = (k == 0) ? landing : c.start;
+      c.list = 0;
+      c.epoch = 2;
+      c.restart = (k == 0);
+      if (k == 0) land_offer_end = c.stop;
       timeline.push_back(c);
     end
   endtask
@@ -493,9 +600,10 @@ module tb_sched_walk #(
       end
 
       // cycles for the walker
-      if (cycle_valid && cycle_ready) begin
-        handed++;
-        presented = 1'b0;
+      if (cycle_valid && cycle_ready) handed++;
+      if (land_valid && land_ready) begin
+        land_taken = 1'b1;
+        land_taken_at = sched_now;
       end
       cyc++;
     end
@@ -511,7 +619,9 @@ module tb_sched_walk #(
     if (setting && time_fs / FS_PER_NS >= set_time && cyc % SLOT == 1) begin
       time_fs = set_value * FS_PER_NS;
       setting = 1'b0;
-      epoch++;
+      // a set drops a pending step and takes the epoch after it
+      epoch += stepping ? 2 : 1;
+      stepping = 1'b0;
       set_restart_in = 3;
     end
     sched_now <= 64'(time_fs / FS_PER_NS);
@@ -531,19 +641,36 @@ module tb_sched_walk #(
     // after a set the cycles of the old epoch are dropped, and the new epoch waits for the restart,
     // which comes alone
     while (!rst && handed < timeline.size() && timeline[handed].epoch < epoch) handed++;
+    if (!rst && land_k >= 0 && handed == land_k && land_taken) handed++;
+
+    // the landing cycle of a step goes to the walker on its own once the view passes step_at
+    land_valid <= !rst && land_k >= 0 && !land_taken && stepping &&
+        time_fs / FS_PER_NS + LOOKAHEAD_NS >= step_time;
+    if (land_k >= 0) begin
+      land_start <= timeline[land_k].start;
+      land_end   <= land_offer_end;
+      land_from  <= timeline[land_k].from;
+      land_bank  <= list_bank[timeline[land_k].list];
+      land_len   <= `ALK_LEN_W'(durations[timeline[land_k].list].size());
+      land_epoch <= 4'(timeline[land_k].epoch);
+    end
+    cut_valid <= 1'b0;
+    if (cut_pending && land_taken) begin
+      cut_valid   <= 1'b1;
+      cut_end     <= timeline[land_k].stop;
+      cut_epoch   <= 4'(timeline[land_k].epoch);
+      cut_pending = 1'b0;
+    end
+
     if (set_restart_in == 1) begin
       restart <= 1'b1;
       cycle_valid <= 1'b0;
     end else if (!rst && handed < timeline.size() &&
                  (timeline[handed].epoch > epoch && !stepping || set_restart_in > 0)) begin
       cycle_valid <= 1'b0;
-    end else if (!rst && handed < timeline.size() && timeline[handed].restart && stepping &&
-        time_fs / FS_PER_NS + LOOKAHEAD_NS < step_time) begin
+    end else if (!rst && handed < timeline.size() && handed == land_k) begin
       cycle_valid <= 1'b0;
     end else if (!rst && handed < timeline.size()) begin
-      // the first cycle of the new epoch comes with the restart, as the list timer gives it
-      restart <= timeline[handed].restart && !presented;
-      presented = 1'b1;
       cycle_epoch <= 4'(timeline[handed].epoch);
       cycle_valid <= 1'b1;
       cycle_start <= timeline[handed].start;
@@ -553,6 +680,19 @@ module tb_sched_walk #(
       cycle_len   <= `ALK_LEN_W'(durations[timeline[handed].list].size());
     end else begin
       cycle_valid <= 1'b0;
+    end
+  end
+
+  // when the landing record waits at the head of the free context, for the figures only
+  bit land_record_seen;
+  longint land_record_at;
+
+  always @(posedge clk) begin
+    if (!land_taken) begin
+      land_record_seen <= 1'b0;
+    end else if (!land_record_seen && u_walk.ctx_head_valid[!u_walk.active_reg]) begin
+      land_record_seen <= 1'b1;
+      land_record_at   <= longint'(sched_now);
     end
   end
 
@@ -648,7 +788,10 @@ module tb_sched_walk #(
     epoch = 0;
     stepping = 1'b0;
     step_time = 0;
-    presented = 1'b0;
+    land_k = -1;
+    land_taken = 1'b0;
+    land_taken_at = 0;
+    cut_pending = 1'b0;
     setting = 1'b0;
     set_time = 0;
     set_value = 0;
@@ -729,7 +872,7 @@ module tb_sched_walk #(
         step_offset <= 64'(step_by);
         step_epoch <= 4'd1;
         stepping = 1'b1;
-        step_timeline(t0, list_sum(0) + 40, step_time, step_by, 6);
+        step_timeline(t0, list_sum(0) + 40, step_time, step_by, 6, 0, 0);
         while (stepping) @(posedge clk);
         $display("step at %0d by %0d ns", step_time, step_by);
         run_schedule(timeline[$].stop - 100);
@@ -737,16 +880,34 @@ module tb_sched_walk #(
       end
       "step_deep": begin
         // a full table of 32 ns windows, and a step of about the given offset adjusted so that the
-        // landing falls land_into ns into window land_window of its cycle
+        // landing falls land_into ns into window land_window of its cycle; step_at lies at_ns into
+        // its cycle, and the step may land in the other bank, be cut, run beside table commands or
+        // be followed by a second step
         longint cycle_time;
         longint landing;
         longint first;
+        longint at_ns;
+        longint cut_after;
+        int after_list;
+        int commands;
+        bit second;
+        bit set_during;
+        longint change_before;
         load_list(0, 1024, 32, 32);
         swap_banks();
+        if (!$value$plusargs("land_list=%d", after_list)) after_list = 0;
+        if (!$value$plusargs("change=%d", change_before)) change_before = 0;
+        if (change_before > 0) after_list = 1;
+        if (after_list == 1) load_list(1, 1024, 32, 32);
         cycle_time = list_sum(0);
+        if (!$value$plusargs("at=%d", at_ns)) at_ns = cycle_time / 2 + 37;
+        if (!$value$plusargs("cut=%d", cut_after)) cut_after = 0;
+        if (!$value$plusargs("commands=%d", commands)) commands = 0;
+        second = $test$plusargs("second");
+        set_during = $test$plusargs("set_during");
         t0 = sched_now + 3000;
         check_from = sched_now + 200;
-        step_time = t0 + 2 * cycle_time + cycle_time / 2 + 37;
+        step_time = t0 + 2 * cycle_time + at_ns;
         landing = step_time + step_by - t0;
         if (landing < 0) $fatal(1, "landing before the first cycle");
         landing = t0 + (landing / cycle_time) * cycle_time + land_window * 32 + land_into;
@@ -755,15 +916,95 @@ module tb_sched_walk #(
         step_offset <= 64'(step_by);
         step_epoch <= 4'd1;
         stepping = 1'b1;
-        step_timeline(t0, cycle_time, step_time, step_by, 3);
+        cut_pending = cut_after > 0;
+        if (change_before > 0) begin
+          // the landing falls in the same window of list 1, counted from the change
+          longint change_at;
+          change_at = step_time - change_before;
+          landing = change_at + ((step_time + step_by - change_at) / list_sum(1)) * list_sum(1) +
+              land_window * 32 + land_into;
+          step_by = landing - step_time;
+          step_offset <= 64'(step_by);
+          change_step_timeline(t0, change_at, step_time, landing);
+        end else begin
+          step_timeline(t0, cycle_time, step_time, step_by, 3, after_list, cut_after);
+        end
         first = -1;
         foreach (timeline[k]) if (timeline[k].restart) first = k;
         if (first < 0 || timeline[first].from != landing ||
             (landing - timeline[first].start) / 32 != land_window)
           fail("the reference timeline does not land in the chosen window");
+
+        // reads of both banks back to back while the walker skips
+        if (commands > 0) begin
+          fork
+            begin
+              logic [`ALK_TBL_ST_W-1:0] st;
+              logic [`ALK_TBL_DATA_W-1:0] rd;
+              int k;
+              k = 0;
+              while (stepping) begin
+                table_cmd(`ALK_TBL_OP_READ, (k % 2) ? (16'h8000 | (k % 1024)) : (k % 1024), '0,
+                          st, rd);
+                if (st !== `ALK_TBL_ST_OK) fail("a table read during the step failed");
+                k++;
+              end
+              $display("%0d table reads during the step", k);
+              if (k < 1000) fail("too few table reads during the step");
+            end
+          join_none
+        end
+
+        // a set drops the step while the free context still skips into the landing cycle
+        if (set_during) begin
+          longint from;
+          wait (land_taken);
+          repeat (200) @(posedge clk);
+          if (u_walk.ctx_head_valid[!u_walk.active_reg])
+            fail("the landing record is ready before the set, the set does not meet the skip");
+          set_time = sched_now;
+          set_value = sched_now + 5_000_000;
+          from = set_value + LOOKAHEAD_NS;
+          for (int k = 0; k < 3; k++) begin
+            cycle_t c;
+            c.start = t0 + ((from - t0) / cycle_time + k) * cycle_time;
+            c.stop = c.start + cycle_time;
+            c.from = (k == 0) ? from : c.start;
+            c.list = 0;
+            c.epoch = 2;
+            c.restart = 0;
+            timeline.push_back(c);
+          end
+          land_k = -1;
+          setting = 1'b1;
+          while (setting) @(posedge clk);
+          $display("set at %0d to %0d ns while the landing cycle was skipped", set_time, set_value);
+        end
+
         while (stepping) @(posedge clk);
-        $display("step at %0d by %0d ns, landing %0d ns into window %0d", step_time, step_by,
-                 land_into, land_window);
+        if (!set_during)
+          $display("step at %0d by %0d ns, landing %0d ns into window %0d, landing cycle taken %0d ns and its record ready %0d ns before the step",
+                 step_time, step_by, land_into, land_window, step_time - land_taken_at,
+                 step_time - land_record_at);
+        if (second) begin
+          longint at2;
+          longint landing2;
+          repeat (32) @(posedge clk);
+          at2 = sched_now + 32_768;
+          landing2 = at2 + 1_100_000;
+          landing2 = t0 + ((landing2 - t0) / cycle_time) * cycle_time + 1023 * 32 + 5;
+          second_step_timeline(t0, cycle_time, at2, landing2 - at2);
+          step_time = at2;
+          step_by = landing2 - at2;
+          step_at <= 64'(at2);
+          step_offset <= 64'(step_by);
+          step_epoch <= 4'd2;
+          stepping = 1'b1;
+          while (stepping) @(posedge clk);
+          $display("second step at %0d by %0d ns, %0d ns into its cycle, landing cycle taken %0d ns and its record ready %0d ns before the step",
+                   step_time, step_by, (step_time - t0) % cycle_time, step_time - land_taken_at,
+                   step_time - land_record_at);
+        end
         run_schedule(timeline[$].stop - 100);
         if (stepped_slots < 1000) fail($sformatf("%0d slots checked after the step", stepped_slots));
         $display("after the step: %0d slots without a window, %0d with a stale one, the last %0d ns after the landing",

@@ -200,3 +200,51 @@ sched_walk_step_first_FILES := $(WALK_TB_FILES)
 sched_walk_step_first_TOP   := tb_sched_walk
 sched_walk_step_first_SEED  := 51
 sched_walk_step_first_ARGS  := +test=step_deep +offset=-50000 +land=0 +into=0
+
+TESTS += sched_walk_step_early_forward
+sched_walk_step_early_forward_FILES := $(WALK_TB_FILES)
+sched_walk_step_early_forward_TOP   := tb_sched_walk
+sched_walk_step_early_forward_SEED  := 52
+sched_walk_step_early_forward_ARGS  := +test=step_deep +offset=1200000 +land=1023 +into=5 +at=100
+
+TESTS += sched_walk_step_early_back
+sched_walk_step_early_back_FILES := $(WALK_TB_FILES)
+sched_walk_step_early_back_TOP   := tb_sched_walk
+sched_walk_step_early_back_SEED  := 53
+sched_walk_step_early_back_ARGS  := +test=step_deep +offset=-50000 +land=1023 +into=5 +at=100
+
+TESTS += sched_walk_step_commands
+sched_walk_step_commands_FILES := $(WALK_TB_FILES)
+sched_walk_step_commands_TOP   := tb_sched_walk
+sched_walk_step_commands_SEED  := 54
+sched_walk_step_commands_ARGS  := +test=step_deep +offset=1200000 +land=1023 +into=5 +at=100 +commands=1
+
+TESTS += sched_walk_step_admin
+sched_walk_step_admin_FILES := $(WALK_TB_FILES)
+sched_walk_step_admin_TOP   := tb_sched_walk
+sched_walk_step_admin_SEED  := 55
+sched_walk_step_admin_ARGS  := +test=step_deep +offset=-50000 +land=1023 +into=5 +land_list=1
+
+TESTS += sched_walk_step_cut
+sched_walk_step_cut_FILES := $(WALK_TB_FILES)
+sched_walk_step_cut_TOP   := tb_sched_walk
+sched_walk_step_cut_SEED  := 56
+sched_walk_step_cut_ARGS  := +test=step_deep +offset=1200000 +land=0 +into=7 +cut=15000
+
+TESTS += sched_walk_step_twice
+sched_walk_step_twice_FILES := $(WALK_TB_FILES)
+sched_walk_step_twice_TOP   := tb_sched_walk
+sched_walk_step_twice_SEED  := 57
+sched_walk_step_twice_ARGS  := +test=step_deep +offset=1200000 +land=1023 +into=5 +second
+
+TESTS += sched_walk_step_change
+sched_walk_step_change_FILES := $(WALK_TB_FILES)
+sched_walk_step_change_TOP   := tb_sched_walk
+sched_walk_step_change_SEED  := 58
+sched_walk_step_change_ARGS  := +test=step_deep +offset=1200000 +land=1023 +into=5 +at=100 +change=1000
+
+TESTS += sched_walk_step_set
+sched_walk_step_set_FILES := $(WALK_TB_FILES)
+sched_walk_step_set_TOP   := tb_sched_walk
+sched_walk_step_set_SEED  := 59
+sched_walk_step_set_ARGS  := +test=step_deep +offset=1200000 +land=1023 +into=5 +set_during

@@ -1,7 +1,8 @@
 `include "alk_defs.vh"
 
 module alk_list_timer #(
-    parameter LEN_W = 11
+    parameter LEN_W = 11,
+    parameter LAND  = 0
 ) (
     input  wire                    clk,
     input  wire                    rst,
@@ -40,7 +41,17 @@ module alk_list_timer #(
     output wire [`ALK_EPOCH_W-1:0] cycle_epoch,
     output wire                    cut_valid,
     output wire [`ALK_STIME_W-1:0] cut_end,
+    output wire [`ALK_EPOCH_W-1:0] cut_epoch,
     output wire                    restart,
+    output wire                    land_valid,
+    input  wire                    land_ready,
+    output wire [`ALK_STIME_W-1:0] land_start,
+    output wire [`ALK_STIME_W-1:0] land_end,
+    output wire [`ALK_STIME_W-1:0] land_from,
+    output wire                    land_bank,
+    output wire [       LEN_W-1:0] land_len,
+    output wire                    land_idle,
+    output wire [`ALK_EPOCH_W-1:0] land_epoch,
     output wire                    pending,
     output wire [`ALK_STIME_W-1:0] change_time,
     output wire [`ALK_STIME_W-1:0] oper_base,
@@ -89,6 +100,7 @@ module alk_list_timer #(
   wire             took_step;
   wire [   TW-1:0] took_from;
   wire [   EW-1:0] took_epoch;
+  wire             land_match;
   wire             lock_req;
   wire             lock_grant;
   wire             act_drop;
@@ -175,6 +187,7 @@ module alk_list_timer #(
       .took_swap       (took_swap),
       .took_step       (took_step),
       .took_epoch      (took_epoch),
+      .land_match      (land_match),
       .lock_req        (lock_req),
       .lock_grant      (lock_grant),
       .act_drop        (act_drop),
@@ -187,7 +200,8 @@ module alk_list_timer #(
   );
 
   alk_list_timer_seq #(
-      .LEN_W(LEN_W)
+      .LEN_W(LEN_W),
+      .LAND (LAND)
   ) u_seq (
       .clk          (clk),
       .rst          (rst),
@@ -235,6 +249,7 @@ module alk_list_timer #(
       .took_step    (took_step),
       .took_from    (took_from),
       .took_epoch   (took_epoch),
+      .land_match   (land_match),
       .cycle_valid  (cycle_valid),
       .cycle_ready  (cycle_ready),
       .cycle_start  (cycle_start),
@@ -246,7 +261,17 @@ module alk_list_timer #(
       .cycle_epoch  (cycle_epoch),
       .cut_valid    (cut_valid),
       .cut_end      (cut_end),
-      .restart      (restart)
+      .cut_epoch    (cut_epoch),
+      .restart      (restart),
+      .land_valid   (land_valid),
+      .land_ready   (land_ready),
+      .land_start   (land_start),
+      .land_end     (land_end),
+      .land_from    (land_from),
+      .land_bank    (land_bank),
+      .land_len     (land_len),
+      .land_idle    (land_idle),
+      .land_epoch   (land_epoch)
   );
 
   alk_list_timer_status #(

@@ -65,6 +65,7 @@ module alk_list_timer_change #(
     input  wire                    took_swap,
     input  wire                    took_step,
     input  wire [`ALK_EPOCH_W-1:0] took_epoch,
+    input  wire                    land_match,
     // lock of the sequencer and what is done under it
     output wire                    lock_req,
     input  wire                    lock_grant,
@@ -442,7 +443,7 @@ module alk_list_timer_change #(
               if (change_epoch_reg == run_epoch && step_open) begin
                 post_valid_reg <= 1'b0;
               end
-              if (change_epoch_reg == run_epoch) begin
+              if (change_epoch_reg == run_epoch || land_match) begin
                 act_cut_reg  <= cur_beyond;
                 act_next_reg <= cur_at;
               end

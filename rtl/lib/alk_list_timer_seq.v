@@ -1,7 +1,8 @@
 `include "alk_defs.vh"
 
 module alk_list_timer_seq #(
-    parameter LEN_W = 11
+    parameter LEN_W = 11,
+    parameter LAND  = 0
 ) (
     input  wire                    clk,
     input  wire                    rst,
@@ -53,6 +54,7 @@ module alk_list_timer_seq #(
     output wire                    took_step,
     output wire [`ALK_STIME_W-1:0] took_from,
     output wire [`ALK_EPOCH_W-1:0] took_epoch,
+    output wire                    land_match,
     // walker
     output wire                    cycle_valid,
     input  wire                    cycle_ready,
@@ -65,7 +67,18 @@ module alk_list_timer_seq #(
     output wire [`ALK_EPOCH_W-1:0] cycle_epoch,
     output wire                    cut_valid,
     output wire [`ALK_STIME_W-1:0] cut_end,
-    output wire                    restart
+    output wire [`ALK_EPOCH_W-1:0] cut_epoch,
+    output wire                    restart,
+    // landing cycle of a step, handed over ahead of the cycles before the step
+    output wire                    land_valid,
+    input  wire                    land_ready,
+    output wire [`ALK_STIME_W-1:0] land_start,
+    output wire [`ALK_STIME_W-1:0] land_end,
+    output wire [`ALK_STIME_W-1:0] land_from,
+    output wire                    land_bank,
+    output wire [       LEN_W-1:0] land_len,
+    output wire                    land_idle,
+    output wire [`ALK_EPOCH_W-1:0] land_epoch
 );
 
   localparam TW = `ALK_STIME_W;
@@ -103,6 +116,13 @@ module alk_list_timer_seq #(
   localparam [3:0] ST_PREP_STEP = 4'd7;
   localparam [3:0] ST_PREP_END = 4'd8;
   localparam [3:0] ST_PRESENT = 4'd9;
+  localparam [3:0] ST_LAND_SAVE = 4'd10;
+
+  // landing cycle
+  localparam [1:0] L_NONE = 2'd0;
+  localparam [1:0] L_READY = 2'd1;
+  localparam [1:0] L_OFFER = 2'd2;
+  localparam [1:0] L_HELD = 2'd3;
 
   reg  [      3:0] state_reg;
   reg  [      2:0] count_reg;
@@ -196,8 +216,39 @@ module alk_list_timer_seq #(
   reg              cut_valid_reg;
   reg  [   TW-1:0] cut_end_reg;
   reg              restart_reg;
+  reg  [   EW-1:0] cut_epoch_reg;
+
+  // cycle presented to the walker
+  reg  [      2:0] pres_kind_reg;
+  reg  [   EW-1:0] pres_epoch_reg;
+  reg              pres_swap_reg;
+  reg  [   TW-1:0] pres_from_reg;
+  reg  [   TW-1:0] pres_end_reg;
+  reg  [      2:0] pres_end_kind_reg;
+
+  // landing cycle, prepared in a detour of the sequencer and handed to the walker on its own
+  reg              land_mode_reg;
+  reg  [      1:0] land_state_reg;
+  reg  [   TW-1:0] land_start_reg;
+  reg  [   TW-1:0] land_end_reg;
+  reg  [      2:0] land_end_kind_reg;
+  reg  [   TW-1:0] land_from_reg;
+  reg              land_bank_reg;
+  reg  [LEN_W-1:0] land_len_reg;
+  reg              land_idle_reg;
+  reg  [   EW-1:0] land_epoch_reg;
+  reg              land_swap_reg;
+  reg              lc_high_gt_reg;
+  reg              lc_high_eq_reg;
+  reg              lc_low_ge_reg;
+  reg              lc_epoch_reg;
+  reg              lc_ready_reg;
+  reg              land_seen_reg;
 
   wire             took;
+  wire             land_book;
+  wire             land_want;
+  wire [      2:0] prep_next_kind;
   wire             next_swap;
   wire             present;
   wire [   TW-1:0] limit_offset;
@@ -206,9 +257,9 @@ module alk_list_timer_seq #(
 
   assign lock_grant = lock_grant_reg;
   assign seq_ready = state_reg != ST_INIT;
-  assign cur_valid = cur_valid_reg;
-  assign cur_end = cur_end_reg;
-  assign cur_forever = cur_forever_reg;
+  assign cur_valid = land_match || cur_valid_reg;
+  assign cur_end = land_match ? land_end_reg : cur_end_reg;
+  assign cur_forever = land_match ? (land_end_kind_reg == END_FOREVER) : cur_forever_reg;
   assign run_epoch = run_epoch_reg;
   assign run_valid = run_valid_reg;
   assign run_base = run_base_reg;
@@ -223,16 +274,37 @@ module alk_list_timer_seq #(
   assign cycle_epoch = cycle_epoch_reg;
   assign cut_valid = cut_valid_reg;
   assign cut_end = cut_end_reg;
+  assign cut_epoch = cut_epoch_reg;
   assign restart = restart_reg;
+  assign land_valid = land_state_reg == L_OFFER;
+  assign land_start = land_start_reg;
+  assign land_end = land_end_reg;
+  assign land_from = land_from_reg;
+  assign land_bank = land_bank_reg;
+  assign land_len = land_len_reg;
+  assign land_idle = land_idle_reg;
+  assign land_epoch = land_epoch_reg;
 
-  assign took = (state_reg == ST_PRESENT) && cycle_ready;
-  assign took_swap = took && prep_swap_reg;
-  assign took_step = took && (prep_kind_reg == KIND_STEP);
-  assign took_from = prep_from_reg;
-  assign took_epoch = prep_epoch_reg;
+  // a landing cycle handed over and a change of its epoch: the change cuts that cycle
+  assign land_match = (LAND == 1) && land_state_reg[1] && (change_epoch == land_epoch_reg);
+
+  // the landing cycle is prepared as soon as the position after the step is known
+  assign land_want = (LAND != 0) && step_open && post_valid && !post_set && (land_state_reg == L_NONE);
+
+  // in order, the landing cycle is booked once the walker holds it
+  assign land_book = (LAND == 1) && (state_reg == ST_WAIT) && !lock_req && !prep_valid_reg &&
+      (next_kind_reg == KIND_STEP) && post_valid && !post_set && (land_state_reg == L_HELD);
+
+  assign took = cycle_valid_reg && cycle_ready;
+  assign took_swap = (took && pres_swap_reg) || (land_book && land_swap_reg && change_usable);
+  assign took_step = (took && (pres_kind_reg == KIND_STEP)) || land_book;
+  assign took_from = land_book ? land_from_reg : pres_from_reg;
+  assign took_epoch = land_book ? land_epoch_reg : pres_epoch_reg;
+
+  assign prep_next_kind = land_mode_reg ? KIND_STEP : next_kind_reg;
 
   // a step swaps only a change not yet made before it
-  assign next_swap = (next_kind_reg == KIND_STEP) ? (post_swap && change_usable) : (next_kind_reg == KIND_CHANGE);
+  assign next_swap = (prep_next_kind == KIND_STEP) ? (post_swap && change_usable) : (prep_next_kind == KIND_CHANGE);
 
   // while the calculator works out a change time, no cycle from the commit's CurrentTime on is handed out
   assign present = present_ok_reg && !(commit_wait && hold_reached_reg);
@@ -268,17 +340,25 @@ module alk_list_timer_seq #(
   );
 
   always @(posedge clk) begin
-    pc_high_gt_reg   <= view_time[63:32] > prep_from_reg[63:32];
-    pc_high_eq_reg   <= view_time[63:32] == prep_from_reg[63:32];
-    pc_low_ge_reg    <= view_time[31:0] >= prep_from_reg[31:0];
-    pc_epoch_reg     <= view_epoch == prep_epoch_reg;
-    present_ok_reg   <= pc_epoch_reg && (pc_high_gt_reg || (pc_high_eq_reg && pc_low_ge_reg));
+    pc_high_gt_reg <= view_time[63:32] > prep_from_reg[63:32];
+    pc_high_eq_reg <= view_time[63:32] == prep_from_reg[63:32];
+    pc_low_ge_reg <= view_time[31:0] >= prep_from_reg[31:0];
+    pc_epoch_reg <= view_epoch == prep_epoch_reg;
+    present_ok_reg <= pc_epoch_reg && (pc_high_gt_reg || (pc_high_eq_reg && pc_low_ge_reg));
 
-    hc_high_gt_reg   <= view_time[63:32] > current_time[63:32];
-    hc_high_eq_reg   <= view_time[63:32] == current_time[63:32];
-    hc_low_ge_reg    <= view_time[31:0] >= current_time[31:0];
-    hc_epoch_reg     <= view_epoch == change_epoch;
+    hc_high_gt_reg <= view_time[63:32] > current_time[63:32];
+    hc_high_eq_reg <= view_time[63:32] == current_time[63:32];
+    hc_low_ge_reg <= view_time[31:0] >= current_time[31:0];
+    hc_epoch_reg <= view_epoch == change_epoch;
     hold_reached_reg <= hc_epoch_reg && (hc_high_gt_reg || (hc_high_eq_reg && hc_low_ge_reg));
+
+    lc_high_gt_reg <= view_time[63:32] > land_from_reg[63:32];
+    lc_high_eq_reg <= view_time[63:32] == land_from_reg[63:32];
+    lc_low_ge_reg <= view_time[31:0] >= land_from_reg[31:0];
+    lc_epoch_reg <= view_epoch == land_epoch_reg;
+    lc_ready_reg <= land_state_reg == L_READY;
+    land_seen_reg    <= (land_state_reg == L_READY) && lc_ready_reg && lc_epoch_reg &&
+        (lc_high_gt_reg || (lc_high_eq_reg && lc_low_ge_reg));
   end
 
   always @(posedge clk) begin
@@ -302,6 +382,8 @@ module alk_list_timer_seq #(
       cycle_valid_reg <= 1'b0;
       cut_valid_reg   <= 1'b0;
       restart_reg     <= 1'b0;
+      land_mode_reg   <= 1'b0;
+      land_state_reg  <= L_NONE;
     end else begin
       add_issue_reg  <= 1'b0;
       cut_valid_reg  <= 1'b0;
@@ -316,6 +398,68 @@ module alk_list_timer_seq #(
           DEST_R3: r3_negative_reg <= add_result[63];
           default: r4_reg <= add_result;
         endcase
+      end
+
+      // hand-over, the only place where the walker's schedule changes, so a later cut never undoes it
+      if (took) begin
+        cycle_valid_reg <= 1'b0;
+        prep_valid_reg  <= 1'b0;
+        run_epoch_reg   <= pres_epoch_reg;
+        if (pres_swap_reg) begin
+          run_valid_reg <= admin_enable;
+          run_base_reg  <= admin_base;
+          run_cycle_reg <= admin_cycle;
+          run_span_reg  <= admin_span;
+          run_len_reg   <= admin_len;
+          run_bank_reg  <= !run_bank_reg;
+        end
+        if (LAND == 2 && pres_kind_reg == KIND_STEP) begin
+          land_state_reg <= L_NONE;
+        end
+        cur_valid_reg   <= 1'b1;
+        cur_end_reg     <= pres_end_reg;
+        cur_forever_reg <= pres_end_kind_reg == END_FOREVER;
+        next_start_reg  <= pres_end_reg;
+        case (pres_end_kind_reg)
+          END_CYCLE:  next_kind_reg <= KIND_NORMAL;
+          END_BASE:   next_kind_reg <= KIND_NORMAL;
+          END_CHANGE: next_kind_reg <= KIND_CHANGE;
+          END_STEP:   next_kind_reg <= KIND_STEP;
+          default:    next_kind_reg <= KIND_NONE;
+        endcase
+      end
+
+      // The landing cycle is booked in order, after the last cycle before the step. The change
+      // swaps here only if no cycle before the step made it.
+      if (land_book) begin
+        land_state_reg <= L_NONE;
+        run_epoch_reg  <= land_epoch_reg;
+        if (land_swap_reg && change_usable) begin
+          run_valid_reg <= admin_enable;
+          run_base_reg  <= admin_base;
+          run_cycle_reg <= admin_cycle;
+          run_span_reg  <= admin_span;
+          run_len_reg   <= admin_len;
+          run_bank_reg  <= !run_bank_reg;
+        end
+        cur_valid_reg   <= 1'b1;
+        cur_end_reg     <= land_end_reg;
+        cur_forever_reg <= land_end_kind_reg == END_FOREVER;
+        next_start_reg  <= land_end_reg;
+        case (land_end_kind_reg)
+          END_CYCLE:  next_kind_reg <= KIND_NORMAL;
+          END_BASE:   next_kind_reg <= KIND_NORMAL;
+          END_CHANGE: next_kind_reg <= KIND_CHANGE;
+          default:    next_kind_reg <= KIND_NONE;
+        endcase
+      end
+
+      if (land_state_reg == L_READY && (LAND == 2 || land_seen_reg) && !lock_req &&
+          !(commit_wait && hold_reached_reg)) begin
+        land_state_reg <= L_OFFER;
+      end
+      if (land_valid && land_ready) begin
+        land_state_reg <= L_HELD;
       end
 
       case (state_reg)
@@ -333,10 +477,20 @@ module alk_list_timer_seq #(
           if (lock_req) begin
             if (act_drop) begin
               prep_valid_reg <= 1'b0;
+              if (land_state_reg == L_READY) begin
+                land_state_reg <= L_NONE;
+              end
             end
-            if (act_cut) begin
+            if (act_cut && land_match) begin
+              cut_valid_reg     <= 1'b1;
+              cut_end_reg       <= act_time;
+              cut_epoch_reg     <= land_epoch_reg;
+              land_end_reg      <= act_time;
+              land_end_kind_reg <= END_CHANGE;
+            end else if (act_cut) begin
               cut_valid_reg   <= 1'b1;
               cut_end_reg     <= act_time;
+              cut_epoch_reg   <= run_epoch_reg;
               cur_end_reg     <= act_time;
               cur_forever_reg <= 1'b0;
               next_kind_reg   <= act_step ? KIND_STEP : KIND_CHANGE;
@@ -344,7 +498,11 @@ module alk_list_timer_seq #(
                 next_start_reg <= act_time;
               end
             end
-            if (act_next && next_kind_reg == KIND_NORMAL) begin
+            if (act_next && land_match) begin
+              if (land_end_kind_reg == END_CYCLE || land_end_kind_reg == END_BASE) begin
+                land_end_kind_reg <= END_CHANGE;
+              end
+            end else if (act_next && next_kind_reg == KIND_NORMAL) begin
               next_kind_reg  <= KIND_CHANGE;
               next_start_reg <= act_time;
             end
@@ -354,30 +512,43 @@ module alk_list_timer_seq #(
               cur_valid_reg  <= 1'b0;
               next_kind_reg  <= KIND_STEP;
               prep_valid_reg <= 1'b0;
+              land_state_reg <= L_NONE;
             end
+          end else if (land_want) begin
+            prep_valid_reg <= 1'b0;
+            land_mode_reg  <= 1'b1;
+            state_reg      <= ST_PREP;
+          end else if (LAND == 1 && next_kind_reg == KIND_STEP && !post_set) begin
+            // the landing cycle goes to the walker on its own and is booked above
           end else if (!prep_valid_reg) begin
             if (next_kind_reg != KIND_NONE && !(next_kind_reg == KIND_STEP && !post_valid)) begin
               state_reg <= ST_PREP;
             end
           end else if (present) begin
-            cycle_valid_reg <= 1'b1;
-            cycle_start_reg <= prep_start_reg;
-            cycle_end_reg   <= prep_end_reg;
-            cycle_from_reg  <= prep_from_reg;
-            cycle_bank_reg  <= prep_bank_reg;
-            cycle_len_reg   <= prep_len_reg;
-            cycle_idle_reg  <= prep_idle_reg;
-            cycle_epoch_reg <= prep_epoch_reg;
-            restart_reg     <= (prep_kind_reg == KIND_STEP) && !post_set;
-            state_reg       <= ST_PRESENT;
+            cycle_valid_reg   <= 1'b1;
+            cycle_start_reg   <= prep_start_reg;
+            cycle_end_reg     <= prep_end_reg;
+            cycle_from_reg    <= prep_from_reg;
+            cycle_bank_reg    <= prep_bank_reg;
+            cycle_len_reg     <= prep_len_reg;
+            cycle_idle_reg    <= prep_idle_reg;
+            cycle_epoch_reg   <= prep_epoch_reg;
+            restart_reg       <= (prep_kind_reg == KIND_STEP) && !post_set;
+            pres_kind_reg     <= prep_kind_reg;
+            pres_epoch_reg    <= prep_epoch_reg;
+            pres_swap_reg     <= prep_swap_reg;
+            pres_from_reg     <= prep_from_reg;
+            pres_end_reg      <= prep_end_reg;
+            pres_end_kind_reg <= prep_end_kind_reg;
+            state_reg         <= ST_PRESENT;
           end
         end
 
         // preparation of the next cycle
         ST_PREP: begin
-          prep_kind_reg  <= next_kind_reg;
+          prep_kind_reg  <= prep_next_kind;
           prep_swap_reg  <= next_swap;
-          prep_epoch_reg <= (next_kind_reg == KIND_STEP) ? post_epoch : run_epoch_reg;
+          prep_epoch_reg <= (prep_next_kind == KIND_STEP) ? post_epoch : run_epoch_reg;
           if (next_swap) begin
             prep_base_reg  <= admin_base;
             prep_cycle_reg <= admin_cycle;
@@ -392,7 +563,7 @@ module alk_list_timer_seq #(
             prep_bank_reg  <= run_bank_reg;
           end
           prep_base_wait_reg <= 1'b0;
-          case (next_kind_reg)
+          case (prep_next_kind)
             KIND_NORMAL: begin
               prep_idle_reg  <= 1'b0;
               prep_start_reg <= next_start_reg;
@@ -416,10 +587,10 @@ module alk_list_timer_seq #(
             end
           endcase
           prep_change_reg <= change_usable && !next_swap &&
-              ((next_kind_reg == KIND_STEP) ? (change_epoch == post_epoch || change_epoch == run_epoch_reg)
+              ((prep_next_kind == KIND_STEP) ? (change_epoch == post_epoch || change_epoch == run_epoch_reg)
                                             : (change_epoch == run_epoch_reg));
-          prep_commit_zero_reg <= (next_kind_reg == KIND_STEP) && (change_epoch != post_epoch);
-          prep_step_reg <= step_open && (next_kind_reg != KIND_STEP);
+          prep_commit_zero_reg <= (prep_next_kind == KIND_STEP) && (change_epoch != post_epoch);
+          prep_step_reg <= step_open && (prep_next_kind != KIND_STEP);
           count_reg <= 3'd0;
           state_reg <= ST_PREP_OPS;
         end
@@ -512,36 +683,35 @@ module alk_list_timer_seq #(
             prep_end_reg      <= FOREVER;
             prep_end_kind_reg <= END_FOREVER;
           end
-          prep_valid_reg <= 1'b1;
-          state_reg      <= ST_WAIT;
+          if (land_mode_reg) begin
+            state_reg <= ST_LAND_SAVE;
+          end else begin
+            prep_valid_reg <= 1'b1;
+            state_reg      <= ST_WAIT;
+          end
         end
 
-        // hand-over, the only place where the walker's schedule changes, so a later cut never undoes it
+        ST_LAND_SAVE: begin
+          land_mode_reg     <= 1'b0;
+          land_state_reg    <= L_READY;
+          land_start_reg    <= prep_start_reg;
+          land_end_reg      <= prep_end_reg;
+          land_end_kind_reg <= prep_end_kind_reg;
+          land_from_reg     <= prep_from_reg;
+          land_bank_reg     <= prep_bank_reg;
+          land_len_reg      <= prep_len_reg;
+          land_idle_reg     <= prep_idle_reg;
+          land_epoch_reg    <= prep_epoch_reg;
+          land_swap_reg     <= prep_swap_reg;
+          state_reg         <= (cycle_valid_reg && !took) ? ST_PRESENT : ST_WAIT;
+        end
+
         ST_PRESENT: begin
-          if (cycle_ready) begin
-            cycle_valid_reg <= 1'b0;
-            prep_valid_reg  <= 1'b0;
-            run_epoch_reg   <= prep_epoch_reg;
-            if (prep_swap_reg) begin
-              run_valid_reg <= admin_enable;
-              run_base_reg  <= admin_base;
-              run_cycle_reg <= admin_cycle;
-              run_span_reg  <= admin_span;
-              run_len_reg   <= admin_len;
-              run_bank_reg  <= !run_bank_reg;
-            end
-            cur_valid_reg   <= 1'b1;
-            cur_end_reg     <= prep_end_reg;
-            cur_forever_reg <= prep_end_kind_reg == END_FOREVER;
-            next_start_reg  <= prep_end_reg;
-            case (prep_end_kind_reg)
-              END_CYCLE:  next_kind_reg <= KIND_NORMAL;
-              END_BASE:   next_kind_reg <= KIND_NORMAL;
-              END_CHANGE: next_kind_reg <= KIND_CHANGE;
-              END_STEP:   next_kind_reg <= KIND_STEP;
-              default:    next_kind_reg <= KIND_NONE;
-            endcase
+          if (took) begin
             state_reg <= ST_WAIT;
+          end else if (land_want) begin
+            land_mode_reg <= 1'b1;
+            state_reg     <= ST_PREP;
           end
         end
 

@@ -74,6 +74,16 @@ module alk_sched #(
   wire [`ALK_EPOCH_W-1:0] cycle_epoch;
   wire                    cut_valid;
   wire [          TW-1:0] cut_end;
+  wire [`ALK_EPOCH_W-1:0] cut_epoch;
+  wire                    land_valid;
+  wire                    land_ready;
+  wire [          TW-1:0] land_start;
+  wire [          TW-1:0] land_end;
+  wire [          TW-1:0] land_from;
+  wire                    land_bank;
+  wire [  `ALK_LEN_W-1:0] land_len;
+  wire                    land_idle;
+  wire [`ALK_EPOCH_W-1:0] land_epoch;
   wire                    restart;
   wire                    bank_swap;
   wire [          TW-1:0] view_time;
@@ -82,7 +92,8 @@ module alk_sched #(
   wire                    unused_states = &{1'b0, adm_ctrl[`ALK_SCH_GATE_STATES]};
 
   alk_list_timer #(
-      .LEN_W(`ALK_LEN_W)
+      .LEN_W(`ALK_LEN_W),
+      .LAND (1)
   ) u_timer (
       .clk             (clk),
       .rst             (rst),
@@ -121,7 +132,17 @@ module alk_sched #(
       .cycle_epoch     (cycle_epoch),
       .cut_valid       (cut_valid),
       .cut_end         (cut_end),
+      .cut_epoch       (cut_epoch),
       .restart         (restart),
+      .land_valid      (land_valid),
+      .land_ready      (land_ready),
+      .land_start      (land_start),
+      .land_end        (land_end),
+      .land_from       (land_from),
+      .land_bank       (land_bank),
+      .land_len        (land_len),
+      .land_idle       (land_idle),
+      .land_epoch      (land_epoch),
       .pending         (sch_pending),
       .change_time     (sch_change_time),
       .oper_base       (sch_oper_base),
@@ -196,8 +217,18 @@ module alk_sched #(
       .cycle_len   (cycle_len),
       .cycle_idle  (cycle_idle),
       .cycle_epoch (cycle_epoch),
+      .land_valid  (land_valid),
+      .land_ready  (land_ready),
+      .land_start  (land_start),
+      .land_end    (land_end),
+      .land_from   (land_from),
+      .land_bank   (land_bank),
+      .land_len    (land_len),
+      .land_idle   (land_idle),
+      .land_epoch  (land_epoch),
       .cut_valid   (cut_valid),
       .cut_end     (cut_end),
+      .cut_epoch   (cut_epoch),
       .restart     (restart),
       .walk_req    (walk_req),
       .walk_bank   (walk_bank),

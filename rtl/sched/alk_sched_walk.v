@@ -25,8 +25,18 @@ module alk_sched_walk #(
     input  wire [                                 `ALK_LEN_W-1:0] cycle_len,
     input  wire                                                   cycle_idle,
     input  wire [                               `ALK_EPOCH_W-1:0] cycle_epoch,
+    input  wire                                                   land_valid,
+    output wire                                                   land_ready,
+    input  wire [                               `ALK_STIME_W-1:0] land_start,
+    input  wire [                               `ALK_STIME_W-1:0] land_end,
+    input  wire [                               `ALK_STIME_W-1:0] land_from,
+    input  wire                                                   land_bank,
+    input  wire [                                 `ALK_LEN_W-1:0] land_len,
+    input  wire                                                   land_idle,
+    input  wire [                               `ALK_EPOCH_W-1:0] land_epoch,
     input  wire                                                   cut_valid,
     input  wire [                               `ALK_STIME_W-1:0] cut_end,
+    input  wire [                               `ALK_EPOCH_W-1:0] cut_epoch,
     input  wire                                                   restart,
     output wire                                                   walk_req,
     output wire                                                   walk_bank,
@@ -42,7 +52,6 @@ module alk_sched_walk #(
   localparam NC = `ALK_NUM_CLASSES;
   localparam PW = `ALK_PORT_W;
   localparam RW = `ALK_RSV_PAIR_W;
-  localparam LSB = `ALK_RSV_PAIR_LSB;
   localparam PAIRS_W = N * RW;
   localparam TW = `ALK_STIME_W;
   localparam HW = TW / 2;
@@ -66,222 +75,129 @@ module alk_sched_walk #(
   localparam REC_EPOCH = REC_VALID + 1;
   localparam REC_W = REC_EPOCH + EPW;
 
-  localparam [2:0] W_IDLE = 3'd0;
-  localparam [2:0] W_READ = 3'd1;
-  localparam [2:0] W_DATA = 3'd2;
-  localparam [2:0] W_SUM = 3'd3;
-  localparam [2:0] W_CMP = 3'd4;
-  localparam [2:0] W_DECIDE = 3'd5;
-  localparam [2:0] W_VIEW = 3'd6;
-  localparam [2:0] W_PUSH = 3'd7;
+  // two walk contexts: the active one feeds the slots, the free one takes the landing cycle of a
+  // step and becomes active at the first slot of the new epoch
+  reg              active_reg;
+  reg  [      1:0] flush_reg;
+  wire [      1:0] ctx_take;
+  wire [      1:0] ctx_ready;
+  wire [      1:0] ctx_busy;
+  wire [  EPW-1:0] ctx_epoch                                                          [0:1];
+  wire [      1:0] ctx_cut;
+  wire [      1:0] ctx_abandon;
+  wire [      1:0] ctx_req;
+  wire [      1:0] ctx_bank;
+  wire [   IW-1:0] ctx_index                                                          [0:1];
+  wire [      1:0] ctx_grant;
+  wire [      1:0] ctx_pop;
+  wire [      1:0] ctx_head_valid;
+  wire [REC_W-1:0] ctx_head                                                           [0:1];
+  wire [      1:0] ctx_skipping;
+  wire [   TW-1:0] take_start                                                         [0:1];
+  wire [   TW-1:0] take_end                                                           [0:1];
+  wire [   TW-1:0] take_from                                                          [0:1];
+  wire [      1:0] take_bank;
+  wire [   LW-1:0] take_len                                                           [0:1];
+  wire [      1:0] take_idle;
+  wire [  EPW-1:0] take_epoch                                                         [0:1];
 
-  // cycle handed over by the list timer
-  reg [2:0] state_reg;
-  reg [TW-1:0] end_reg;
-  reg [TW-1:0] from_reg;
-  reg bank_reg;
-  reg [LW-1:0] len_reg;
-  reg idle_reg;
-  reg [EPW-1:0] epoch_reg;
-  reg [LW-1:0] index_reg;
-  reg [TW-1:0] wstart_reg;
-  reg [HW-1:0] wend_lo_reg;
-  reg wend_carry_reg;
-  reg [HW-1:0] wend_hi_reg;
-  reg [HW-1:0] wstart_hi_plus_reg;
-  reg [PAIRS_W-1:0] pairs_reg;
-  reg [NC-1:0] classes_reg;
-  reg last_reg;
-  reg [TW-1:0] rec_start_reg;
-
-  // split compares: high-half greater or equal, then the low half
-  reg start_hi_gt_reg;
-  reg start_hi_eq_reg;
-  reg start_lo_ge_reg;
-  reg from_hi_lt_reg;
-  reg from_hi_eq_reg;
-  reg from_lo_lt_reg;
-  reg end_hi_lt_reg;
-  reg end_hi_eq_reg;
-  reg end_lo_le_reg;
-  reg view_hi_lt_reg;
-  reg view_hi_eq_reg;
-  reg view_lo_le_reg;
-  reg start_done_reg;
-  reg before_from_reg;
-
-  wire [TW-1:0] wend = {wend_hi_reg, wend_lo_reg};
-  wire end_le_from = end_hi_lt_reg || (end_hi_eq_reg && end_lo_le_reg);
-  wire in_view = view_hi_lt_reg || (view_hi_eq_reg && view_lo_le_reg) || (epoch_reg != view_epoch);
-  wire fifo_ready;
+  wire             pop;
+  wire             free = !active_reg;
+  wire             cycle_to_free = ctx_busy[free] && (ctx_epoch[free] == cycle_epoch);
+  wire             reader = ctx_req[active_reg] ? active_reg : free;
 
   // The restart that comes with a cycle is the one after a step. The cycle in progress was cut at
   // step_at and its remaining windows are still to come, so only the restart of a time set, which
   // comes alone, abandons it.
-  wire abandon = restart && !cycle_valid;
-  wire push = (state_reg == W_PUSH) && in_view && fifo_ready && !abandon;
-  wire [LW-1:0] next_index = index_reg + 1'b1;
+  wire             abandon = restart && !cycle_valid;
 
-  assign cycle_ready = (state_reg == W_IDLE);
-  assign walk_req    = (state_reg == W_READ) && !idle_reg;
-  assign walk_bank   = bank_reg;
-  assign walk_index  = index_reg[IW-1:0];
+  assign cycle_ready = cycle_to_free ? ctx_ready[free] : ctx_ready[active_reg];
+  assign land_ready  = ctx_ready[free] && !ctx_busy[free] && !flush_reg[free] && !abandon;
+  assign walk_req    = |ctx_req;
+  assign walk_bank   = ctx_bank[reader];
+  assign walk_index  = ctx_index[reader];
 
-  always @(posedge clk) begin
-    if (rst) begin
-      state_reg <= W_IDLE;
-    end else if (abandon) begin
-      state_reg <= W_IDLE;
-    end else begin
-      case (state_reg)
-        W_IDLE: begin
-          if (cycle_valid) begin
-            state_reg <= W_READ;
-          end
-        end
-        W_READ: begin
-          if (idle_reg || walk_grant) begin
-            state_reg <= W_DATA;
-          end
-        end
-        W_DATA: state_reg <= W_SUM;
-        W_SUM:  state_reg <= W_CMP;
-        W_CMP:  state_reg <= W_DECIDE;
-        W_DECIDE: begin
-          if (start_done_reg) begin
-            state_reg <= W_IDLE;
-          end else if (!last_reg && end_le_from) begin
-            state_reg <= W_READ;
-          end else begin
-            state_reg <= W_VIEW;
-          end
-        end
-        W_VIEW: state_reg <= W_PUSH;
-        default: begin
-          if (push) begin
-            state_reg <= last_reg ? W_IDLE : W_READ;
-          end else begin
-            state_reg <= W_VIEW;
-          end
-        end
-      endcase
+  genvar gc;
+  generate
+    for (gc = 0; gc < 2; gc = gc + 1) begin : g_ctx
+      localparam [0:0] ID = gc;
+      wire is_free = (active_reg != ID);
+      wire from_cycle = cycle_valid && (is_free == cycle_to_free);
+
+      assign ctx_take[gc] = (from_cycle && ctx_ready[gc]) || (is_free && land_valid && land_ready);
+      assign take_start[gc] = from_cycle ? cycle_start : land_start;
+      assign take_end[gc] = from_cycle ? cycle_end : land_end;
+      assign take_from[gc] = from_cycle ? cycle_from : land_from;
+      assign take_bank[gc] = from_cycle ? cycle_bank : land_bank;
+      assign take_len[gc] = from_cycle ? cycle_len : land_len;
+      assign take_idle[gc] = from_cycle ? cycle_idle : land_idle;
+      assign take_epoch[gc] = from_cycle ? cycle_epoch : land_epoch;
+      assign ctx_cut[gc] = cut_valid && ctx_busy[gc] && (ctx_epoch[gc] == cut_epoch);
+      assign ctx_abandon[gc] = abandon && !is_free;
+      assign ctx_grant[gc] = walk_grant && (reader == ID);
+      assign ctx_pop[gc] = pop && !is_free;
+
+      alk_sched_walk_ctx #(
+          .NUM_PORTS  (N),
+          .FIFO_ADDR_W(FIFO_ADDR_W)
+      ) u_ctx (
+          .clk       (clk),
+          .rst       (rst),
+          .flush     (flush_reg[gc]),
+          .abandon   (ctx_abandon[gc]),
+          .view_time (view_time),
+          .view_epoch(view_epoch),
+          .take      (ctx_take[gc]),
+          .take_ready(ctx_ready[gc]),
+          .take_start(take_start[gc]),
+          .take_end  (take_end[gc]),
+          .take_from (take_from[gc]),
+          .take_bank (take_bank[gc]),
+          .take_len  (take_len[gc]),
+          .take_idle (take_idle[gc]),
+          .take_epoch(take_epoch[gc]),
+          .cut_valid (ctx_cut[gc]),
+          .cut_end   (cut_end),
+          .read_req  (ctx_req[gc]),
+          .read_bank (ctx_bank[gc]),
+          .read_index(ctx_index[gc]),
+          .read_grant(ctx_grant[gc]),
+          .read_data (walk_rdata),
+          .pop       (ctx_pop[gc]),
+          .head_valid(ctx_head_valid[gc]),
+          .head      (ctx_head[gc]),
+          .busy      (ctx_busy[gc]),
+          .epoch     (ctx_epoch[gc]),
+          .skipping  (ctx_skipping[gc])
+      );
     end
-  end
+  endgenerate
 
-  always @(posedge clk) begin
-    if (cut_valid && state_reg != W_IDLE) begin
-      end_reg <= cut_end;
-    end
-    case (state_reg)
-      W_IDLE: begin
-        if (cycle_valid) begin
-          end_reg    <= cycle_end;
-          from_reg   <= cycle_from;
-          bank_reg   <= cycle_bank;
-          len_reg    <= cycle_len;
-          idle_reg   <= cycle_idle || (cycle_len == {LW{1'b0}});
-          epoch_reg  <= cycle_epoch;
-          index_reg  <= {LW{1'b0}};
-          wstart_reg <= cycle_start;
-        end
-      end
-      W_READ: begin
-        start_hi_gt_reg <= wstart_reg[TW-1:HW] > end_reg[TW-1:HW];
-        start_hi_eq_reg <= wstart_reg[TW-1:HW] == end_reg[TW-1:HW];
-        start_lo_ge_reg <= wstart_reg[HW-1:0] >= end_reg[HW-1:0];
-        from_hi_lt_reg <= wstart_reg[TW-1:HW] < from_reg[TW-1:HW];
-        from_hi_eq_reg <= wstart_reg[TW-1:HW] == from_reg[TW-1:HW];
-        from_lo_lt_reg <= wstart_reg[HW-1:0] < from_reg[HW-1:0];
-        wstart_hi_plus_reg <= wstart_reg[TW-1:HW] + 1'b1;
-      end
-      W_DATA: begin
-        if (idle_reg) begin
-          pairs_reg <= {PAIRS_W{1'b0}};
-          classes_reg <= {NC{1'b0}};
-          {wend_carry_reg, wend_lo_reg} <= {1'b0, wstart_reg[HW-1:0]};
-        end else begin
-          pairs_reg <= walk_rdata[LSB+:PAIRS_W];
-          classes_reg <= walk_rdata[`ALK_RSV_CLASSES];
-          {wend_carry_reg, wend_lo_reg} <= {1'b0, wstart_reg[HW-1:0]} +
-              {1'b0, walk_rdata[`ALK_RSV_DURATION]};
-        end
-        last_reg        <= idle_reg || (next_index == len_reg);
-        start_done_reg  <= start_hi_gt_reg || (start_hi_eq_reg && start_lo_ge_reg);
-        before_from_reg <= from_hi_lt_reg || (from_hi_eq_reg && from_lo_lt_reg);
-      end
-      W_SUM: begin
-        wend_hi_reg <= wend_carry_reg ? wstart_hi_plus_reg : wstart_reg[TW-1:HW];
-      end
-      W_CMP: begin
-        end_hi_lt_reg <= wend_hi_reg < from_reg[TW-1:HW];
-        end_hi_eq_reg <= wend_hi_reg == from_reg[TW-1:HW];
-        end_lo_le_reg <= wend_lo_reg <= from_reg[HW-1:0];
-      end
-      W_DECIDE: begin
-        rec_start_reg <= before_from_reg ? from_reg : wstart_reg;
-        if (!start_done_reg && !last_reg && end_le_from) begin
-          index_reg  <= next_index;
-          wstart_reg <= wend;
-        end
-      end
-      W_VIEW: begin
-        view_hi_lt_reg <= rec_start_reg[TW-1:HW] < view_time[TW-1:HW];
-        view_hi_eq_reg <= rec_start_reg[TW-1:HW] == view_time[TW-1:HW];
-        view_lo_le_reg <= rec_start_reg[HW-1:0] <= view_time[HW-1:0];
-      end
-      default: begin
-        if (push && !last_reg) begin
-          index_reg  <= next_index;
-          wstart_reg <= wend;
-        end
-      end
-    endcase
-  end
-
-  // window records, oldest first
-  wire [REC_W-1:0] rec_in = {epoch_reg, !idle_reg, classes_reg, pairs_reg, rec_start_reg};
-  wire [REC_W-1:0] head;
-  wire head_valid;
-  wire pop;
-  wire [FIFO_ADDR_W:0] fill;
-  wire unused_fill = &{1'b0, fill};
-
-  alk_fifo #(
-      .WIDTH (REC_W),
-      .ADDR_W(FIFO_ADDR_W)
-  ) u_records (
-      .clk     (clk),
-      .rst     (rst),
-      .wr_valid(push),
-      .wr_ready(fifo_ready),
-      .wr_data (rec_in),
-      .rd_valid(head_valid),
-      .rd_ready(pop),
-      .rd_data (head),
-      .count   (fill)
-  );
+  wire [REC_W-1:0] head = ctx_head[active_reg];
+  wire             head_valid = ctx_head_valid[active_reg];
+  wire             unused_skipping = &{1'b0, ctx_skipping};
 
   // slot time, with a pending step applied when the slot falls after it
-  reg [ TW-1:0] cap_now_reg;
-  reg [EPW-1:0] cap_epoch_reg;
-  reg           cap_pending_reg;
-  reg [ TW-1:0] cap_at_reg;
-  reg [ TW-1:0] cap_offset_reg;
-  reg [EPW-1:0] cap_step_epoch_reg;
-  reg [ HW-1:0] lead_lo_reg;
-  reg           lead_carry_reg;
-  reg [ HW-1:0] lead_hi_reg;
-  reg           at_hi_gt_reg;
-  reg           at_hi_eq_reg;
-  reg           at_lo_ge_reg;
-  reg           after_step_reg;
-  reg [ TW-1:0] step_reg;
-  reg           step_carry_reg;
-  reg [ TW-1:0] next_time_reg;
-  reg [EPW-1:0] next_epoch_reg;
-  reg [ TW-1:0] slot_time_reg;
-  reg [EPW-1:0] slot_epoch_reg;
-  reg [    1:0] time_ok_reg;
+  reg  [   TW-1:0] cap_now_reg;
+  reg  [  EPW-1:0] cap_epoch_reg;
+  reg              cap_pending_reg;
+  reg  [   TW-1:0] cap_at_reg;
+  reg  [   TW-1:0] cap_offset_reg;
+  reg  [  EPW-1:0] cap_step_epoch_reg;
+  reg  [   HW-1:0] lead_lo_reg;
+  reg              lead_carry_reg;
+  reg  [   HW-1:0] lead_hi_reg;
+  reg              at_hi_gt_reg;
+  reg              at_hi_eq_reg;
+  reg              at_lo_ge_reg;
+  reg              after_step_reg;
+  reg  [   TW-1:0] step_reg;
+  reg              step_carry_reg;
+  reg  [   TW-1:0] next_time_reg;
+  reg  [  EPW-1:0] next_epoch_reg;
+  reg  [   TW-1:0] slot_time_reg;
+  reg  [  EPW-1:0] slot_epoch_reg;
+  reg  [      1:0] time_ok_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -337,6 +253,25 @@ module alk_sched_walk #(
       default: begin
       end
     endcase
+  end
+
+  // The slot epoch moving into the free context's epoch makes that context active. The old one
+  // holds only records before step_at, never in force again, so it is flushed.
+  wire flip = (slot_phase == 3'd7) && ctx_busy[free] && !flush_reg[free] && (next_epoch_reg == ctx_epoch[free]);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      active_reg <= 1'b0;
+      flush_reg  <= 2'b00;
+    end else begin
+      flush_reg <= 2'b00;
+      if (flip) begin
+        active_reg            <= free;
+        flush_reg[active_reg] <= 1'b1;
+      end else if (abandon) begin
+        flush_reg[free] <= 1'b1;
+      end
+    end
   end
 
   // window in force: compare at even phases, take the next record at odd phases

@@ -87,6 +87,19 @@ module alk_tsel_walker #(
   wire restart;
   wire cut_valid;
   wire [`ALK_STIME_W-1:0] cut_end;
+
+  // the gate list walker takes the landing cycle in order, after the cut one
+  wire [`ALK_EPOCH_W-1:0] cut_epoch;
+  wire land_valid;
+  wire [`ALK_STIME_W-1:0] land_start;
+  wire [`ALK_STIME_W-1:0] land_end;
+  wire [`ALK_STIME_W-1:0] land_from;
+  wire land_bank;
+  wire [LW-1:0] land_len;
+  wire land_idle;
+  wire [`ALK_EPOCH_W-1:0] land_epoch;
+  wire unused_land = &{1'b0, cut_epoch, land_valid, land_start, land_end, land_from, land_bank,
+                       land_len, land_idle, land_epoch};
   wire bank_swap;
   /* verilator lint_off UNUSEDSIGNAL */
   // the walker keeps its own view, a margin ahead of the timer's
@@ -190,7 +203,17 @@ module alk_tsel_walker #(
       .cycle_epoch     (cycle_epoch),
       .cut_valid       (cut_valid),
       .cut_end         (cut_end),
+      .cut_epoch       (cut_epoch),
       .restart         (restart),
+      .land_valid      (land_valid),
+      .land_ready      (1'b0),
+      .land_start      (land_start),
+      .land_end        (land_end),
+      .land_from       (land_from),
+      .land_bank       (land_bank),
+      .land_len        (land_len),
+      .land_idle       (land_idle),
+      .land_epoch      (land_epoch),
       .pending         (sch_pending),
       .change_time     (sch_change_time),
       .oper_base       (sch_oper_base),
