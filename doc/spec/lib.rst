@@ -273,8 +273,12 @@ its own and offers it on ``land_valid`` once ``view_time`` passes ``step_at``. T
 are still handed out in order on ``cycle_valid``. When the last of them has been taken, the landing cycle
 is booked as taken, with the change it makes, and the cycles after it follow on ``cycle_valid``. A change of
 the step's epoch that falls inside a landing cycle already offered cuts that cycle, with ``cut_epoch`` the
-step's epoch. A time set drops the landing cycle. With ``LAND`` at 0 (the gate lists) the landing cycle
-comes in order on ``cycle_valid`` with ``restart``, as above.
+step's epoch. A time set drops the landing cycle.
+
+With ``LAND`` at 2 (the gate lists) the landing cycle still comes in order on ``cycle_valid`` with
+``restart``, as above. A copy of it is offered on ``land_valid`` as soon as it is prepared, so that the
+walker can find the entry in force at the landing during the step's lead. With ``LAND`` at 0 there is no
+copy.
 
 Bank 0 is operational after reset, and every change makes the other bank operational. The first cycle of a
 new schedule carries the new bank, lookahead before the change. ``pending`` falls, ``oper_*`` change and

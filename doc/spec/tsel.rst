@@ -221,6 +221,8 @@ domain.
      - Table 7 access, list RAM (2 x 256 entries), admin control of the last commit, list timer
    * - ``alk_tsel_walker_exec``
      - List Execute: entry pipeline, view time, truncation, cycle cuts, NOW events
+   * - ``alk_tsel_walker_land``
+     - Search for the entry in force at the landing of a step, during the step's lead
    * - ``alk_tsel_walker_ring``
      - Ring of events sent, head tracking, sender and resend after a port reset
 
@@ -368,6 +370,17 @@ instant it cuts the cycle at ``step_at`` and, 32 ns after the walker has sent th
 restarts the walk with the cycle in progress at ``step_at + step_offset`` in the new epoch. The walker then
 sends the state in force there as a NOW event and continues in the new epoch.
 
+The entry in force at the landing is found ahead of the restart. As soon as the calculator has given the
+position after the step, the list timer offers a copy of the landing cycle (``land_valid``), and a search
+unit (``alk_tsel_walker_land``) reads the list from entry 0 with a running sum of the intervals, in the same
+read, register, sum and compare stages, until the sum passes the landing. It reads only in cycles that the
+list execute and the table leave free, and it is done within about 300 cycles of a free read port, long
+before the restart, which comes at least 10 us after the calculator's answer. When the landing cycle
+arrives with the restart and matches the search (epoch, start, landing, bank and length), the list execute
+starts its walk at the entry found, with the sum of the intervals before it, so it sends the NOW event
+about ten cycles after the restart whatever the position of the landing in the list. A landing cycle that
+does not match, after a time set for example, is skipped through as described above.
+
 Event ring and port reset
 -------------------------
 
@@ -452,13 +465,13 @@ epoch and after a reset, time order within an epoch at the ring input and output
      - pass
    * - ``walker_step``
      - running lists, steps forward and backward, one back past the base time
-     - pass, 1,728 ns
+     - pass, 1,924 ns
    * - ``walker_step_deep``
      - 256 entries of 128 ns on all ports, steps of about +1.2 ms, -1.1 ms, -38 us and +60 us whose landings
        fall in the last entry, on the first entry, in the last ns of the cycle and elsewhere
-     - fail (known): every event matches the model and, when the master jumps, every port has sent the
-       events of the next 1,988 ns, but the first events after a landing near the cycle end are sent only
-       1,422 ns ahead (NOW 1,444 ns), below the 1.5 us given under Known limitations
+     - pass, 1,893 ns (NOW 1,922 ns). Every event matches the model and, when the master jumps, every port
+       has sent the events of the next 1,988 ns. Before the landing search, the first events after a landing
+       near the cycle end were sent only 1,422 ns ahead.
    * - ``walker_reset``
      - 24 port resets in mid-schedule, 60 % ready
      - pass, first event after a resend at most 16 ns late

@@ -2,6 +2,7 @@
 +incdir+rtl/include
 +incdir+dv/walker
 -f rtl/lib/lib.f
+rtl/tsel/alk_tsel_walker_land.v
 rtl/tsel/alk_tsel_walker_exec.v
 rtl/tsel/alk_tsel_walker_ring.v
 rtl/tsel/alk_tsel_walker.v

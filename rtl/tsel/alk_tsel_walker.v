@@ -88,9 +88,11 @@ module alk_tsel_walker #(
   wire cut_valid;
   wire [`ALK_STIME_W-1:0] cut_end;
 
-  // the gate list walker takes the landing cycle in order, after the cut one
+  // The landing cycle of a step comes in order after the cut one, with the restart. A copy of it
+  // comes early, so the entry in force at the landing is found during the step's lead.
   wire [`ALK_EPOCH_W-1:0] cut_epoch;
   wire land_valid;
+  wire land_ready;
   wire [`ALK_STIME_W-1:0] land_start;
   wire [`ALK_STIME_W-1:0] land_end;
   wire [`ALK_STIME_W-1:0] land_from;
@@ -98,8 +100,17 @@ module alk_tsel_walker #(
   wire [LW-1:0] land_len;
   wire land_idle;
   wire [`ALK_EPOCH_W-1:0] land_epoch;
-  wire unused_land = &{1'b0, cut_epoch, land_valid, land_start, land_end, land_from, land_bank,
-                       land_len, land_idle, land_epoch};
+  wire find_req;
+  wire [8:0] find_addr;
+  wire found_valid;
+  wire [`ALK_STIME_W-1:0] found_start;
+  wire [`ALK_STIME_W-1:0] found_from;
+  wire found_bank;
+  wire [7:0] found_last;
+  wire [`ALK_EPOCH_W-1:0] found_epoch;
+  wire [7:0] found_index;
+  wire [33:0] found_acc;
+  wire unused_land = &{1'b0, cut_epoch, land_end, land_len[LW-1:8]};
   wire bank_swap;
   /* verilator lint_off UNUSEDSIGNAL */
   // the walker keeps its own view, a margin ahead of the timer's
@@ -164,7 +175,8 @@ module alk_tsel_walker #(
   endfunction
 
   alk_list_timer #(
-      .LEN_W(LW)
+      .LEN_W(LW),
+      .LAND (2)
   ) u_timer (
       .clk             (clk),
       .rst             (rst),
@@ -206,7 +218,7 @@ module alk_tsel_walker #(
       .cut_epoch       (cut_epoch),
       .restart         (restart),
       .land_valid      (land_valid),
-      .land_ready      (1'b0),
+      .land_ready      (land_ready),
       .land_start      (land_start),
       .land_end        (land_end),
       .land_from       (land_from),
@@ -269,12 +281,43 @@ module alk_tsel_walker #(
       .ADDR_W(9)
   ) u_list (
       .clk(clk),
-      .ren(exec_ren || tbl_ren),
-      .raddr(exec_ren ? exec_raddr : {tbl_oper_reg ? oper_bank_reg : !oper_bank_reg, tbl_entry_reg}),
+      .ren(exec_ren || tbl_ren || find_grant),
+      .raddr(exec_ren ? exec_raddr : tbl_ren ? {tbl_oper_reg ? oper_bank_reg : !oper_bank_reg, tbl_entry_reg} :
+             find_addr),
       .rdata(list_rdata),
       .wen(tbl_state_reg == TBL_WRITE),
       .waddr({!oper_bank_reg, tbl_entry_reg}),
       .wdata(tbl_wdata_reg)
+  );
+
+  // the landing search reads only in cycles that the list execute and the table leave free
+  wire find_grant = find_req && !exec_ren && !tbl_ren;
+
+  alk_tsel_walker_land #(
+      .ENTRY_W(ENTRY_W)
+  ) u_land (
+      .clk        (clk),
+      .rst        (rst),
+      .land_valid (land_valid),
+      .land_ready (land_ready),
+      .land_start (land_start),
+      .land_from  (land_from),
+      .land_bank  (land_bank),
+      .land_last  (land_len[7:0] - 8'd1),
+      .land_idle  (land_idle),
+      .land_epoch (land_epoch),
+      .read_req   (find_req),
+      .read_addr  (find_addr),
+      .read_grant (find_grant),
+      .read_data  (list_rdata),
+      .found_valid(found_valid),
+      .found_start(found_start),
+      .found_from (found_from),
+      .found_bank (found_bank),
+      .found_last (found_last),
+      .found_epoch(found_epoch),
+      .found_index(found_index),
+      .found_acc  (found_acc)
   );
 
   alk_tsel_walker_exec #(
@@ -301,6 +344,14 @@ module alk_tsel_walker #(
       .restart      (restart),
       .cut_valid    (cut_valid),
       .cut_end      (cut_end),
+      .found_valid  (found_valid),
+      .found_start  (found_start),
+      .found_from   (found_from),
+      .found_bank   (found_bank),
+      .found_last   (found_last),
+      .found_epoch  (found_epoch),
+      .found_index  (found_index),
+      .found_acc    (found_acc),
       .idle_states  (idle_states),
       .inject_valid (inject_reg),
       .inject_time  (inject_time_reg),

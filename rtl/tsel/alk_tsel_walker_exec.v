@@ -24,6 +24,14 @@ module alk_tsel_walker_exec #(
     input  wire                    restart,
     input  wire                    cut_valid,
     input  wire [`ALK_STIME_W-1:0] cut_end,
+    input  wire                    found_valid,
+    input  wire [`ALK_STIME_W-1:0] found_start,
+    input  wire [`ALK_STIME_W-1:0] found_from,
+    input  wire                    found_bank,
+    input  wire [             7:0] found_last,
+    input  wire [`ALK_EPOCH_W-1:0] found_epoch,
+    input  wire [             7:0] found_index,
+    input  wire [            33:0] found_acc,
     input  wire [             7:0] idle_states,
     input  wire                    inject_valid,
     input  wire [`ALK_STIME_W-1:0] inject_time,
@@ -71,6 +79,8 @@ module alk_tsel_walker_exec #(
   reg [7:0] last_index_reg;
   reg idle_reg;
   reg [EW-1:0] epoch_reg;
+  // the entry in force at this cycle's first instant, found ahead of the restart
+  reg found_match_reg;
   reg [HW-1:0] from_low_reg;
   reg from_borrow_reg;
   reg [QW:0] from_part2_reg;
@@ -305,6 +315,9 @@ module alk_tsel_walker_exec #(
       end_reg <= cut_end;
     end
     if (state_reg == ST_OFFSET) begin
+      found_match_reg <= found_valid && !idle_reg && (found_epoch == epoch_reg) &&
+          (found_start == start_reg) && (found_from == from_reg) && (found_bank == bank_reg) &&
+          (found_last == last_index_reg);
       {from_borrow_reg, from_low_reg} <= {1'b0, from_reg[HW-1:0]} - {1'b0, start_reg[HW-1:0]};
       from_part2_reg <= {1'b0, from_reg[HW+QW-1:HW]} - {1'b0, start_reg[HW+QW-1:HW]};
       from_part2_less_reg <= {1'b0, from_reg[HW+QW-1:HW]} - {1'b0, start_reg[HW+QW-1:HW]} -
@@ -349,8 +362,8 @@ module alk_tsel_walker_exec #(
     end
 
     if (state_reg == ST_OFFSET_HIGH) begin
-      read_index_reg <= 9'd0;
-      acc_reg        <= {RW{1'b0}};
+      read_index_reg <= found_match_reg ? {1'b0, found_index} : 9'd0;
+      acc_reg        <= found_match_reg ? found_acc : {RW{1'b0}};
     end else if (take_event) begin
       read_index_reg <= {1'b0, s3_index_reg} + 9'd1;
       acc_reg        <= s3_end_reg;
