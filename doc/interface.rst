@@ -283,9 +283,35 @@ schedules with different base times and cycle times change at the boundaries the
        before its change time gives the gate's new initial state up to the change time.
 
 A time step (``STEP_CTRL``) takes effect at the master time at the write plus 32,768 ns, in the master, every
-replica and every schedule at once, and starts a new time epoch. Windows and gate events after the step fall
-where the stepped time puts them. The slots before the step keep the windows in force before it, up to the
-step's instant.
+replica and every schedule at once, and starts a new time epoch. For any landing and any step that is
+accepted, every slot of the crossbar whose schedule time is at or after ``step_at`` takes the window in force
+at its time in the new epoch, and every slot before it keeps the window in force at its time before the step.
+Likewise every gate state from the first MAC cycle after the step is the state that the gate control list
+gives in the new epoch, with each gate event applied in the MAC cycle that the rule above gives. This holds for reservation tables of up to 1,024 windows
+and gate control lists of up to 256 entries, at any position of ``step_at`` in its cycle and with any change
+of schedule before it or jumped over by it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Step
+     - Result
+   * - ``sched_walk_step_deep_forward``, ``sched_walk_step_deep_back``
+     - 1,024 windows of 32 ns, +1.2 ms and -49 us, landing 5 ns into window 1,023
+     - Every slot on both sides of the step has its window. The landing window's record is ready
+       8,172 ns before the step.
+   * - ``sched_walk_step_early_forward``, ``sched_walk_step_early_back``
+     - The same with ``step_at`` 100 ns after a cycle start
+     - Every slot has its window, the landing record is ready 8,171 ns before the step.
+   * - ``sched_walk_step_twice``
+     - A second step 32 cycles after the first, both landing in window 1,023
+     - Every slot has its window, the landing record of each step is ready 8,172 ns before it.
+   * - ``walker_step_deep``
+     - 256 gate entries of 128 ns on every port, landings in the last entry, on the first entry and in the
+       last ns of the cycle
+     - Every event matches the list. The NOW event is sent at least 1,922 ns and every later event
+       1,893 ns ahead, and when the master jumps every port has sent the events of the next 1,988 ns.
 
 A time set (``TIME_CTRL.SET``) takes effect about 64 core cycles after the write, without a lead, and starts a
 new time epoch. The engines learn of it only when it has happened, and each places itself again in the set
