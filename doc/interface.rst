@@ -300,13 +300,13 @@ of schedule before it or jumped over by it.
    * - ``sched_walk_step_deep_forward``, ``sched_walk_step_deep_back``
      - 1,024 windows of 32 ns, +1.2 ms and -49 us, landing 5 ns into window 1,023
      - Every slot on both sides of the step has its window. The landing window's record is ready
-       8,172 ns before the step.
+       8,168 ns before the step.
    * - ``sched_walk_step_early_forward``, ``sched_walk_step_early_back``
      - The same with ``step_at`` 100 ns after a cycle start
-     - Every slot has its window, the landing record is ready 8,171 ns before the step.
+     - Every slot has its window, the landing record is ready 8,167 ns before the step.
    * - ``sched_walk_step_twice``
      - A second step 32 cycles after the first, both landing in window 1,023
-     - Every slot has its window, the landing record of each step is ready 8,172 ns before it.
+     - Every slot has its window, the landing record of each step is ready 8,168 ns before it.
    * - ``walker_step_deep``
      - 256 gate entries of 128 ns on every port, landings in the last entry, on the first entry and in the
        last ns of the cycle

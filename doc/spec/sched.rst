@@ -218,10 +218,10 @@ The eight levels are searched in parallel. Each level has its own round-robin pi
 the pointer followed by a priority pick, and the highest level with any request selects the result. The
 requests are regrouped per output and level in the sample cycle, so the grant step starts from registered
 vectors. No path needs more than one cycle, and there is no timing exception. Synthesis of the unit alone
-at N = 16 for the slow corner, with the table RAMs as macros, gives about 93,000 cells and 12,400
-registers, and the matcher meets 1.875 ns with 137 ps of static slack (Synthesis, Units
-alone). Its longest path is the accept step, from the registered grants through the accept pick to the
-pointers and the match registers.
+at N = 16 for the slow corner, with the table RAMs as macros (``make synth-unit/alk_sched``), gives about
+105,500 cells and 15,600 registers and meets 1.875 ns with 14 ps of static slack (10 ps by the layout
+estimate). The longest path is the walker's add of a window's duration read from the table, and the
+skip's running sum is not among the 1,000 latest endpoints.
 
 Reservation table
 =================
@@ -322,9 +322,11 @@ free context reads while the schedule is pending, so writes to that bank are ref
 epoch reaches the landing cycle in the free context, also before the step.
 
 The two contexts share the walker port of the table, one read per cycle. A table command goes first, then
-the active context, then the free one. The active context reads at most once in five cycles and a table
-command takes the port of its bank for at most two cycles in five, so a skipping context gets at least 11
-of every 20 cycles.
+the active context, then the free one. The context that may read is chosen a cycle ahead, so the address
+and enable of the table's macros come from registers through one select, and the active context waits at
+most one cycle behind a read of the free one. The active context then reads at most once in six cycles,
+and a table command takes the port of its bank for at most two cycles in five, so a skipping context gets
+at least 11 of every 20 cycles.
 
 Skip
 ----
@@ -338,7 +340,8 @@ walks on from that window as above. The running sum is the one recurrence of the
 a cycle. Since an offset inside a cycle is below 2\ :sup:`33` and the sum stops at the first window past
 it, the overflow is never reached before the window is found.
 
-The skip of a full table takes 1,024 reads plus about ten cycles. With the read port shared as above it
+The skip of a full table takes 1,024 reads plus about 80 cycles of pipeline and walk, 2.07 us in the
+tests from the hand-over to the landing record. With the read port shared as above it
 ends within (N + 1) x 20/11 + 10 cycles for N windows skipped, 3.51 us for 1,024 windows. The landing cycle
 is handed over one lookahead (10,240 ns) before the step, and the calculator's answer is known by then
 because its worst queue (20.5 us) is shorter than the step lead less the lookahead (22,528 ns). The
@@ -510,21 +513,21 @@ with the library.
    * - ``sched_walk_step_deep_forward``, ``sched_walk_step_deep_back``
      - 1,024 windows of 32 ns, a step of about +1.2 ms or -49 us that lands 5 ns into window 1,023, and
        every slot on both sides of the step checked. The free context takes the landing cycle 10,240 ns
-       before the step and has the landing record ready 8,172 ns before it, and every slot gets its window.
+       before the step and has the landing record ready 8,168 ns before it, and every slot gets its window.
        With one walk context the skip started only after the cut cycle, and 624 slots after the step had no
        window and the next 433 took a window that had already ended.
    * - ``sched_walk_step_first``
      - The same table and a step back that lands on the start of window 0. Every slot gets its window.
    * - ``sched_walk_step_early_forward``, ``sched_walk_step_early_back``
      - As the deep steps, with ``step_at`` 100 ns after a cycle start, so the cut cycle is taken by the
-       active context only about 200 cycles before the step. The landing record is ready 8,171 ns before the
+       active context only about 200 cycles before the step. The landing record is ready 8,167 ns before the
        step.
    * - ``sched_walk_step_change``
      - As the early forward step, with a change to a second table of 1,024 windows 1 us before ``step_at``,
        and the landing in window 1,023 of the second table.
    * - ``sched_walk_step_commands``
      - As the early forward step, with table reads of both banks back to back during the whole lead (5,230
-       reads). The landing record is ready 8,002 ns before the step.
+       reads). The landing record is ready 7,998 ns before the step.
    * - ``sched_walk_step_admin``
      - A step back that lands in window 1,023 of a table in the other bank, as when the step jumps over a
        change.

@@ -104,7 +104,10 @@ module alk_sched_walk #(
   wire             pop;
   wire             free = !active_reg;
   wire             cycle_to_free = ctx_busy[free] && (ctx_epoch[free] == cycle_epoch);
-  wire             reader = ctx_req[active_reg] ? active_reg : free;
+  // The context that may read is chosen a cycle ahead, so the table's address and enable, which
+  // reach every macro of a bank, come from registers through one select. The active context goes
+  // first and waits at most one cycle behind a read of the free one.
+  reg              reader_reg;
 
   // The restart that comes with a cycle is the one after a step. The cycle in progress was cut at
   // step_at and its remaining windows are still to come, so only the restart of a time set, which
@@ -112,10 +115,10 @@ module alk_sched_walk #(
   wire             abandon = restart && !cycle_valid;
 
   assign cycle_ready = cycle_to_free ? ctx_ready[free] : ctx_ready[active_reg];
-  assign land_ready  = ctx_ready[free] && !ctx_busy[free] && !flush_reg[free] && !abandon;
-  assign walk_req    = |ctx_req;
-  assign walk_bank   = ctx_bank[reader];
-  assign walk_index  = ctx_index[reader];
+  assign land_ready = ctx_ready[free] && !ctx_busy[free] && !flush_reg[free] && !abandon;
+  assign walk_req = ctx_req[reader_reg];
+  assign walk_bank = ctx_bank[reader_reg];
+  assign walk_index = ctx_index[reader_reg];
 
   genvar gc;
   generate
@@ -134,7 +137,7 @@ module alk_sched_walk #(
       assign take_epoch[gc] = from_cycle ? cycle_epoch : land_epoch;
       assign ctx_cut[gc] = cut_valid && ctx_busy[gc] && (ctx_epoch[gc] == cut_epoch);
       assign ctx_abandon[gc] = abandon && !is_free;
-      assign ctx_grant[gc] = walk_grant && (reader == ID);
+      assign ctx_grant[gc] = walk_grant && (reader_reg == ID);
       assign ctx_pop[gc] = pop && !is_free;
 
       alk_sched_walk_ctx #(
@@ -174,30 +177,32 @@ module alk_sched_walk #(
   endgenerate
 
   wire [REC_W-1:0] head = ctx_head[active_reg];
-  wire             head_valid = ctx_head_valid[active_reg];
-  wire             unused_skipping = &{1'b0, ctx_skipping};
+  wire head_valid = ctx_head_valid[active_reg];
+  // a read of one window is done once granted, a skip goes on reading
+  wire active_wants = ctx_req[active_reg] &&
+      !(reader_reg == active_reg && walk_grant && !ctx_skipping[active_reg]);
 
   // slot time, with a pending step applied when the slot falls after it
-  reg  [   TW-1:0] cap_now_reg;
-  reg  [  EPW-1:0] cap_epoch_reg;
-  reg              cap_pending_reg;
-  reg  [   TW-1:0] cap_at_reg;
-  reg  [   TW-1:0] cap_offset_reg;
-  reg  [  EPW-1:0] cap_step_epoch_reg;
-  reg  [   HW-1:0] lead_lo_reg;
-  reg              lead_carry_reg;
-  reg  [   HW-1:0] lead_hi_reg;
-  reg              at_hi_gt_reg;
-  reg              at_hi_eq_reg;
-  reg              at_lo_ge_reg;
-  reg              after_step_reg;
-  reg  [   TW-1:0] step_reg;
-  reg              step_carry_reg;
-  reg  [   TW-1:0] next_time_reg;
-  reg  [  EPW-1:0] next_epoch_reg;
-  reg  [   TW-1:0] slot_time_reg;
-  reg  [  EPW-1:0] slot_epoch_reg;
-  reg  [      1:0] time_ok_reg;
+  reg [TW-1:0] cap_now_reg;
+  reg [EPW-1:0] cap_epoch_reg;
+  reg cap_pending_reg;
+  reg [TW-1:0] cap_at_reg;
+  reg [TW-1:0] cap_offset_reg;
+  reg [EPW-1:0] cap_step_epoch_reg;
+  reg [HW-1:0] lead_lo_reg;
+  reg lead_carry_reg;
+  reg [HW-1:0] lead_hi_reg;
+  reg at_hi_gt_reg;
+  reg at_hi_eq_reg;
+  reg at_lo_ge_reg;
+  reg after_step_reg;
+  reg [TW-1:0] step_reg;
+  reg step_carry_reg;
+  reg [TW-1:0] next_time_reg;
+  reg [EPW-1:0] next_epoch_reg;
+  reg [TW-1:0] slot_time_reg;
+  reg [EPW-1:0] slot_epoch_reg;
+  reg [1:0] time_ok_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -258,6 +263,18 @@ module alk_sched_walk #(
   // The slot epoch moving into the free context's epoch makes that context active. The old one
   // holds only records before step_at, never in force again, so it is flushed.
   wire flip = (slot_phase == 3'd7) && ctx_busy[free] && !flush_reg[free] && (next_epoch_reg == ctx_epoch[free]);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reader_reg <= 1'b0;
+    end else if (active_wants) begin
+      reader_reg <= active_reg;
+    end else if (ctx_req[free]) begin
+      reader_reg <= free;
+    end else begin
+      reader_reg <= active_reg;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin

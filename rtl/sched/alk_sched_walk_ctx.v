@@ -50,6 +50,8 @@ module alk_sched_walk_ctx #(
   // 34 bits and a sticky overflow
   localparam OW = HW + 1;
   localparam SW = HW + 2;
+  localparam LOW_W = SW / 2;
+  localparam QW = HW / 2;
 
   // record: {epoch, valid, classes, pairs, start}
   localparam REC_W = TW + PAIRS_W + NC + 1 + EPW;
@@ -126,6 +128,12 @@ module alk_sched_walk_ctx #(
   reg [LW-1:0] hit_index_reg;
   reg [SW-1:0] hit_before_reg;
   reg base_carry_reg;
+  reg [HW-1:0] base_low_reg;
+  reg base_part0_reg;
+  reg [QW:0] base_part1_reg;
+  reg [QW:0] base_part1_plus_reg;
+  reg [HW-1:0] base_high_reg;
+  reg [HW-1:0] base_high_plus_reg;
 
   wire [TW-1:0] wend = {wend_hi_reg, wend_lo_reg};
   wire end_le_from = end_hi_lt_reg || (end_hi_eq_reg && end_lo_le_reg);
@@ -135,6 +143,14 @@ module alk_sched_walk_ctx #(
   wire [LW-1:0] next_index = index_reg + 1'b1;
   wire [HW-1:0] rdata_duration = read_data[`ALK_RSV_DURATION];
   wire skip_issue = (state_reg == W_SKIP) && skip_more_reg;
+  // running sum in two halves, the upper one formed for both carries beside the lower
+  wire [LOW_W:0] sum_low = {1'b0, sum_reg[LOW_W-1:0]} + {1'b0, dur_reg[LOW_W-1:0]};
+  wire [SW-LOW_W:0] sum_high_0 = {1'b0, sum_reg[SW-1:LOW_W]} +
+      {{(SW - HW + 1) {1'b0}}, dur_reg[HW-1:LOW_W]};
+  wire [SW-LOW_W:0] sum_high_1 = {1'b0, sum_reg[SW-1:LOW_W]} +
+      {{(SW - HW + 1) {1'b0}}, dur_reg[HW-1:LOW_W]} + 1'b1;
+  wire [SW-LOW_W-1:0] sum_high = sum_low[LOW_W] ? sum_high_1[SW-LOW_W-1:0] : sum_high_0[SW-LOW_W-1:0];
+  wire sum_high_carry = sum_low[LOW_W] ? sum_high_1[SW-LOW_W] : sum_high_0[SW-LOW_W];
   wire sum_past_from = sum_over_reg || (sum_reg > {1'b0, rel_reg});
   wire sum_last = (sum_index_reg + 1'b1) == len_reg;
   wire last_read = next_index == len_reg;
@@ -248,14 +264,23 @@ module alk_sched_walk_ctx #(
       sum_over_reg <= 1'b0;
       before_reg   <= {SW{1'b0}};
     end else if (dur_valid_reg) begin
-      {sum_over_reg, sum_reg} <= {1'b0, sum_reg} + {{(SW - HW + 1) {1'b0}}, dur_reg} |
-          {sum_over_reg, {SW{1'b0}}};
-      before_reg <= sum_reg;
+      sum_reg      <= {sum_high, sum_low[LOW_W-1:0]};
+      sum_over_reg <= sum_over_reg || sum_high_carry;
+      before_reg   <= sum_reg;
     end
     if (hit) begin
       hit_index_reg  <= sum_index_reg;
       hit_before_reg <= before_reg;
     end
+
+    // Start of the window found, in 16-bit parts with and without a carry in, then selected. The
+    // registers take no enable, because the inputs hold from the hit until W_BASE_HI reads them.
+    {base_part0_reg, base_low_reg[QW-1:0]} <= {1'b0, start_reg[QW-1:0]} + {1'b0, hit_before_reg[QW-1:0]};
+    base_part1_reg <= {1'b0, start_reg[HW-1:QW]} + {1'b0, hit_before_reg[HW-1:QW]};
+    base_part1_plus_reg <= {1'b0, start_reg[HW-1:QW]} + {1'b0, hit_before_reg[HW-1:QW]} + 1'b1;
+    base_high_reg <= start_reg[TW-1:HW] + {{(HW - 2) {1'b0}}, hit_before_reg[SW-1:HW]};
+    base_high_plus_reg <= start_reg[TW-1:HW] + {{(HW - 2) {1'b0}}, hit_before_reg[SW-1:HW]} + 1'b1;
+    {base_carry_reg, base_low_reg[HW-1:QW]} <= base_part0_reg ? base_part1_plus_reg : base_part1_reg;
   end
 
   always @(posedge clk) begin
@@ -304,12 +329,9 @@ module alk_sched_walk_ctx #(
       end
       W_BASE_LO: begin
         index_reg <= hit_index_reg;
-        {base_carry_reg, wstart_reg[HW-1:0]} <= {1'b0, start_reg[HW-1:0]} +
-            {1'b0, hit_before_reg[HW-1:0]};
       end
       W_BASE_HI: begin
-        wstart_reg[TW-1:HW] <= start_reg[TW-1:HW] +
-            {{(HW - 2) {1'b0}}, hit_before_reg[SW-1:HW]} + {{(HW - 1) {1'b0}}, base_carry_reg};
+        wstart_reg <= {base_carry_reg ? base_high_plus_reg : base_high_reg, base_low_reg};
       end
 
       W_READ: begin
