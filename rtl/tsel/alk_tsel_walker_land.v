@@ -33,6 +33,8 @@ module alk_tsel_walker_land #(
   // offsets within a cycle, as in the list execute
   localparam RW = 34;
   localparam [RW-1:0] REL_MAX = {RW{1'b1}};
+  localparam LOW_W = RW / 2;
+  localparam QW = HW / 2;
 
   localparam [2:0] F_IDLE = 3'd0;
   localparam [2:0] F_REL_LO = 3'd1;
@@ -47,10 +49,9 @@ module alk_tsel_walker_land #(
   reg bank_reg;
   reg [7:0] last_reg;
   reg [EW-1:0] epoch_reg;
-  reg [HW-1:0] rel_lo_reg;
-  reg rel_borrow_reg;
-  reg [HW-1:0] rel_hi_reg;
-  reg [HW-1:0] rel_hi_less_reg;
+  // differences of the 16-bit parts, each upper one with and without the borrow in
+  reg [QW:0] rel_part_reg[0:3];
+  reg [QW:0] rel_part_less_reg[1:3];
   reg [RW-1:0] rel_reg;
   reg [8:0] issue_index_reg;
   reg data_valid_reg;
@@ -66,13 +67,25 @@ module alk_tsel_walker_land #(
   reg [7:0] hit_index_reg;
   reg [RW-1:0] hit_acc_reg;
 
-  wire [HW-1:0] rel_high = rel_borrow_reg ? rel_hi_less_reg : rel_hi_reg;
-  wire [RW:0] sum_next = {1'b0, sum_reg} + {{(RW - HW + 1) {1'b0}}, interval_reg};
+  wire [QW:0] rel_part1 = rel_part_reg[0][QW] ? rel_part_less_reg[1] : rel_part_reg[1];
+  wire [QW:0] rel_part2 = rel_part1[QW] ? rel_part_less_reg[2] : rel_part_reg[2];
+  wire [QW:0] rel_part3 = rel_part2[QW] ? rel_part_less_reg[3] : rel_part_reg[3];
+  wire [HW-1:0] rel_high = {rel_part3[QW-1:0], rel_part2[QW-1:0]};
+  wire [HW-1:0] rel_low = {rel_part1[QW-1:0], rel_part_reg[0][QW-1:0]};
+  // running sum in two halves, the upper one formed for both carries beside the lower
+  wire [LOW_W:0] sum_low = {1'b0, sum_reg[LOW_W-1:0]} + {1'b0, interval_reg[LOW_W-1:0]};
+  wire [RW-LOW_W:0] sum_high_0 = {1'b0, sum_reg[RW-1:LOW_W]} +
+      {{(RW - HW + 1) {1'b0}}, interval_reg[HW-1:LOW_W]};
+  wire [RW-LOW_W:0] sum_high_1 = {1'b0, sum_reg[RW-1:LOW_W]} +
+      {{(RW - HW + 1) {1'b0}}, interval_reg[HW-1:LOW_W]} + 1'b1;
+  wire [RW-LOW_W:0] sum_high = sum_low[LOW_W] ? sum_high_1 : sum_high_0;
+  wire [RW:0] sum_next = {sum_high, sum_low[LOW_W-1:0]};
   wire            issue = (state_reg == F_READ) && !hit_seen_reg && !issue_index_reg[8] &&
       (issue_index_reg[7:0] <= last_reg);
   wire hit = sum_valid_reg && !hit_seen_reg && ((sum_reg > rel_reg) || (sum_index_reg == last_reg));
   wire pipe_busy = data_valid_reg || interval_valid_reg || sum_valid_reg;
-  wire unused_data = &{1'b0, read_data[9:0]};
+  integer part;
+  wire unused_data = &{1'b0, read_data[9:0], rel_part3[QW]};
 
   assign land_ready  = (state_reg == F_IDLE);
   assign read_req    = issue;
@@ -125,9 +138,12 @@ module alk_tsel_walker_land #(
       epoch_reg <= land_epoch;
     end
     if (state_reg == F_REL_LO) begin
-      {rel_borrow_reg, rel_lo_reg} <= {1'b0, from_reg[HW-1:0]} - {1'b0, start_reg[HW-1:0]};
-      rel_hi_reg <= from_reg[TW-1:HW] - start_reg[TW-1:HW];
-      rel_hi_less_reg <= from_reg[TW-1:HW] - start_reg[TW-1:HW] - {{(HW - 1) {1'b0}}, 1'b1};
+      rel_part_reg[0] <= {1'b0, from_reg[QW-1:0]} - {1'b0, start_reg[QW-1:0]};
+      for (part = 1; part < 4; part = part + 1) begin
+        rel_part_reg[part] <= {1'b0, from_reg[part*QW+:QW]} - {1'b0, start_reg[part*QW+:QW]};
+        rel_part_less_reg[part] <= {1'b0, from_reg[part*QW+:QW]} - {1'b0, start_reg[part*QW+:QW]} -
+            {{QW{1'b0}}, 1'b1};
+      end
     end
     if (state_reg == F_REL_HI) begin
       if (rel_high[HW-1]) begin
@@ -135,7 +151,7 @@ module alk_tsel_walker_land #(
       end else if (rel_high[HW-1:RW-HW] != {(TW - RW) {1'b0}}) begin
         rel_reg <= REL_MAX;
       end else begin
-        rel_reg <= {rel_high[RW-HW-1:0], rel_lo_reg};
+        rel_reg <= {rel_high[RW-HW-1:0], rel_low};
       end
     end
   end
