@@ -275,6 +275,9 @@ module alk_tsel_walker #(
     inject_low_eq_reg  <= sch_change_time[31:0] == inject_time_reg[31:0];
   end
 
+  // the landing search reads only in cycles that the list execute and the table leave free
+  wire find_grant = find_req && !exec_ren && !tbl_ren;
+
   alk_ram_1r1w #(
       .DEPTH (2 * `ALK_GCE_ENTRIES),
       .WIDTH (ENTRY_W),
@@ -289,9 +292,6 @@ module alk_tsel_walker #(
       .waddr({!oper_bank_reg, tbl_entry_reg}),
       .wdata(tbl_wdata_reg)
   );
-
-  // the landing search reads only in cycles that the list execute and the table leave free
-  wire find_grant = find_req && !exec_ren && !tbl_ren;
 
   alk_tsel_walker_land #(
       .ENTRY_W(ENTRY_W)
