@@ -341,13 +341,13 @@ a cycle. Since an offset inside a cycle is below 2\ :sup:`33` and the sum stops 
 it, the overflow is never reached before the window is found.
 
 The skip of a full table takes 1,024 reads plus about 80 cycles of pipeline and walk, 2.07 us in the
-tests from the hand-over to the landing record. With the read port shared as above it
-ends within (N + 1) x 20/11 + 10 cycles for N windows skipped, 3.51 us for 1,024 windows. The landing cycle
-is handed over one lookahead (10,240 ns) before the step, and the calculator's answer is known by then
-because its worst queue (20.5 us) is shorter than the step lead less the lookahead (22,528 ns). The
-record of the landing window is therefore in the free context's FIFO well before the first slot after the
-step needs it, for any table of up to 1,024 windows of at least 32 ns, any position of ``step_at`` in its
-cycle and any change before it.
+tests from the hand-over to the landing record. With the read port shared as above it ends within
+(N + 1) x 20/11 + 10 cycles for N windows skipped, 3.51 us for 1,024 windows. The landing cycle is handed
+over one lookahead (10,240 ns) before the step, and the calculator's answer is known by then because its
+worst queue (20.5 us) is shorter than the step lead less the lookahead (22,528 ns). The record of the
+landing window is therefore in the free context's FIFO well before the first slot after the step needs
+it, for any table of up to 1,024 windows of at least 32 ns, any position of ``step_at`` in its cycle and
+any change before it.
 
 A cycle that starts at ``cycle_from`` (every cycle except the first after a late start, a step or a time set)
 needs no skip and is walked from window 0 at once.
