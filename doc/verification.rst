@@ -673,7 +673,8 @@ A test can be kept in the simulator by setting ``NAME_BUILD`` to ``sim`` in its 
 testbench by listing it in ``VLT_REFUSED`` in the Makefile. The gate list walker testbench (``tb_tsel``, the
 two ``egress_walker`` tests) is listed there, because in the Verilator build it fails at its first
 comparison of the launcher's gate states with the list (``ff`` against ``75``), while it passes in the
-simulator. The cause is not yet found.
+simulator. The cause is not yet found. ``obuf_reset`` is kept in the simulator (``NAME_BUILD`` is ``sim``),
+because in the Verilator build its short reset finds fewer than six classes queued and the test fails.
 
 The executable has its own main loop (``dv/top/tb_main.cpp``). An error or a failed assertion ends the run
 at the end of its time step, and the run then writes its coverage data and exits with status 1, so a failing

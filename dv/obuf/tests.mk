@@ -19,6 +19,8 @@ obuf_limits_ARGS  := +test=limits
 TESTS += obuf_reset
 obuf_reset_FILES := dv/obuf/tb_obuf.f
 obuf_reset_TOP   := tb_obuf
+# in the Verilator build its short reset finds fewer than six classes queued, so it stays in the simulator
+obuf_reset_BUILD := sim
 obuf_reset_SEED  := 34
 obuf_reset_ARGS  := +test=reset
 
