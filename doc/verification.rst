@@ -526,7 +526,8 @@ for the test's rule, and the failure seen without them.
        update time of the register map, before the address handshake and its count of frames that may have
        reached the join by the data handshake. Every counter is then compared with the model.
      - Counter read latency under the heaviest statistics load
-     - Passes (116 reads, each of 10 cycles). Without the register block's changes reads took up to 11
+     - Passes (16 ports: 116 reads, each of 10 cycles; 4 ports in the Verilator build: 117 reads, each of 10
+       cycles). Without the register block's changes reads took up to 11
        cycles.
    * - ``top_sgate_step``
      - 16 stream gates, each on one stream, four streams from each port. A forward step jumps over a pending
