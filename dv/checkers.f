@@ -6,6 +6,7 @@ dv/checkers/alk_obuf_chk.sv
 dv/checkers/alk_port_rx_chk.sv
 dv/checkers/alk_port_tx_chk.sv
 dv/checkers/alk_psfp_chk.sv
+dv/checkers/alk_resv_map_chk.sv
 dv/checkers/alk_sched_chk.sv
 dv/checkers/alk_sched_walk_chk.sv
 dv/checkers/alk_time_chk.sv

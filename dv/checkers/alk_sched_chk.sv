@@ -104,23 +104,13 @@ module alk_sched_chk #(
     end
   end
 
-  // a second reserved input on one output, or a second output on one input
-  logic [N-1:0] map_row;
-  logic [N-1:0] map_seen;
-  logic [N-1:0] map_twice;
-
-  always_comb begin
-    map_clash = 1'b0;
-    map_seen  = '0;
-    map_twice = '0;
-    for (int o = 0; o < N; o++) begin
-      map_row = resv_map[o*N+:N];
-      if ((map_row & (map_row - 1'b1)) != '0) map_clash = 1'b1;
-      map_twice = map_twice | (map_seen & map_row);
-      map_seen  = map_seen | map_row;
-    end
-    if (map_twice != '0) map_clash = 1'b1;
-  end
+  // doubly reserved input or output
+  alk_resv_map_chk #(
+      .NUM_PORTS(N)
+  ) u_map (
+      .resv_map(resv_map),
+      .clash   (map_clash)
+  );
 
   always_ff @(posedge clk) begin
     if (rst) begin

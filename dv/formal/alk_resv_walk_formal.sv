@@ -347,17 +347,12 @@ module alk_resv_walk_formal #(
   // every reserved input and output at most once
   logic map_clash;
 
-  always_comb begin
-    map_clash = 1'b0;
-    for (int o = 0; o < N; o++) begin
-      for (int i = 0; i < N; i++) begin
-        for (int k = 0; k < N; k++) begin
-          if (resv_map[o*N+i] && resv_map[o*N+k] && k != i) map_clash = 1'b1;
-          if (resv_map[o*N+i] && resv_map[k*N+i] && k != o) map_clash = 1'b1;
-        end
-      end
-    end
-  end
+  alk_resv_map_chk #(
+      .NUM_PORTS(N)
+  ) u_map (
+      .resv_map(resv_map),
+      .clash   (map_clash)
+  );
 
   // properties
   always @(posedge clk) begin

@@ -14,7 +14,7 @@ cover: vcd off
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL alk_fifo.v alk_ram_sp.v alk_sched_table.v alk_sched_walk.v alk_resv_walk_formal.sv --top alk_resv_walk_formal
+read_slang -D FORMAL alk_fifo.v alk_ram_sp.v alk_sched_table.v alk_sched_walk.v alk_resv_map_chk.sv alk_resv_walk_formal.sv --top alk_resv_walk_formal
 prep -top alk_resv_walk_formal
 
 [files]
@@ -24,4 +24,5 @@ rtl/lib/alk_fifo.v
 rtl/lib/alk_ram_sp.v
 rtl/sched/alk_sched_table.v
 rtl/sched/alk_sched_walk.v
+dv/checkers/alk_resv_map_chk.sv
 dv/formal/alk_resv_walk_formal.sv
