@@ -35,16 +35,21 @@ formal:
 	  echo "failed: $$(tr '\n' ' ' < $(FORMAL_DIR)/failed)"; rm -f $(FORMAL_DIR)/failed; exit 1; \
 	fi
 
-# A task's wall time goes to its .time file. A task never stops make, even when it is killed, so
-# that the proof's own rule reads every status and reports once.
+# A task's wall time goes to its .time file and its processor time (user and system, with every
+# solver it waited for) to its .cpu file. A task never stops make, even when it is killed, so that
+# the proof's own rule reads every status and reports once.
 define formal_task
 .PHONY: formal-task/$(1)/$(2)
 formal-task/$(1)/$(2):
 	@mkdir -p $(FORMAL_DIR)
-	@rm -rf $(FORMAL_DIR)/$(1)_$(2) $(FORMAL_DIR)/$(1)_$(2).time
+	@rm -rf $(FORMAL_DIR)/$(1)_$(2) $(FORMAL_DIR)/$(1)_$(2).time $(FORMAL_DIR)/$(1)_$(2).cpu*
 	-@start=$$$$(date +%s); \
 	$(SBY) -f -d $(FORMAL_DIR)/$(1)_$(2) dv/formal/$(1).sby $(2) > $(FORMAL_DIR)/$(1)_$(2).log 2>&1; \
-	echo $$$$(( $$$$(date +%s) - start )) > $(FORMAL_DIR)/$(1)_$(2).time
+	echo $$$$(( $$$$(date +%s) - start )) > $(FORMAL_DIR)/$(1)_$(2).time; \
+	times > $(FORMAL_DIR)/$(1)_$(2).cpu; \
+	sed -n 2p $(FORMAL_DIR)/$(1)_$(2).cpu | tr 'ms' '  ' | \
+	  awk '{ printf "%d\n", $$$$1 * 60 + $$$$2 + $$$$3 * 60 + $$$$4 + 0.5 }' > $(FORMAL_DIR)/$(1)_$(2).cpu.new; \
+	mv $(FORMAL_DIR)/$(1)_$(2).cpu.new $(FORMAL_DIR)/$(1)_$(2).cpu
 
 formal/$(1): formal-task/$(1)/$(2)
 endef
@@ -59,6 +64,7 @@ $(FORMAL_CHECKS): formal/%:
 	  status=$$(cut -d' ' -f1 $(FORMAL_DIR)/$*_$$task/status 2>/dev/null); \
 	  if [ "$$task" = step ] && grep -q 'returned pass for induction' $$log; then status=PASS; fi; \
 	  times="$$times$${times:+, }$$task $$(cat $(FORMAL_DIR)/$*_$$task.time 2>/dev/null || echo ?)s"; \
+	  times="$$times cpu $$(cat $(FORMAL_DIR)/$*_$$task.cpu 2>/dev/null || echo ?)s"; \
 	  if [ "$$status" != PASS ]; then \
 	    detail=$$(grep -m1 -o 'failed assertion [^ ]*\|unreached cover statements' $$log); \
 	    reason="$$reason$${reason:+, }$$task: $${status:-ERROR}$${detail:+ $$detail}"; \

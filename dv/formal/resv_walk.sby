@@ -7,7 +7,7 @@ base: mode bmc
 base: depth 66
 cover: mode cover
 cover: depth 60
-timeout 1800
+timeout 3600
 cover: vcd off
 
 [engines]

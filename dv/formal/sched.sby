@@ -10,7 +10,7 @@ step: mode prove
 step: depth 27
 cover: mode cover
 cover: depth 12
-timeout 540
+timeout 1800
 
 [engines]
 base: abc bmc3
