@@ -18,7 +18,14 @@ module alk_resv_walk_formal #(
     input logic [                11:0] offer_ahead,
     input logic [                11:0] offer_late,
     input logic [                11:0] offer_cycle,
-    input logic [      `ALK_LEN_W-1:0] offer_len
+    input logic [      `ALK_LEN_W-1:0] offer_len,
+    output logic [    `ALK_SLOT_W-1:0] slot_phase,
+    output logic                        resv_valid,
+    output logic [`ALK_NUM_CLASSES-1:0] resv_classes,
+    output logic [ NUM_PORTS*NUM_PORTS-1:0] resv_map,
+    output logic                        exp_valid,
+    output logic [`ALK_NUM_CLASSES-1:0] exp_classes,
+    output logic [ NUM_PORTS*NUM_PORTS-1:0] exp_map
 );
 
   localparam int N = NUM_PORTS;
@@ -55,8 +62,6 @@ module alk_resv_walk_formal #(
   always @(posedge clk) {now, frac} <= {now, frac} + {{(TW - 1) {1'b0}}, 4'd15};
 
   // slot phase, as the matcher drives it
-  logic [`ALK_SLOT_W-1:0] slot_phase;
-
   always @(posedge clk) begin
     if (rst) slot_phase <= '0;
     else slot_phase <= slot_phase + 1'b1;
@@ -166,9 +171,6 @@ module alk_resv_walk_formal #(
   logic [ TW-1:0] next_start;
   logic [ TW-1:0] cycle_start;
   logic [ TW-1:0] cycle_from;
-  logic           resv_valid;
-  logic [ NC-1:0] resv_classes;
-  logic [N*N-1:0] resv_map;
 
   // the first cycle is handed over at a fixed cycle after reset, time enough for two table
   // writes and the swap; the slot phase and the schedule time it meets are set by its start
@@ -308,9 +310,6 @@ module alk_resv_walk_formal #(
   logic [ TW-1:0] force_start;
   logic [ TW-1:0] window_start;
   logic [ IW-1:0] window;
-  logic           exp_valid;
-  logic [ NC-1:0] exp_classes;
-  logic [N*N-1:0] exp_map;
   logic [ EW-1:0] entry;
   logic           passed_end;
 

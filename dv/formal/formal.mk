@@ -13,10 +13,15 @@ port_reset_TASKS := prove cover
 tsel_gate_TASKS  := base model cover
 resv_walk_TASKS  := base cover
 
+# proofs too long for CI, run by make formal-long
+FORMAL_LONG := resv_fabric
+
+resv_fabric_TASKS := base cover
+
 # rows of the mutant table shown equivalent, each proved against the product
 FORMAL_MUTANTS := M07 M12 M15 M32
 
-FORMAL_CHECKS := $(addprefix formal/,$(FORMAL_PROOFS))
+FORMAL_CHECKS := $(addprefix formal/,$(FORMAL_PROOFS) $(FORMAL_LONG))
 MUTANT_CHECKS := $(addprefix formal/mutant-,$(FORMAL_MUTANTS))
 
 # Every task of every proof is a job of its own. The proofs with the longest tasks start first,
@@ -25,12 +30,20 @@ FORMAL_JOBS  ?= $(shell nproc)
 FORMAL_FIRST := tsel_gate sched
 FORMAL_ORDER  = $(foreach proof,$(FORMAL_FIRST),$(filter $(proof),$(FORMAL_PROOFS))) $(filter-out $(FORMAL_FIRST),$(FORMAL_PROOFS))
 
-.PHONY: formal $(FORMAL_CHECKS) $(MUTANT_CHECKS)
+.PHONY: formal formal-long $(FORMAL_CHECKS) $(MUTANT_CHECKS)
 
 formal:
 	@mkdir -p $(FORMAL_DIR)
 	@rm -f $(FORMAL_DIR)/failed
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(if $(FORMAL_JOBS),-j$(FORMAL_JOBS)) $(addprefix formal/,$(FORMAL_ORDER)) $(MUTANT_CHECKS)
+	@if [ -s $(FORMAL_DIR)/failed ]; then \
+	  echo "failed: $$(tr '\n' ' ' < $(FORMAL_DIR)/failed)"; rm -f $(FORMAL_DIR)/failed; exit 1; \
+	fi
+
+formal-long:
+	@mkdir -p $(FORMAL_DIR)
+	@rm -f $(FORMAL_DIR)/failed
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(if $(FORMAL_JOBS),-j$(FORMAL_JOBS)) $(addprefix formal/,$(FORMAL_LONG))
 	@if [ -s $(FORMAL_DIR)/failed ]; then \
 	  echo "failed: $$(tr '\n' ' ' < $(FORMAL_DIR)/failed)"; rm -f $(FORMAL_DIR)/failed; exit 1; \
 	fi
@@ -53,7 +66,7 @@ formal-task/$(1)/$(2):
 
 formal/$(1): formal-task/$(1)/$(2)
 endef
-$(foreach proof,$(FORMAL_PROOFS),$(foreach task,$($(proof)_TASKS),$(eval $(call formal_task,$(proof),$(task)))))
+$(foreach proof,$(FORMAL_PROOFS) $(FORMAL_LONG),$(foreach task,$($(proof)_TASKS),$(eval $(call formal_task,$(proof),$(task)))))
 
 # A task named step is the induction half of a proof whose base case is a separate bounded
 # task, so it passes on a passing induction alone.
