@@ -14,7 +14,9 @@ neighbouring units promise and states the properties as immediate assertions, th
 reads. The same properties are written as concurrent assertions for the simulator, either in the unit's bound
 checker under ``dv/checkers`` or, where the checker lacked them, in a bound module under ``dv/formal``
 (``alk_sched_props.sv``, ``alk_obuf_props.sv``, ``alk_lib_props.sv``, ``alk_tsel_gate_props.sv``,
-``alk_ibuf_voq_props.sv``).
+``alk_ibuf_voq_props.sv``). The rule that a window reserves every input and every output at most once is
+written once, in the small module ``alk_resv_map_chk`` under ``dv/checkers``, which both scheduler checkers
+and the ``sched``, ``resv_walk`` and ``resv_fabric`` wrappers instantiate.
 Lemmas that only strengthen an induction (pointer distance, the tracked FIFO entry in memory, the room kept
 after a ready) stay in the wrappers. Every wrapper except ``resv_walk`` starts in reset and leaves reset
 free afterwards, so a reset in any later cycle is covered as well. Cover statements in every wrapper show
@@ -35,7 +37,8 @@ build and the bound checkers that assert it as concurrent SVA in every top-level
      - Proofs
      - Simulation
    * - Every crossbar matching is one-to-one, and every reserved pair is connected throughout its window.
-     - ``resv_walk``, ``sched``, ``xbar``
+     - ``resv_walk``, ``sched``, ``xbar``, and ``resv_fabric`` with all of them together (outside
+       ``make formal``, its cover task not yet run)
      - ``alk_sched_walk_chk`` (window of every slot), ``alk_sched_chk`` (one-to-one grants and selects,
        reserved pairs connected, select follows grant), ``alk_xbar_chk``
    * - Every admitted frame leaves exactly once, in order within each input, output and class.
@@ -57,6 +60,23 @@ one-to-one, and that each output's select holds the granted input for the eight 
 window therefore connects that window's pairs, which is the invariant per slot as the scheduler
 specification states it.
 
+``resv_fabric`` checks the same invariant on the table, walker, matcher and crossbar connected as in
+``alk_sched``, with nothing assumed at the window registers. It takes the environment of ``resv_walk``
+(that wrapper is instantiated whole, with its own assumptions and assertions) and leaves the eligibility
+and cell inputs free. Its reference is the window in force that the wrapper computes from the table
+writes, not the walker's registers. It asserts that grants and crossbar selects are one-to-one, that the
+walker and the matcher agree on the slot phase, and that every pair of that window whose input has a
+corrected eligible cell of the window's class set is granted at the highest such class in its slot, is
+selected for the eight cycles of the slot, and is carried through the crossbar one cycle later. It runs
+under ``make formal-long``, which is not part of ``make ci``, because its depth is that of the walker proof
+plus a slot of matching and crossing.
+
+The top-level tests assert the same chain link by link as concurrent SVA: ``a_window_in_force`` and
+``a_window_one_to_one`` of ``alk_sched_walk_chk``, ``a_grant_one_to_one``, ``a_sel_one_to_one``,
+``a_resv_connected``, ``a_sel_follows_grant`` and ``a_sel_held`` of ``alk_sched_chk``, and the follow
+assertions of ``alk_xbar_chk``. In ``alk_sched`` the walker takes its slot phase from the matcher's port, so
+the phase agreement needs no assertion there.
+
 Formal parameter set
 --------------------
 
@@ -75,12 +95,12 @@ except the event window of transmission selection.
      - 16
      - 4
      - The 4-port build.
-   * - ``WINDOWS`` of ``alk_sched_table``
+   * - ``WINDOWS`` of ``alk_sched_table`` (``resv_walk``, ``resv_fabric``)
      - 1,024
      - 2
      - Two windows show a change of window within a cycle, a late start that skips a window, a list cut
        short by the cycle time and the last window held to the cycle end.
-   * - ``FIFO_ADDR_W`` of ``alk_sched_walk``
+   * - ``FIFO_ADDR_W`` of ``alk_sched_walk`` (``resv_walk``, ``resv_fabric``)
      - 3 (8 records)
      - 1 (2 records)
      - The walker keeps its record FIFO full with the 10,240 ns lookahead, so two records show the full
@@ -128,6 +148,15 @@ Proofs
        (``a_map_one_to_one``), and every table command is answered OK or REFUSED by the table rules
        (``a_table_status``).
      - Bounded, 66 cycles from reset.
+   * - ``resv_fabric``
+     - ``alk_sched_table``, ``alk_sched_walk``, ``alk_sched_match`` and ``alk_xbar``, 4 ports, 2 windows,
+       2 records
+     - The properties of ``resv_walk``, the slot phase of the walker equal to the matcher's, grants and
+       crossbar selects one-to-one, and every pair of the window in force whose input has a corrected
+       eligible cell in the window's class set granted at the highest such class in its slot
+       (``a_resv_granted``), selected by its output for the slot's eight cycles (``a_resv_selected``) and
+       carried through the crossbar (``a_resv_carried``).
+     - Bounded, 72 cycles from reset. Outside ``make formal``.
    * - ``xbar``
      - ``alk_xbar``, 4 ports
      - Each output carries the selected input's valid, first, data and header one cycle later, is valid only
@@ -191,58 +220,95 @@ Run time
 with the tests and mutants instead. The proofs listed in ``FORMAL_FIRST`` start first, because their tasks
 are the longest and each runs on one core. A task that reaches its time limit fails.
 
-The processor time of each task, user and system time of the task alone under ``/usr/bin/time``, measured
-on a machine whose load average from other jobs stayed near 18 on 8 cores:
+Each task writes its processor time, the user and system time of SymbiYosys and of every solver that it
+waited for, to ``build/formal/<proof>_<task>.cpu``, and the summary line of the proof shows it after the
+wall time. A task stopped at its time limit records too little, because its solver is not waited for.
+
+The table gives the processor time of each task alone, from two measurements on machines shared with
+other jobs. The first was taken under ``/usr/bin/time`` with a load average near 18 on 8 cores. The second
+was taken on this revision with the ``.cpu`` files, with a load average from other jobs between 13 and 28,
+for the tasks listed in it. Processor time itself grows with the load, by about a factor of two between the
+two machines for the same task.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 60 20
+   :widths: 18 41 41
 
    * - Proof
-     - Tasks and their processor time
-     - Total
+     - First measurement
+     - This revision
    * - ``tsel_gate``
      - ``base`` 621 s, ``model`` 21 s, ``cover`` 38 s
-     - 680 s
+     - ``model`` 70 s, ``cover`` 83 s, ``base`` not measured (see below)
    * - ``resv_walk``
      - ``base`` 330 s (90 s of it system time), ``cover`` 181 s
-     - 511 s
+     - ``base`` 516 s, ``cover`` 371 s
    * - ``sched``
      - ``base`` 127 s, ``step`` 144 s, ``cover`` 22 s
-     - 293 s
+     - ``base`` 299 s, ``step`` 277 s, ``cover`` 40 s
    * - ``async_fifo``
      - ``rx_bmc`` 40 s, ``tx_bmc`` 17 s, ``rx_cover`` 25 s
-     - 82 s
+     - ``rx_bmc`` 78 s, ``tx_bmc`` 22 s, ``rx_cover`` 45 s
    * - ``port_reset``
      - ``prove`` 3 s, ``cover`` 59 s
-     - 62 s
+     - ``prove`` 7 s, ``cover`` 105 s
    * - ``obuf_space``
      - ``base`` 30 s, ``cover`` 8 s
-     - 38 s
+     - ``cover`` 14 s, ``base`` stopped at its limit of 420 s of wall time
    * - ``xbar``
      - ``prove`` 4 s, ``cover`` 1 s
-     - 5 s
+     - ``prove`` 9 s, ``cover`` 1 s
    * - ``fifo``
      - ``prove`` 1 s, ``cover`` 1 s
-     - 2 s
+     - ``prove`` 2 s, ``cover`` 1 s
    * - ``mutant-M07`` to ``mutant-M32``
      - M07 145 s, M12 64 s, M15 3 s, M32 5 s
-     - 217 s
+     - not measured
 
-All tasks together need about 31 minutes of processor time, 28 of them for the proofs and 4 for the equivalent
-mutants. That is over the aim of 15 minutes on two cores. The cover tasks of ``tsel_gate`` and ``sched`` run
-Yices, which took 38 s and 22 s where Bitwuzla took about 16 minutes and Boolector 93 s. Other engines were
-tried on the long tasks and were slower: Yices and Boolector on ``tsel_gate`` ``base`` (see Assumptions),
-Yices on the cover task of ``resv_walk`` (step 50 undecided after 5 minutes, Bitwuzla passes in 181 s),
-Boolector on ``resv_walk`` ``base`` (step 50 after 10 minutes), and property directed reachability in place of
-the two tasks of ``sched`` (frame 17 after 5 minutes). The induction of ``sched`` needs its full length of 27
-steps, so its depth cannot be cut. ``tsel_gate`` ``base`` alone sets the shortest possible time of ``make
-formal`` on any number of cores, about 10 minutes.
+By the first measurement all tasks together need about 31 minutes of processor time, 28 of them for the
+proofs and 4 for the equivalent mutants, and ``tsel_gate`` ``base`` alone took 1,461 s in another
+measurement. That is over the aim of 15 minutes. The tasks measured on this revision add up to 1,940 s
+without ``tsel_gate`` ``base``, ``obuf_space`` ``base`` and the equivalent mutants, so on a machine as
+loaded as that one ``make formal`` is over the aim even without its longest task.
+
+The cover tasks of ``tsel_gate`` and ``sched`` run Yices, which took 38 s and 22 s where Bitwuzla took about
+16 minutes and Boolector 93 s. Other engines were tried on the long tasks and were slower: Yices and
+Boolector on ``tsel_gate`` ``base`` (see Assumptions), Yices on the cover task of ``resv_walk`` (step 50
+undecided after 5 minutes, Bitwuzla passes in 181 s), Boolector on ``resv_walk`` ``base`` (step 50 after 10
+minutes), and property directed reachability in place of the two tasks of ``sched`` (frame 17 after 5
+minutes). The induction of ``sched`` needs its full length of 27 steps,
+so its depth cannot be cut.
+
+Three more attempts on ``tsel_gate`` ``base`` did not bring it down, and the task is unchanged:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Attempt
+     - Outcome
+   * - Property directed reachability (``abc pdr``) in place of the bounded check, for a proof without
+       bound.
+     - No property proved. After 356 s of processor time every assertion had timed out in its pass at
+       least once and the deepest frame was 13, when it was stopped.
+   * - The word-level model checker ``btormc`` (engine ``btor btormc``).
+     - Bound 17 reached in 178 s of processor time, about as fast as Bitwuzla, when it was stopped.
+   * - The epoch, the first-event flag and the high 38 time bits of the events driven by the wrapper
+       instead of assumed, which gives the solver constants for the same event stream.
+     - Step 19 reached after 1,500 s of wall time with a load average near 28, when the task reached its
+       time limit. No gain could be shown, so the change was not kept.
+
+``tsel_gate`` ``base`` alone therefore still sets the shortest possible time of ``make formal`` on any
+number of cores, about 10 minutes, and ``make formal`` remains over the aim of 15 minutes of processor
+time.
 
 The time limits of the tasks are wall time. In a ``make ci`` on 8 cores of a machine whose load average
 from other jobs stayed near 55, every task of ``sched`` reached its limit of 540 s and ``tsel_gate``
 ``cover`` its limit of 1,500 s, while the other proofs passed (``async_fifo`` ``rx_bmc`` took 160 s of wall
-time, ``obuf_space`` ``base`` 188 s). On such a machine these two proofs fail on time alone.
+time, ``obuf_space`` ``base`` 188 s). On such a machine these two proofs fail on time alone. The limits of
+``sched`` and ``resv_walk`` were therefore raised to 1,800 s and 3,600 s, after the induction of ``sched``
+took 1,263 s of wall time for 277 s of processor time with a load average near 28. ``tsel_gate`` keeps its
+limit of 1,500 s, which its task ``base`` can still reach on such a machine.
 
 Assumptions
 ===========
@@ -442,6 +508,14 @@ Results
        is possible from cycle 57 on (a first window in force at cycle 49 that ends within 15 ns), so the
        bound of 66 checks the samples of cycles 49, 57 and 65. Fails at step 50 with the
        walker's lead of 32 cycles cut to 28 (slot times 8 ns early).
+   * - ``resv_fabric``
+     - bounded, 72 cycles
+     - The first slot with a window is sampled at cycle 49 at the earliest (see ``resv_walk``), granted at
+       cycle 56, selected at cycles 63 to 70 and carried at cycles 64 to 71, so the bound of 72 follows that
+       slot through the crossbar. Task ``base`` passed in 1,307 s of
+       processor time with a load average near 25. Task ``cover`` has not been run, so the cover statements
+       (a reserved cell carried through the crossbar, a window whose pairs are all lent) are not yet shown
+       reachable within the bound.
    * - ``tsel_gate``
      - bounded, 26 and 20 cycles
      - After a reset the port is ready at cycle 12 at the earliest (the state in force, then eight quiet
@@ -500,11 +574,11 @@ Not proved
   bounded search cannot reach. The space counters are proved alone, and the cell-count assertions of the
   unit's checker run in simulation only.
 * The other library crossings (``alk_cdc_pulse``, ``alk_cdc_bundle``) and the round-robin arbiter.
-* The list timer inside the walker proof. ``resv_walk`` hands the walker its cycles from the wrapper, so
-  configuration changes, cuts, restarts, idle cycles and steps of the reservation schedule are checked in
-  simulation only, by ``alk_sched_walk_chk`` in every top-level test and in the walker's own testbench.
-  The walker proof is bounded at 66 cycles, which checks three samples with a window, and no induction
-  was tried.
+* The list timer inside the walker proof. ``resv_walk`` and ``resv_fabric`` hand the walker its cycles
+  from the wrapper, so configuration changes, cuts, restarts, idle cycles and steps of the reservation
+  schedule are checked in simulation only, by ``alk_sched_walk_chk`` in every top-level test and in the
+  walker's own testbench. The walker proof is bounded at 66 cycles, which checks three samples with a
+  window, and no induction was tried.
 * Transmission selection beyond 26 cycles from a port reset, so the end of a long frame's span and the
   events that the walker sends after the burst, replica drift and the shapers. No induction was tried for
   it. Steps, epochs and configuration changes are in ``tsel_step``, which is not yet decided and is not
