@@ -58,6 +58,7 @@ class alk_env;
     mac_period[p] = period;
     rx[p] = new(vif, p, model, ptp);
     tx[p] = new(vif, p, ptp);
+    rx[p].link = tx[p];
     rx[p].core_grace = 2000;
     sb.rx = rx;
     sb.tx = tx;

@@ -10,11 +10,29 @@ class alk_mac_rx;
   int errors;
   bit unknown_seen;
 
-  // link partner answer to PFC, in MAC cycles from request to the last frame start
-  int pause_delay = 64;
-  bit [7:0] pause_line[$];
+  // link partner of the port, fed by the control frames of the port's own MAC
+  alk_mac_tx link;
+  int controls_taken;
+  bit [7:0] partner_value[$];
+  longint partner_due[$];
+  bit [7:0] partner_last;
+  bit partner_reset;
+  longint cycle_count;
   bit [7:0] paused;
   bit [7:0] pause_seen;
+  int pause_left[8];
+  int pauses_expired;
+  int worst_answer;
+
+  // The partner stops within 774 MAC cycles of a control frame's first beat: the frame itself (67.2 ns),
+  // MAC, PHY and 100 m of cable each way (909.6 ns) and 60 pause quanta (3,072 ns). One cycle less is
+  // taken because the two MAC threads of a port see the same edge in either order.
+  int answer_worst = 773;
+  int answer_least = 11;
+  bit answer_at_worst;
+
+  // 65,535 pause quanta of 512 bit times
+  int pause_time = 524280;
 
   // extra idle MAC cycles after each frame, drawn between these bounds
   int idle_min = 0;
@@ -70,6 +88,52 @@ class alk_mac_rx;
     return -1;
   endfunction
 
+  // Each control frame takes effect at the partner after a response drawn up to the worst, never ahead of an
+  // earlier one. pfc_req is all ones while the port is held in reset, which the partner is taken to see, and
+  // the first value after the reset reaches it even when the MAC records no change.
+  function void partner_push(bit [7:0] value);
+    int answer = answer_at_worst ? answer_worst : $urandom_range(answer_worst, answer_least);
+    longint due = cycle_count + answer;
+    if (partner_due.size() > 0 && due < partner_due[$]) due = partner_due[$];
+    partner_value.push_back(value);
+    partner_due.push_back(due);
+    partner_last = value;
+    if (answer > worst_answer) worst_answer = answer;
+  endfunction
+
+  function void partner_take(bit port_reset);
+    if (port_reset && !partner_reset) partner_push(8'hFF);
+    if (!port_reset && partner_reset && !$isunknown(vif.pfc_req) && vif.pfc_req != partner_last)
+      partner_push(vif.pfc_req);
+    partner_reset = port_reset;
+    if (link == null) return;
+    if (link.controls.size() < controls_taken) controls_taken = link.controls.size();
+    while (controls_taken < link.controls.size()) begin
+      partner_push(link.controls[controls_taken].value);
+      controls_taken++;
+    end
+  endfunction
+
+  // A pause of a class lasts its pause time unless a later control frame refreshes or ends it.
+  function void partner_step();
+    while (partner_due.size() > 0 && partner_due[0] <= cycle_count) begin
+      bit [7:0] value = partner_value.pop_front();
+      void'(partner_due.pop_front());
+      for (int c = 0; c < 8; c++) begin
+        paused[c] = value[c];
+        pause_left[c] = value[c] ? pause_time : 0;
+      end
+    end
+    for (int c = 0; c < 8; c++)
+      if (paused[c]) begin
+        pause_left[c]--;
+        if (pause_left[c] <= 0) begin
+          paused[c] = 0;
+          pauses_expired++;
+        end
+      end
+  endfunction
+
   task run();
     alk_frame f;
     int beat;
@@ -117,9 +181,10 @@ class alk_mac_rx;
       if (in_reset) owed = 0;
       if (in_reset || vif.core_rst) idle = 0;
 
-      // partner pause state after its round trip
-      pause_line.push_back(vif.pfc_req);
-      if (pause_line.size() > pause_delay) paused = pause_line.pop_front();
+      // partner pause state
+      cycle_count++;
+      partner_take(vif.rst || vif.core_rst);
+      partner_step();
       pause_seen |= vif.pfc_req;
 
       // tready is only ever low in reset or the init sweep after a core reset

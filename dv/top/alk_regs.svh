@@ -68,6 +68,7 @@ localparam bit [15:0] ALK_REG_CNT_DROP_FRAMES = 16'h0018;
 localparam bit [15:0] ALK_REG_CNT_DROP_OCTETS = 16'h001C;
 localparam bit [15:0] ALK_REG_CNT_PFC = 16'h0020;
 localparam bit [15:0] ALK_REG_CNT_PAUSE = 16'h0024;
+localparam bit [15:0] ALK_REG_CNT_PFC_FORCED = 16'h0028;
 localparam bit [15:0] ALK_REG_CNT_SEL = 16'h2000;
 localparam bit [15:0] ALK_REG_CNT_LO = 16'h2004;
 localparam bit [15:0] ALK_REG_CNT_HI = 16'h2008;
