@@ -36,6 +36,7 @@ class alk_tests;
     name = test_name;
     errors = 0;
     if (!$value$plusargs("frames=%d", frames)) frames = 0;
+    if ($test$plusargs("partner_worst")) foreach (env.rx[p]) env.rx[p].answer_at_worst = 1;
     case (name)
       "unicast": unicast(frames > 0 ? frames : 40);
       "learning": learning(frames > 0 ? frames : 40);
@@ -55,6 +56,7 @@ class alk_tests;
       "static_link_local": static_link_local(frames > 0 ? frames : 30);
       "registers": registers();
       "hotspot": hotspot(frames > 0 ? frames : 40);
+      "flood15_lossless": flood15_lossless(frames > 0 ? frames : 300);
       "reset_core": reset_core();
       "reset_mac": reset_mac();
       "class_lanes": class_lanes(frames > 0 ? frames : 6);
@@ -582,11 +584,12 @@ class alk_tests;
       env.errors++;
     end
     // Each output buffer takes frames while class 3 reserves at most 256 cells, so 257 frames
-    // leave the input buffer. XOFF then fires at 1,536 descriptors, two per held frame, and the
-    // partner stops within the synchronizer and its own 64 MAC cycles, about seven frames.
+    // leave the input buffer. XOFF then fires at 1,536 descriptors, two per held frame. After it the
+    // partner may still start the 119 frames of the headroom of 64-byte frames (Lossless flow control).
     sent = frames - env.rx[0].pending.size();
-    $display("pfc: pause after %0d of %0d frames, XOFF expected at frame %0d", sent, frames, 257 + 768);
-    if (sent < 257 + 768 - 4 || sent > 257 + 768 + 9) begin
+    $display("pfc: pause after %0d of %0d frames, XOFF expected at frame %0d, partner answered within %0d cycles",
+             sent, frames, 257 + 768, env.rx[0].worst_answer);
+    if (sent < 257 + 768 - 4 || sent > 257 + 768 + 119) begin
       $error("pfc: the partner stopped after %0d frames", sent);
       env.errors++;
     end
@@ -951,6 +954,14 @@ class alk_tests;
           env.rx[p].send(env.make_random(p, env.station(4 + $urandom_range(num_ports - 5, 0), 0),
                                          env.station(p, 0)));
       end
+
+    // the hot outputs are never stopped, and each is offered three times its line rate
+    begin
+      int outputs[$] = '{0, 1, 2, 3};
+      realtime begin_time = $realtime + 5000.0;
+      while ($realtime < begin_time) env.core_cycles(64);
+      measure_utilization(outputs, begin_time, 20000.0, "hotspot");
+    end
     env.drain();
     for (int p = 4; p < num_ports; p++) begin
       if (env.rx[p].pause_seen[3]) requested++;
@@ -962,6 +973,83 @@ class alk_tests;
     $display("hotspot: %0d of %0d hot inputs requested PFC for class 3", requested, num_ports - 4);
     if (requested != num_ports - 4) begin
       $error("hotspot: not every hot input requested PFC");
+      env.errors++;
+    end
+  endtask
+
+  // egress utilization of the given outputs over a span of the traffic
+  task measure_utilization(int outputs[$], realtime begin_time, realtime span, string what);
+    real worst = 1.0;
+    real sum = 0.0;
+    foreach (outputs[i]) begin
+      int p = outputs[i];
+      env.tx[p].window_start = begin_time;
+      env.tx[p].window_end = begin_time + span;
+      env.tx[p].line_bytes = 0;
+    end
+    while ($realtime < begin_time + span) env.core_cycles(64);
+    foreach (outputs[i]) begin
+      int p = outputs[i];
+      real used = env.tx[p].line_bytes / (8.0 * span / env.mac_period[p]);
+      $display("%s: port %0d egress utilization %.4f", what, p, used);
+      if (used < worst) worst = used;
+      sum += used;
+    end
+    $display("%s: egress utilization of %0d outputs over %.1f us, worst %.4f, mean %.4f", what, outputs.size(),
+             span / 1000.0, worst, sum / outputs.size());
+  endtask
+
+  // The safe configuration for one lossless class flooded to fifteen outputs: class 3 at the specified
+  // default levels, and the lossy classes limited to 469 cells and 21 descriptors together.
+  task lossless_flood_config();
+    env.axil.write_ok(ALK_REG_CLASS_CELL_PFC + 3 * ALK_REG_CLASS_STRIDE, {5'd0, 11'd128, 5'd0, 11'd256});
+    env.axil.write_ok(ALK_REG_CLASS_DESC_PFC + 3 * ALK_REG_CLASS_STRIDE, {4'd0, 12'd96, 4'd0, 12'd224});
+    for (int c = 0; c < 8; c++) begin
+      if (c == 3) continue;
+      env.axil.write_ok(ALK_REG_CLASS_CELLS + c * ALK_REG_CLASS_STRIDE, {5'd0, 11'd67, 5'd0, 11'd0});
+      env.axil.write_ok(ALK_REG_CLASS_DESCS + c * ALK_REG_CLASS_STRIDE, {4'd0, 12'd3, 4'd0, 12'd0});
+    end
+    env.axil.write_ok(ALK_REG_LOSSLESS_MASK, 32'h08);
+    env.model.lossless_mask = 8'h08;
+  endtask
+
+  // Inputs 1 to 15 broadcast 64-byte frames of lossless class 3 at line rate, so each frame takes one
+  // cell and fifteen descriptors and every output is offered fourteen or fifteen times its line rate.
+  // The partners answer at their worst. Every input must request PFC for class 3 alone and no frame
+  // may be lost.
+  task flood15_lossless(int frames);
+    int requested = 0;
+    int outputs[$];
+    realtime begin_time;
+    lossless_flood_config();
+    env.teach(1);
+    set_idle(0, 0);
+    foreach (env.rx[p]) begin
+      env.rx[p].answer_at_worst = 1;
+      env.rx[p].pause_seen = 0;
+    end
+    for (int i = 0; i < frames; i++)
+      for (int p = 1; p < num_ports; p++)
+        env.rx[p].send(env.make(p, 48'hFFFFFFFFFFFF, env.station(p, 0), 64, 1, 1, 3));
+
+    // no output is stopped, so every output counts as unpaused
+    for (int p = 0; p < num_ports; p++) outputs.push_back(p);
+    begin_time = $realtime + 5000.0;
+    while ($realtime < begin_time) env.core_cycles(64);
+    measure_utilization(outputs, begin_time, (num_ports - 2) * frames * 67.2 - 20000.0, "flood15");
+    env.drain();
+
+    for (int p = 1; p < num_ports; p++) begin
+      if (env.rx[p].pause_seen[3]) requested++;
+      if (env.rx[p].pause_seen & 8'hF7) begin
+        $error("flood15: port %0d requested pause for classes %02h", p, env.rx[p].pause_seen);
+        env.errors++;
+      end
+    end
+    $display("flood15: %0d of %0d inputs requested PFC for class 3, partner answers of %0d cycles, %0d pauses expired",
+             requested, num_ports - 1, env.rx[1].worst_answer, env.rx[1].pauses_expired);
+    if (requested != num_ports - 1) begin
+      $error("flood15: not every input requested PFC");
       env.errors++;
     end
   endtask

@@ -1,16 +1,13 @@
 // Gate lists while the MAC inserts control frames for changes of pfc_req.
 class alk_gate_pfc_tests extends alk_sched_tests;
-  // a control frame that goes ahead of a frame delays it by up to 11 MAC cycles
+  // a control frame ahead of a frame delays it by up to 11 MAC cycles
   localparam real ControlDelay = 70.4;
-  localparam real DecisionLead = 12.8;
 
-  // A frame fetched ahead is decided within its channel's backlog of 32 cycles and the two control frames
-  // that may come after its fetch, 56 cycles, and the flush that returns it follows its decision.
-  localparam real FetchWindow = 360.0;
-
-  // A returned frame's beats are dropped at 8 bytes per cycle, up to 1.2 us for the longest frame, ahead of
-  // a class 7 frame fetched up to 256 ns before its opening.
-  localparam real DropWindow = 1500.0;
+  // From the input buffer's decision, pfc_req changes within a core cycle, the synchronizer and 150
+  // pending cycles, and the control frame starts within the worst delay of the interface. One MAC cycle
+  // is added to each for the cycle in which the MAC model samples pfc_req.
+  localparam real ChangeBound = 1.9 + 25.6 + 960.0 + 6.4 + 6.4;
+  localparam real StartBound = 2709.1 + 6.4;
 
   // a flush shows in TSEL_STATUS after the status crossing and the polling interval
   localparam real FlushShown = 500.0;
@@ -18,6 +15,9 @@ class alk_gate_pfc_tests extends alk_sched_tests;
   // channel flushes of the gated port as TSEL_STATUS showed them, with the schedule time of each read
   bit polling;
   real flush_time[$];
+
+  // the lossless frame of each round
+  alk_frame round_frames[$];
 
   function new(alk_env env);
     super.new(env);
@@ -57,62 +57,6 @@ class alk_gate_pfc_tests extends alk_sched_tests;
     foreach (env.tx[p].control_wait[i]) list.push_back(env.tx[p].control_wait[i]);
   endfunction
 
-  // Control frames that may delay a frame decided a lead before its first offer: those whose change
-  // appeared from its decision up to its first beat.
-  function int changes_in_decision(alk_control_frame list[$], alk_capture c);
-    int n = 0;
-    foreach (list[i])
-      if (list[i].change_ptp >= c.offered_ptp - DecisionLead - 0.5 && list[i].change_ptp <= c.first_ptp + 0.5) n++;
-    return n;
-  endfunction
-
-  // The delay the interface allows a class 7 frame of port p waiting for its opening at open_at: a control
-  // frame delay for each change from its decision to its first beat, for each change from the decision of
-  // the last frame before the opening to its own decision, and for a change shortly before a channel flush
-  // that may have returned a frame fetched ahead of it, with 6.4 ns for every 8 bytes of that frame, taken
-  // as the longest frame the port sent from the flush to a cycle of the gate list after this frame.
-  function real start_allowance(int p, alk_capture c, real open_at, real cycle, ref int cases[3]);
-    alk_control_frame list[$];
-    alk_capture previous = null;
-    int in_decision;
-    int after_previous = 0;
-    int returned = 0;
-    real flushed_at = 0.0;
-    real allowance;
-    all_controls(p, list);
-    in_decision = changes_in_decision(list, c);
-    foreach (env.tx[p].frames[i])
-      if (env.tx[p].frames[i].first_ptp < open_at && env.tx[p].frames[i] != c &&
-          (previous == null || env.tx[p].frames[i].first_ptp > previous.first_ptp))
-        previous = env.tx[p].frames[i];
-    foreach (list[i]) begin
-      real t = list[i].change_ptp;
-      if (t >= c.offered_ptp - DecisionLead - 0.5) continue;
-      if (previous != null && t >= previous.offered_ptp - DecisionLead - 0.5) after_previous++;
-      else
-        foreach (flush_time[k])
-          if (flush_time[k] >= open_at - DropWindow && flush_time[k] <= c.first_ptp + FlushShown &&
-              t >= flush_time[k] - FlushShown - FetchWindow && t <= flush_time[k]) begin
-            returned = 1;
-            flushed_at = flush_time[k] - FlushShown;
-          end
-    end
-    allowance = ControlDelay * (in_decision + after_previous);
-    if (returned) begin
-      int longest = 0;
-      foreach (env.tx[p].frames[i])
-        if (env.tx[p].frames[i].first_ptp > flushed_at && env.tx[p].frames[i].first_ptp < c.first_ptp + cycle &&
-            env.tx[p].frames[i] != c &&
-            env.tx[p].frames[i].data.size() > longest)
-          longest = env.tx[p].frames[i].data.size();
-      allowance += ControlDelay + 6.4 * ((longest + 7) / 8);
-    end
-    if (in_decision > 0) cases[0]++;
-    if (after_previous > 0) cases[1]++;
-    if (returned) cases[2]++;
-    return allowance;
-  endfunction
-
   // One round per gate cycle: a lossless frame into port 1, ending at a point that sweeps the class 7
   // window, raises pfc_req of port 1 when the input buffer takes it and lowers it once it has left. Each
   // change makes the MAC of port 1 send a control frame on its line. A class 7 frame waits for every
@@ -122,6 +66,7 @@ class alk_gate_pfc_tests extends alk_sched_tests;
       longint cycle_start = change + ((longint'(ptp_now()) - change) / cycle + 2) * cycle;
       real window = real'(cycle_start + window_offset);
       alk_frame f = frame_to(1, 2, $urandom_range(512, 64), 3);
+      round_frames.push_back(f);
       send_ending_at(1, f, window - 1500.0 + 45.0 * (k % 40));
     end
   endtask
@@ -130,9 +75,9 @@ class alk_gate_pfc_tests extends alk_sched_tests;
   // best-effort frames of every length and input 0 sends one class 7 frame for each window. Lossless
   // frames into port 1 make its pfc_req change around the windows, first in PFC mode (class 3) and then
   // in PAUSE mode. Every frame on port 1 must start with its gate open and end before its close, and
-  // every class 7 frame must start within 6.4 ns of its window's opening, except by the delays that the
-  // interface allows for control frames. The MAC's control frames must carry class 3 alone in PFC mode
-  // and all eight classes in PAUSE mode.
+  // every class 7 frame must start within 6.4 ns of its window's opening. The MAC's control frames must
+  // carry class 3 alone in PFC mode and all eight classes in PAUSE mode, and each must start within the
+  // worst delay of the interface.
   task gate_pfc(int rounds);
     alk_list_config cfgs[int];
     alk_tsel_options opt = new();
@@ -141,10 +86,9 @@ class alk_gate_pfc_tests extends alk_sched_tests;
     longint change;
     real check_start;
     int lost;
-    int excused = 0;
     int near_open = 0;
     int phase_controls[2];
-    int cases[3] = '{0, 0, 0};
+    int forced;
     localparam longint Cycle = 3000;
     localparam longint WindowOffset = 1000;
 
@@ -209,27 +153,11 @@ class alk_gate_pfc_tests extends alk_sched_tests;
     env.drain();
     env.axil.write_ok(ALK_REG_CTRL, 32'h1);
 
-    // frames that control frames may delay past their close, and class 7 frames they may delay past their
-    // opening, by the cases of the interface
-    begin
-      alk_control_frame list[$];
-      all_controls(1, list);
-      foreach (env.tx[1].frames[i]) begin
-        alk_capture c = env.tx[1].frames[i];
-        int unsigned id = alk_frame::tag_of(c.data);
-        int n;
-        if (c.first_ptp < check_start) continue;
-        n = changes_in_decision(list, c);
-        if (n > 0) gate_check.close_extra[id] = ControlDelay * n;
-        if (sched_open.exists(id)) begin
-          real allowance = start_allowance(1, c, sched_open[id], real'(Cycle), cases);
-          if (allowance > 0.0) begin
-            sched_latest[id] = sched_open[id] + 6.4 + allowance;
-            excused++;
-          end
-        end
-      end
-    end
+    check_forced(forced);
+    check_controls();
+    check_rounds();
+    check_offered();
+    if (forced > 0) allow_forced(forced);
 
     // control frames sent in the last microsecond before a class 7 opening
     foreach (env.tx[1].controls[i]) begin
@@ -259,7 +187,7 @@ class alk_gate_pfc_tests extends alk_sched_tests;
           $display("  class 7 frame %0d (first beat at %.1f): channel flush seen at %.1f", id, c.first_ptp,
                    flush_time[k]);
       foreach (env.tx[1].controls[k])
-        if (env.tx[1].controls[k].start_ptp > c.first_ptp - 2000.0 && env.tx[1].controls[k].start_ptp < c.first_ptp)
+        if (env.tx[1].controls[k].start_ptp > sched_open[id] - 2000.0 && env.tx[1].controls[k].start_ptp < c.first_ptp)
           $display("  class 7 frame %0d (offered at %.1f, first beat at %.1f): control frame %02h, %s",
                    id, c.offered_ptp, c.first_ptp, env.tx[1].controls[k].value,
                    $sformatf("change at %.1f, start at %.1f", env.tx[1].controls[k].change_ptp,
@@ -269,15 +197,138 @@ class alk_gate_pfc_tests extends alk_sched_tests;
              phase_controls[0], phase_controls[1], near_open, "started within 1 us before an opening");
     $display("gate and PFC: %0d class 7 frames, worst start error %.2f ns, %0d late, %0d lost", sched_open.size(),
              worst_start, sched_late, lost);
-    $display("gate and PFC: %0d class 7 frames may start late, %0d %s, %0d %s, %0d by a returned frame",
-             excused, cases[0], "by a change after their decision", cases[1],
-             "by one after the decision of the frame before", cases[2]);
     $display("gate and PFC: %0d gaps of three idle cycles ahead of a waiting frame on port 1, %0d channel flushes",
              env.tx[1].worst_gaps, flush_time.size());
     if (sched_late != 0 || lost != 0) fail("class 7 frames late or lost");
+    if (flush_time.size() > 2 * forced) fail("fetched frames returned without a forced release");
     if (phase_controls[0] < rounds || phase_controls[1] < rounds)
       fail("too few changes of pfc_req on port 1");
     if (near_open == 0) fail("no control frame came just before a window");
     if (env.tx[1].worst_gaps == 0) fail("the MAC's longest gap never delayed a waiting frame");
+  endtask
+
+  // Best-effort frames of up to 1,518 bytes run for longer than 150 MAC cycles right up to the class 7
+  // openings, so the list does not meet the schedule condition of the interface and releases may be forced.
+  // The count must agree between the port counter and the interrupt, and no other port changes pfc_req.
+  task check_forced(output int forced);
+    bit [31:0] status;
+    bit [31:0] count;
+    forced = 0;
+    for (int p = 0; p < num_ports; p++) begin
+      env.axil.read_ok(env.counter_reg(p, ALK_REG_CNT_PFC_FORCED), count);
+      if (p == 1) forced = count;
+      else if (count != 0) fail($sformatf("port %0d counted %0d forced releases without a change", p, count));
+    end
+    env.axil.read_ok(ALK_REG_IRQ_STATUS, status);
+    if (status[13] != (forced > 0))
+      fail($sformatf("IRQ_STATUS.PFC_FORCED %0d with %0d forced releases", status[13], forced));
+    if (forced > env.tx[1].controls.size())
+      fail($sformatf("%0d forced releases for %0d control frames", forced, env.tx[1].controls.size()));
+    $display("gate and PFC: %0d forced releases on port 1", forced);
+  endtask
+
+  // Each control frame starts within 254 MAC cycles of its change, plus 12 for each control frame waiting
+  // or on the line at the change.
+  task check_controls();
+    real worst = 0.0;
+    foreach (env.tx[1].controls[i]) begin
+      alk_control_frame c = env.tx[1].controls[i];
+      int ahead = 0;
+      real bound;
+      for (int k = 0; k < i; k++)
+        if (env.tx[1].controls[k].start_ptp + 12 * 6.4 > c.change_ptp) ahead++;
+      bound = 6.4 * (254 + 12 * ahead) + 6.4;
+      if (c.start_ptp - c.change_ptp > worst) worst = c.start_ptp - c.change_ptp;
+      if (c.start_ptp - c.change_ptp > bound)
+        fail($sformatf("control frame %02h changed at %.1f starts at %.1f, after %.1f ns with %0d ahead", c.value,
+                       c.change_ptp, c.start_ptp, c.start_ptp - c.change_ptp, ahead));
+    end
+    if (env.tx[1].control_wait.size() > 0) fail("control frames still waiting at the end");
+    $display("gate and PFC: worst delay from a change of pfc_req to its control frame %.1f ns", worst);
+  endtask
+
+  // The input buffer decides XON for a round's frame before the frame's first beat leaves port 2. Unless
+  // the next round's frame arrives first, pfc_req returns to zero within ChangeBound of that beat, after
+  // the XOFF change, and its control frame starts within StartBound.
+  task check_rounds();
+    int checked = 0;
+    int merged = 0;
+    foreach (round_frames[k]) begin
+      alk_frame f = round_frames[k];
+      real arrived = env.ptp.at(f.end_time);
+      real left = -1.0;
+      real xoff_change = -1.0;
+      bit released = 0;
+      foreach (env.tx[2].frames[i])
+        if (alk_frame::tag_of(env.tx[2].frames[i].data) == f.id) left = env.tx[2].frames[i].first_ptp;
+      if (left < 0.0) begin
+        fail($sformatf("lossless frame %0d of round %0d never left port 2", f.id, k));
+        continue;
+      end
+      if (k + 1 < round_frames.size() && env.ptp.at(round_frames[k+1].end_time) <= left + ChangeBound) continue;
+      foreach (env.tx[1].controls[i]) begin
+        alk_control_frame c = env.tx[1].controls[i];
+        if (c.change_ptp <= arrived || c.change_ptp > left + ChangeBound) continue;
+        if (c.value != 0) xoff_change = c.change_ptp;
+        else if (xoff_change >= 0.0 && c.start_ptp <= left + StartBound) released = 1;
+      end
+      if (xoff_change < 0.0) begin
+        merged++;
+        continue;
+      end
+      checked++;
+      if (!released)
+        fail($sformatf("round %0d: XOFF at %.1f, frame left port 2 at %.1f, no XON control frame by %.1f", k,
+                       xoff_change, left, left + StartBound));
+    end
+    $display("gate and PFC: %0d rounds with XOFF and XON checked, %0d without a control frame, %0d not checked",
+             checked, merged, round_frames.size() - checked - merged);
+    if (checked == 0) fail("no round could be checked for its XON");
+  endtask
+
+  // A frame decided before a release is offered before the change reaches pfc_req, two cycles after its
+  // decision, and its control frame must not start ahead of it. Frames decided after the release allow for
+  // the control frame and may wait behind it.
+  task check_offered();
+    int ahead = 0;
+    int behind = 0;
+    foreach (env.tx[1].frames[i]) begin
+      alk_capture c = env.tx[1].frames[i];
+      foreach (env.tx[1].controls[k]) begin
+        alk_control_frame x = env.tx[1].controls[k];
+        if (x.start_ptp < c.offered_ptp - 0.5 || x.start_ptp >= c.first_ptp - 0.5) continue;
+        if (c.offered_ptp >= x.change_ptp - 0.5) begin
+          behind++;
+          continue;
+        end
+        ahead++;
+        if (ahead <= 10)
+          $display("  control frame %02h changed at %.1f, started at %.1f, ahead of a frame offered at %.1f, %s",
+                   x.value, x.change_ptp, x.start_ptp, c.offered_ptp, $sformatf("first beat at %.1f", c.first_ptp));
+      end
+    end
+    $display("gate and PFC: %0d control frames went ahead of a frame decided before them, %0d of one decided after",
+             ahead, behind);
+    if (ahead > 0) fail("control frames went ahead of decided frames");
+  endtask
+
+  // A forced release can delay the frame at the next opening by one control frame. Each class 7 frame that
+  // follows a control frame within the 150 cycles before its opening gets that allowance, and no more
+  // frames may use it than releases were forced.
+  task allow_forced(int forced);
+    int used = 0;
+    foreach (env.tx[1].frames[i]) begin
+      alk_capture c = env.tx[1].frames[i];
+      int unsigned id = alk_frame::tag_of(c.data);
+      if (!sched_open.exists(id) || c.first_ptp - sched_open[id] <= 6.4) continue;
+      foreach (env.tx[1].controls[k])
+        if (env.tx[1].controls[k].change_ptp > sched_open[id] - 960.0 && env.tx[1].controls[k].start_ptp < c.first_ptp) begin
+          sched_latest[id] = sched_open[id] + 6.4 + ControlDelay;
+          used++;
+          break;
+        end
+    end
+    $display("gate and PFC: %0d class 7 frames later than 6.4 ns after a forced release", used);
+    if (used > forced) fail($sformatf("%0d class 7 frames delayed by %0d forced releases", used, forced));
   endtask
 endclass

@@ -70,6 +70,7 @@ class alk_sched_tests;
     case (name)
       "sched_time", "sched_tables", "resv_lend", "resv_early", "resv_before", "resv_burst", "resv_step",
           "resv_min", "sched_change", "sched_change_bases", "sched_change_cut", "uc1_guard", "uc1_preempt",
+          "uc1_pfc_guard", "uc1_pfc_preempt",
           "gate_guard", "gate_flush", "gate_mac_reset", "gate_preempt_toggle", "cbs":
       return 1;
       default: return 0;
@@ -91,6 +92,8 @@ class alk_sched_tests;
       "sched_change_cut": sched_change(2);
       "uc1_guard": use_case_1(0, frames > 0 ? frames : 2000);
       "uc1_preempt": use_case_1(1, frames > 0 ? frames : 2000);
+      "uc1_pfc_guard": use_case_1(0, frames > 0 ? frames : 400, 1);
+      "uc1_pfc_preempt": use_case_1(1, frames > 0 ? frames : 400, 1);
       "gate_guard": gate_guard();
       "gate_flush": gate_flush();
       "gate_mac_reset": gate_mac_reset();
@@ -388,7 +391,7 @@ class alk_sched_tests;
         alk_frame f = frame_to(p, dst, $urandom_range(high, be_len_low),
                                $urandom_range(be_pcp_high, be_pcp_low));
         if (track_be) resv_check.track(f, dst, f.pcp);
-        else env.model.whole_drop_allowed[f.id] = 1;
+        else if (!env.model.lossless_mask[env.model.frame_class(f)]) env.model.whole_drop_allowed[f.id] = 1;
         env.rx[p].send(f);
         be_sent++;
       end
@@ -1168,7 +1171,48 @@ class alk_sched_tests;
   // every stream has a reserved window and a 200 ns gate window in every cycle. Each scheduled frame must
   // start within 6.4 ns of its gate opening, none may be lost. With preempt set the best-effort classes
   // are preemptable and the gate lists hold and release.
-  task use_case_1(bit preempt, int total);
+  // Class 3 of the best-effort load made lossless, with levels low enough that every input, the
+  // scheduled outputs' own included, keeps pausing and releasing its partner. The lossy classes are held
+  // to 560 cells and 1,400 descriptors together, inside the safe configuration for unicast frames.
+  task lossless_load();
+    env.axil.write_ok(ALK_REG_CLASS_CELL_PFC + 3 * ALK_REG_CLASS_STRIDE, {5'd0, 11'd16, 5'd0, 11'd32});
+    env.axil.write_ok(ALK_REG_CLASS_DESC_PFC + 3 * ALK_REG_CLASS_STRIDE, {4'd0, 12'd96, 4'd0, 12'd224});
+    for (int c = 0; c < 8; c++) begin
+      if (c == 3) continue;
+      env.axil.write_ok(ALK_REG_CLASS_CELLS + c * ALK_REG_CLASS_STRIDE, {5'd0, 11'd80, 5'd0, 11'd32});
+      env.axil.write_ok(ALK_REG_CLASS_DESCS + c * ALK_REG_CLASS_STRIDE, {4'd0, 12'd200, 4'd0, 12'd64});
+    end
+    env.axil.write_ok(ALK_REG_LOSSLESS_MASK, 32'h08);
+    env.model.lossless_mask = 8'h08;
+  endtask
+
+  // forced releases and control frames of the scheduled outputs
+  task report_pfc(int streams);
+    bit [31:0] count;
+    bit [31:0] status;
+    int forced = 0;
+    for (int p = 0; p < num_ports; p++) begin
+      env.axil.read_ok(env.counter_reg(p, ALK_REG_CNT_PFC_FORCED), count);
+      forced += count;
+    end
+    env.axil.read_ok(ALK_REG_IRQ_STATUS, status);
+    if (status[13] != (forced > 0))
+      fail($sformatf("IRQ_STATUS.PFC_FORCED %0d with %0d forced releases", status[13], forced));
+    for (int s = 0; s < streams; s++) begin
+      int p = 2 * s + 1;
+      int pauses = 0;
+      int releases = 0;
+      foreach (env.tx[p].controls[i])
+        if (env.tx[p].controls[i].value[3]) pauses++;
+        else releases++;
+      $display("use case 1 with PFC: port %0d paused class 3 %0d times and released it %0d times", p, pauses,
+               releases);
+      if (pauses < 2 || releases < 2) fail($sformatf("port %0d did not keep pausing and releasing its partner", p));
+    end
+    $display("use case 1 with PFC: %0d forced releases", forced);
+  endtask
+
+  task use_case_1(bit preempt, int total, bit lossless = 0);
     alk_list_config cfgs[int];
     bit refused;
     longint now;
@@ -1186,6 +1230,7 @@ class alk_sched_tests;
     localparam longint GateOpen = 200;
     localparam longint InjectLead = 1450;
     alk_tsel_options opt = new();
+    if (lossless) lossless_load();
     env.teach(1);
     opt.guard_skip = preempt;
     opt.hold_advance = preempt ? 200 : 0;
@@ -1261,6 +1306,7 @@ class alk_sched_tests;
              preempt ? "preemption" : "guard band", sched_open.size(), worst_start, sched_late, lost);
     $display("use case 1: %0d best-effort frames offered", be_sent);
     be_utilization(check_start, check_end, utilization);
+    if (lossless) report_pfc(streams);
     if (sched_late != 0 || lost != 0) fail("scheduled frames late or lost");
   endtask
 

@@ -435,3 +435,22 @@ top_commit_timeset_FILES := $(TOP_TB_FILES)
 top_commit_timeset_TOP   := tb_top
 top_commit_timeset_SEED  := 121
 top_commit_timeset_ARGS  := +test=commit_timeset
+
+TESTS += top_flood15_lossless
+top_flood15_lossless_FILES := $(TOP_TB_FILES_16)
+top_flood15_lossless_TOP   := tb_top
+top_flood15_lossless_SEED  := 91
+top_flood15_lossless_ARGS  := +test=flood15_lossless +frames=100
+top_flood15_lossless_TIMEOUT := 1800
+
+TESTS += top_uc1_pfc_guard
+top_uc1_pfc_guard_FILES := $(TOP_TB_FILES)
+top_uc1_pfc_guard_TOP   := tb_top
+top_uc1_pfc_guard_SEED  := 92
+top_uc1_pfc_guard_ARGS  := +test=uc1_pfc_guard +frames=400
+
+TESTS += top_uc1_pfc_preempt
+top_uc1_pfc_preempt_FILES := $(TOP_TB_FILES)
+top_uc1_pfc_preempt_TOP   := tb_top
+top_uc1_pfc_preempt_SEED  := 93
+top_uc1_pfc_preempt_ARGS  := +test=uc1_pfc_preempt +frames=400
