@@ -1021,8 +1021,10 @@ class alk_tests;
     int requested = 0;
     int outputs[$];
     realtime begin_time;
-    lossless_flood_config();
+
+    // the broadcast teaching frames would exceed the lowered lossy limits
     env.teach(1);
+    lossless_flood_config();
     set_idle(0, 0);
     foreach (env.rx[p]) begin
       env.rx[p].answer_at_worst = 1;

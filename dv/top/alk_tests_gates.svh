@@ -117,6 +117,11 @@ class alk_gate_pfc_tests extends alk_sched_tests;
     be_len_low = 64;
     be_len_high = 1518;
     start_feeders();
+
+    // In PAUSE mode input 0 pauses its partner whenever it holds a class 7 frame. Its partner answers
+    // within 64 cycles, so that the XON after each frame resumes it before the next frame is due 1.5 us
+    // ahead of its window. A partner at the worst response could hold that frame past its window.
+    env.rx[0].answer_worst = 64;
     check_start = ptp_now();
     polling = 1;
     fork
