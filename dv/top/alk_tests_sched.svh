@@ -1175,7 +1175,7 @@ class alk_sched_tests;
   // scheduled outputs' own included, keeps pausing and releasing its partner. The lossy classes are held
   // to 560 cells and 1,400 descriptors together, inside the safe configuration for unicast frames.
   task lossless_load();
-    env.axil.write_ok(ALK_REG_CLASS_CELL_PFC + 3 * ALK_REG_CLASS_STRIDE, {5'd0, 11'd16, 5'd0, 11'd32});
+    env.axil.write_ok(ALK_REG_CLASS_CELL_PFC + 3 * ALK_REG_CLASS_STRIDE, {5'd0, 11'd4, 5'd0, 11'd8});
     env.axil.write_ok(ALK_REG_CLASS_DESC_PFC + 3 * ALK_REG_CLASS_STRIDE, {4'd0, 12'd96, 4'd0, 12'd224});
     for (int c = 0; c < 8; c++) begin
       if (c == 3) continue;
