@@ -96,9 +96,10 @@ Each change of ``pfc_req`` queues a control frame with the new value. It starts 
 preempted frame is left to finish, goes ahead of every frame not yet accepted and is paced as a 64-byte
 frame. Only the rest of a preempted frame is accepted while a control frame waits. The model logs every
 control frame with its value, the cycle of its change and its start, and records for every captured frame
-the cycle in which its first beat was first offered. A test can then find the frames whose decision, two
-cycles before that offer, came before a change that their first beat had not yet passed, which the
-interface allows to start late and end after their close by the delay it states.
+the cycle in which its first beat was first offered. A frame offered before the cycle in which a change
+reached ``pfc_req`` was decided before that change was released, and its control frame must not start
+between that offer and the frame's first beat. A frame decided after the release allows for the control
+frame and may wait behind it.
 
 The model flags a beat on both channels in one cycle, ``tvalid`` falling inside a frame, ``tvalid`` in a
 cycle after one in reset, and unknown ``tvalid``, ``tx_hold`` or ``pfc_req`` outside reset.
@@ -109,9 +110,19 @@ frames) divided by eight bytes times the number of MAC cycles of that port in th
 PFC link partner
 ----------------
 
-``pfc_req`` of each port is delayed by 64 MAC cycles (409.6 ns) in the receive model. A class whose delayed
-bit is set starts no new frame, and frames of other classes may pass it, so order is kept only within a
-class. A frame already started is finished.
+The receive model of each port acts on the control frames that the transmit model of the same port logs.
+Each control frame takes effect a number of MAC cycles after its first beat, drawn with the test's seed from
+11 to 773 and never ahead of the control frame before it. The upper figure is the worst response of the
+interface specification (Lossless flow control): the 64-byte control frame, the MAC, PHY and 100 m of
+cable in each direction, and 60 pause quanta at the partner, 4,958.4 ns or 774 cycles, less one cycle
+because the two models of a port see the same clock edge in either order. The lower figure is the control
+frame itself. A test can fix every response at the worst (``+partner_worst``).
+
+A class whose bit the last applied control frame set starts no new frame, and frames of other classes may
+pass it, so order is kept only within a class. A frame already started is finished. Every control frame
+that sets a class restarts its pause time of 65,535 quanta (524,280 cycles), and a pause that reaches it
+expires, which the model counts. While the port is held in reset the partner is taken to see ``pfc_req`` at
+all ones, and after the reset it takes the first value of ``pfc_req`` even when the MAC logs no change.
 
 Ideal PTP clock
 ---------------
@@ -217,7 +228,7 @@ is printed only after the accounting.
 Tests
 =====
 
-All tests run on the 4-port build except the three whose names end in 16. Seeds are fixed in
+All tests run on the 4-port build except those whose names end in 16 and ``top_flood15_lossless``. Seeds are fixed in
 ``dv/top/tests.mk``. The status is that of the RTL at the time of writing, run with the bound checkers of
 ``dv/checkers.f``.
 
@@ -302,18 +313,30 @@ All tests run on the 4-port build except the three whose names end in 16. Seeds 
    * - ``top_pfc``
      - Class 3 lossless, its cell XOFF raised to 1,000. Port 0 floods 64-byte frames at line rate with
        outputs 2 and 3 stopped, so each held frame takes one cell and two descriptors. PFC must be requested
-       for class 3 only, the partner must stop within 4 frames before and 9 after frame 1,025 (257 frames
-       taken by the output buffers, then XOFF at 1,536 descriptors), and no frame may be lost. Then the same
-       flood in lossy class 0.
+       for class 3 only, the partner must stop within 4 frames before and 119 after frame 1,025 (257 frames
+       taken by the output buffers, then XOFF at 1,536 descriptors). The 119 frames are the headroom of
+       64-byte frames in the interface specification (Lossless flow control), which the partner's response
+       can use up. No frame may be lost. Then the same flood in lossy class 0.
      - Use case 3, second part, review finding 3
      - Passes
    * - ``top_hotspot16``
      - 16 ports, class 3 lossless with its cell XOFF lowered to 200. Inputs 4 to 15 send class 3 frames of
        512 to 1,518 bytes at line rate to outputs 0 to 3, three inputs to each, while inputs 0 to 3 send light
        lossy traffic to the other outputs. Every hot input must request PFC for class 3 and for no other
-       class, and no frame may be lost.
+       class, and no frame may be lost. The egress utilization of the four hot outputs, which are never
+       stopped, is printed for 20 us of the load.
      - Use case 3, second part (four hotspot outputs)
-     - Passes
+     - Passes (hot outputs at 0.9970 worst and 0.9973 mean utilization)
+   * - ``top_flood15_lossless``
+     - 16 ports, class 3 lossless at the levels that the interface specification (Lossless flow control)
+       gives for reset (cells 256 and 128, descriptors 224 and 96), written by the test, and the other
+       classes limited to 67 cells and 3 descriptors each, inside the safe configuration for flooded frames.
+       Inputs 1 to 15 broadcast 100 frames of 64 bytes each at line rate, so each frame takes one cell and 15
+       descriptors. Every partner answers at its worst. Every input must request PFC for class 3 alone and no
+       frame may be lost. The egress utilization of every output, none of them stopped, is printed.
+     - Use case 3, second part, review finding 3, descriptor headroom
+     - Passes (1,500 frames, 22,500 copies, none lost, all 15 inputs requested PFC, utilization 0.9993 worst
+       and 0.9994 mean over 74.1 us)
    * - ``top_ptp_timestamps``
      - PTP event messages over Ethernet and IPv4/UDP at the nominal rate and at plus and minus 200 ppm. Every
        receive and transmit time stamp is read from the FIFOs and compared with the ideal clock.
@@ -429,6 +452,17 @@ the model's gate states and earliest start. The policing tests run the policing 
      - Run in the 16-port Verilator build. Both pass: 2,000 scheduled frames each, worst start error
        -3.71 ns with the guard band and -3.73 ns with preemption, none late or lost. The guard band run
        failed before the launcher kept a cycle in hand behind a backlog (``egress_fetch_margin``)
+   * - ``top_uc1_pfc_guard``, ``top_uc1_pfc_preempt``
+     - Use case 1 on the 4-port build with 400 scheduled frames on two streams, once with the guard band and
+       once with preemption. Class 3 of the best-effort load is lossless with XOFF at 8 cells and XON at 4,
+       so every input, those of the scheduled outputs included, pauses and releases its partner throughout.
+       The lossy classes are limited to 80 cells and 200 descriptors each. Every scheduled frame must start
+       within 6.4 ns and none may be lost, no lossless frame may be lost, and each scheduled output must
+       pause and release class 3 at least twice. The interrupt must agree with the forced release counters.
+     - Use case 1 with PFC on the scheduled ports
+     - Both pass. Guard band: worst start error -3.71 ns, none late or lost, ports 1 and 3 paused class 3
+       53 and 45 times, one forced release. Preemption: -3.71 ns, none late or lost, 47 and 39 pauses, no
+       forced release.
    * - ``top_gate_guard``
      - A 1,518 B best-effort frame that would overlap a window, held back by the guard band, and with
        preemption started and preempted through hold.
@@ -506,15 +540,24 @@ for the test's rule, and the failure seen without them.
        XOFF at 1 and XON at 0, so each lossless frame into port 1 raises and lowers ``pfc_req`` of port 1. The
        end of that frame sweeps the window in steps of 45 ns, 30 rounds in PFC mode and 30 in PAUSE mode.
        Every frame on port 1 must start with its gate open and end before its close, and every class 7 frame
-       must start within 6.4 ns of its opening, each except by the control frame delays that the interface
-       allows: a change from the decision of the last frame before the opening to the class 7 frame's first
-       beat, and a change shortly before a channel flush in ``TSEL_STATUS`` that may have
-       returned a frame fetched ahead, at most 1.5 us before the opening. The length of that frame is taken as
-       the longest the port sends from the flush to one gate cycle after the class 7 frame. Control frames
-       must carry class 3 alone in PFC mode and all classes in PAUSE mode, at least one must start in the
-       microsecond before an opening, and the MAC's three-cycle gap must have held back a waiting frame.
+       must start within 6.4 ns of its opening, with no allowance for control frames. No control frame may
+       start while a frame is offered and not yet accepted, and ``TSEL_STATUS`` must show no channel flush.
+       Each control frame must start within 254 MAC cycles of its change, plus 12 for each one ahead of it.
+       Where the next round's frame comes later, ``pfc_req`` must return to zero within 1,000.3 ns of the
+       lossless frame's first beat at port 2, which follows the input buffer's XON decision, and its control
+       frame must start within 2,715.5 ns of it (the worst delay of the interface and one MAC cycle of
+       sampling). Best-effort frames of 1,518 bytes last longer than 150 MAC cycles, so the list does not
+       meet the schedule condition of the interface. ``CNT_PFC_FORCED`` is therefore read: it must be zero on
+       the other ports and agree with ``IRQ_STATUS.PFC_FORCED``, a class 7 frame may start one control frame
+       late only after a control frame changed within 960 ns before its opening, no more such frames than
+       forced releases, and flushes may number at most two per forced release. Control frames must carry
+       class 3 alone in PFC mode and all classes in PAUSE mode, at least one must start in the microsecond
+       before an opening, and the MAC's three-cycle gap must have held back a waiting frame. In PAUSE mode
+       input 0 pauses its own partner while it holds a class 7 frame, so that partner answers within 64 MAC
+       cycles. With responses drawn up to the worst, three class 7 frames missed their windows.
      - Control frames against gates, transmit pacing
-     - Passes (87 class 7 frames, worst start error 98.3 ns, none late by the interface's allowance)
+     - Passes (87 class 7 frames, worst start error -3.63 ns, none late, 2 forced releases, no channel
+       flush, no control frame ahead of a frame decided before its release, 52 rounds checked for XON)
    * - ``top_counter_latency16``
      - 64 B frames at line rate on all 16 ports, each on a metered stream of its own, while stream and meter
        counters are read at random through the counter window. Every low-word read is timed from the address
@@ -607,7 +650,8 @@ Results
    * - Learning storm, 238 Mpps of new stations into one MAC table bank
      - 261 learned and 395 dropped during the storm, all 656 stations learned afterwards, no frame lost
    * - PFC partner stop in ``top_pfc``
-     - after frame 1,033, XOFF predicted at frame 1,025 (the hold of pfc_req adds a MAC cycle)
+     - after frame 1,030, XOFF predicted at frame 1,025, partner responses drawn up to 772 MAC cycles (limit
+       119 frames after XOFF)
    * - Drops in ``top_congestion`` (seeds 16, 1, 2, 3)
      - 45, 43, 36 and 47, each frame as predicted
    * - All tests with seeds 1 to 3 besides their own, run before the control frame, counter read, step and
@@ -615,6 +659,10 @@ Results
      - every test passes
    * - Read latency of stream and meter counters, 16 ports policed at line rate (``top_counter_latency16``)
      - 10 cycles in each of 116 reads, with the register block's changes for the fixed latency
+   * - Egress utilization, 15 inputs flooding lossless 64-byte frames, 16 ports (``top_flood15_lossless``)
+     - 0.9993 worst port, 0.9994 mean, no frame lost, partners at the worst response
+   * - Egress utilization of the four hot outputs in ``top_hotspot16``
+     - 0.9970 worst, 0.9973 mean over 20 us, no frame lost
    * - MAC gaps of three idle cycles that held back a waiting frame (``top_gate_pfc``)
      - 41 on port 1
 
