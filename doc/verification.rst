@@ -121,8 +121,8 @@ frame itself. A test can fix every response at the worst (``+partner_worst``).
 A class whose bit the last applied control frame set starts no new frame, and frames of other classes may
 pass it, so order is kept only within a class. A frame already started is finished. Every control frame
 that sets a class restarts its pause time of 65,535 quanta (524,280 cycles), and a pause that reaches it
-expires, which the model counts. While the port is held in reset the partner is taken to see ``pfc_req`` at
-all ones, and after the reset it takes the first value of ``pfc_req`` even when the MAC logs no change.
+expires, which the model counts. The MAC sends nothing while the port is held in reset, and the partner
+takes the value of ``pfc_req`` in the first cycle after the reset even when the MAC logs no change.
 
 Ideal PTP clock
 ---------------

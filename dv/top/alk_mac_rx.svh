@@ -89,8 +89,8 @@ class alk_mac_rx;
   endfunction
 
   // Each control frame takes effect at the partner after a response drawn up to the worst, never ahead of an
-  // earlier one. pfc_req is all ones while the port is held in reset, which the partner is taken to see, and
-  // the first value after the reset reaches it even when the MAC records no change.
+  // earlier one. The MAC sends nothing in reset, and the value of pfc_req in the first cycle after a reset
+  // reaches the partner even when the MAC records no change.
   function void partner_push(bit [7:0] value);
     int answer = answer_at_worst ? answer_worst : $urandom_range(answer_worst, answer_least);
     longint due = cycle_count + answer;
@@ -102,7 +102,6 @@ class alk_mac_rx;
   endfunction
 
   function void partner_take(bit port_reset);
-    if (port_reset && !partner_reset) partner_push(8'hFF);
     if (!port_reset && partner_reset && !$isunknown(vif.pfc_req) && vif.pfc_req != partner_last)
       partner_push(vif.pfc_req);
     partner_reset = port_reset;
