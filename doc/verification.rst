@@ -228,8 +228,8 @@ is printed only after the accounting.
 Tests
 =====
 
-All tests run on the 4-port build except those whose names end in 16 and ``top_flood15_lossless``. Seeds are fixed in
-``dv/top/tests.mk``. The status is that of the RTL at the time of writing, run with the bound checkers of
+All tests run on the 4-port build except those whose names end in 16 and ``top_flood15_lossless``. Seeds are
+fixed in ``dv/top/tests.mk``. The status is that of the RTL at the time of writing, run with the bound checkers of
 ``dv/checkers.f``.
 
 .. list-table::
@@ -541,7 +541,7 @@ for the test's rule, and the failure seen without them.
        end of that frame sweeps the window in steps of 45 ns, 30 rounds in PFC mode and 30 in PAUSE mode.
        Every frame on port 1 must start with its gate open and end before its close, and every class 7 frame
        must start within 6.4 ns of its opening, with no allowance for control frames. No control frame may
-       start while a frame is offered and not yet accepted, and ``TSEL_STATUS`` must show no channel flush.
+       start while a frame decided before its release is offered and not yet accepted.
        Each control frame must start within 254 MAC cycles of its change, plus 12 for each one ahead of it.
        Where the next round's frame comes later, ``pfc_req`` must return to zero within 1,000.3 ns of the
        lossless frame's first beat at port 2, which follows the input buffer's XON decision, and its control
@@ -550,7 +550,8 @@ for the test's rule, and the failure seen without them.
        meet the schedule condition of the interface. ``CNT_PFC_FORCED`` is therefore read: it must be zero on
        the other ports and agree with ``IRQ_STATUS.PFC_FORCED``, a class 7 frame may start one control frame
        late only after a control frame changed within 960 ns before its opening, no more such frames than
-       forced releases, and flushes may number at most two per forced release. Control frames must carry
+       forced releases, and the channel flushes in ``TSEL_STATUS`` may number at most two per forced
+       release. Control frames must carry
        class 3 alone in PFC mode and all classes in PAUSE mode, at least one must start in the microsecond
        before an opening, and the MAC's three-cycle gap must have held back a waiting frame. In PAUSE mode
        input 0 pauses its own partner while it holds a class 7 frame, so that partner answers within 64 MAC
