@@ -13,13 +13,15 @@ module alk_port_reset (
 
   localparam MAC_IDLE = 1'b0;
   localparam MAC_RESET = 1'b1;
-  localparam [2:0] SETTLE_CYCLES = 3'd4;
+  // The core half leaves reset this many cycles after the acknowledge falls, so that it still
+  // leaves after the mac half once both have passed the stages of their reset trees.
+  localparam [3:0] SETTLE_CYCLES = 4'd11;
 
   // core half
   reg  [1:0] core_state_reg;
   reg  [1:0] core_state_next;
   reg        pending_reg;
-  reg  [2:0] settle_reg;
+  reg  [3:0] settle_reg;
   reg        req_reg;
   wire       mac_rst_at_core;
   wire       ack_at_core;
@@ -101,7 +103,7 @@ module alk_port_reset (
     end
     pending_reg <= (core_state_next == CORE_DROP) && (pending_reg || core_cause);
     if (core_state_reg != CORE_DROP || ack_at_core) begin
-      settle_reg <= 3'd0;
+      settle_reg <= 4'd0;
     end else if (settle_reg != SETTLE_CYCLES) begin
       settle_reg <= settle_reg + 1'b1;
     end

@@ -1,5 +1,6 @@
 rtl/lib/alk_sync_bit.v
 rtl/lib/alk_sync_reset.v
+rtl/lib/alk_reset_stage.v
 rtl/lib/alk_port_reset.v
 rtl/lib/alk_cdc_pulse.v
 rtl/lib/alk_cdc_bundle.v
