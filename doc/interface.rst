@@ -39,10 +39,44 @@ Clocks and resets
      - MAC p
      - Synchronous reset of each MAC domain, active high.
 
-A reset must be held for at least one cycle of its own clock, and the clocks must run during reset. After
+A reset must be held for at least three cycles of its own clock, and the clocks must run during reset. After
 power-up, ``rst_core`` and every ``mac_rst`` must be asserted together before the first release, because the
 flops of a MAC domain are otherwise unknown until a reset reaches them. Afterwards each reset may be asserted
 alone.
+
+Each reset reaches the logic through a tree of registers, one at the top of the block and one in each unit or
+in each port slice of a unit, so the logic follows the reset with a fixed latency. A latency of n cycles means
+that the logic is first reset at the n-th edge after the first edge that samples the reset high, and runs
+from the n-th edge after the first edge that samples it low. The stream gates of the policer take one more
+register, which is why a reset must be held for three cycles: every register of the trees then holds a known
+value before the reset is released.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Logic
+     - Latency
+   * - ``rst_core``
+     - core domain
+     - 2 core cycles, 3 for the stream gates
+   * - ``rst_core``
+     - core half of every port
+     - 2 core cycles
+   * - ``mac_rst[p]``
+     - MAC domain p, which is also held by the port reset below
+     - 2 cycles of ``mac_clk[p]``
+   * - port reset of port p
+     - core half and MAC half of port p
+     - 1 core cycle and 2 cycles of ``mac_clk[p]`` after the port reset changes, as described under Resets
+
+The master time counts from zero from the first core cycle in which the core logic runs, 2 core cycles after
+``rst_core`` is released. From the first cycle in which a reset is high until its logic runs again, the
+outputs of that domain that carry a transfer or a request are held low, so that no port accepts or offers a
+transfer while the reset is still on its way to the logic: ``s_rx_tready``, ``m_txe_tvalid``,
+``m_txp_tvalid``, ``tx_hold`` and ``pfc_req`` of port p for ``mac_rst[p]`` and the port reset, and
+``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``, ``s_axil_arready``, ``s_axil_rvalid``, ``irq`` and
+``pps`` for ``rst_core``.
 
 Receive channels
 ================

@@ -50,14 +50,14 @@ module alk_csr_chk (
 
   // master side: valid held until ready, payload stable
   a_aw_hold :
-  assert property (@(posedge clk_core) disable iff (rst_core)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0)
       s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
       s_axil_awaddr
   ))
   else $error("awvalid dropped or awaddr changed before awready");
 
   a_w_hold :
-  assert property (@(posedge clk_core) disable iff (rst_core)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0)
       s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
       s_axil_wdata
   ) && $stable(
@@ -66,7 +66,7 @@ module alk_csr_chk (
   else $error("wvalid dropped or write data changed before wready");
 
   a_ar_hold :
-  assert property (@(posedge clk_core) disable iff (rst_core)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0)
       s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
       s_axil_araddr
   ))
@@ -74,14 +74,14 @@ module alk_csr_chk (
 
   // slave side
   a_b_hold :
-  assert property (@(posedge clk_core) disable iff (rst_core)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0)
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ))
   else $error("bvalid dropped or bresp changed before bready");
 
   a_r_hold :
-  assert property (@(posedge clk_core) disable iff (rst_core)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0)
       s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
@@ -90,80 +90,80 @@ module alk_csr_chk (
   else $error("rvalid dropped or read data changed before rready");
 
   a_no_accept_before_init :
-  assert property (@(posedge clk_core) disable iff (rst_core)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0)
       !init_done |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
   else $error("a request was accepted before init_done");
 
   a_one_read :
-  assert property (@(posedge clk_core) disable iff (rst_core) read_open |-> !s_axil_arready)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0) read_open |-> !s_axil_arready)
   else $error("a second read was accepted while one is open");
 
   a_one_write :
-  assert property (@(posedge clk_core) disable iff (rst_core) write_open |-> !s_axil_awready)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0) write_open |-> !s_axil_awready)
   else $error("a second write address was accepted while one is open");
 
   a_b_after_write :
-  assert property (@(posedge clk_core) disable iff (rst_core) s_axil_bvalid |-> write_open)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0) s_axil_bvalid |-> write_open)
   else $error("write response without a write");
 
   a_r_after_read :
-  assert property (@(posedge clk_core) disable iff (rst_core) s_axil_rvalid |-> read_open)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0) s_axil_rvalid |-> read_open)
   else $error("read response without a read");
 
   a_resp_codes :
-  assert property (@(posedge clk_core) disable iff (rst_core)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0)
       (s_axil_bvalid |-> s_axil_bresp inside {2'b00, 2'b10}) and
       (s_axil_rvalid |-> s_axil_rresp inside {2'b00, 2'b10}))
   else $error("response code other than OKAY or SLVERR");
 
   a_slverr_zero :
-  assert property (@(posedge clk_core) disable iff (rst_core)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0)
       s_axil_rvalid && s_axil_rresp == 2'b10 |-> s_axil_rdata == 32'd0)
   else $error("SLVERR read with nonzero data");
 
   // one table command at a time, and strobes one cycle long
   a_tbl_one :
-  assert property (@(posedge clk_core) disable iff (rst_core) tbl_cmd_valid |=> !tbl_cmd_valid)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0) tbl_cmd_valid |=> !tbl_cmd_valid)
   else $error("table command held for more than one cycle");
 
   a_tbl_busy :
-  assert property (@(posedge clk_core) disable iff (rst_core) tbl_cmd_valid |-> tbl_busy)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0) tbl_cmd_valid |-> tbl_busy)
   else $error("table command issued while the engine is idle");
 
   a_set_pulse :
-  assert property (@(posedge clk_core) disable iff (rst_core) time_set_valid |=> !time_set_valid)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0) time_set_valid |=> !time_set_valid)
   else $error("time_set_valid longer than one cycle");
 
   // a commit goes out only with a schedule in its mask and none pending when it was written
   a_commit_pulse :
-  assert property (@(posedge clk_core) disable iff (rst_core) sch_commit_valid |=> !sch_commit_valid)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0) sch_commit_valid |=> !sch_commit_valid)
   else $error("sch_commit_valid longer than one cycle");
 
   a_commit_mask :
-  assert property (@(posedge clk_core) disable iff (rst_core) sch_commit_valid |-> sch_commit_mask != 0)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0) sch_commit_valid |-> sch_commit_mask != 0)
   else $error("commit with an empty mask");
 
   a_commit_idle :
-  assert property (@(posedge clk_core) disable iff (rst_core)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0)
       sch_commit_valid |-> $past(sch_pending == 0, 2))
   else $error("commit accepted while a schedule was pending");
 
   a_step_pulse :
-  assert property (@(posedge clk_core) disable iff (rst_core) step_req |=> !step_req)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0) step_req |=> !step_req)
   else $error("step_req longer than one cycle");
 
   // a step and a commit never meet in each other's lead
   a_no_step_in_commit_lead :
-  assert property (@(posedge clk_core) disable iff (rst_core) step_req |-> !$past(commit_lead))
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0) step_req |-> !$past(commit_lead))
   else $error("step request sent during a commit's lead");
 
   a_no_commit_while_stepping :
-  assert property (@(posedge clk_core) disable iff (rst_core)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0)
       sch_commit_valid |-> !$past(step_pending, 2) && !$past(step_req, 2))
   else $error("commit accepted while a step was pending");
 
   a_commit_opens_lead :
-  assert property (@(posedge clk_core) disable iff (rst_core) sch_commit_valid |-> commit_lead)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0) sch_commit_valid |-> commit_lead)
   else $error("commit sent without its lead");
 
 endmodule
@@ -181,11 +181,11 @@ module alk_csr_cnt_walk_chk #(
 );
 
   a_pause_spacing :
-  assert property (@(posedge clk) disable iff (rst) pause |=> !pause [* 3])
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) pause |=> !pause [* 3])
   else $error("walk paused twice within four cycles");
 
   a_walk_range :
-  assert property (@(posedge clk) disable iff (rst) op_valid |-> op_addr < COUNT)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) op_valid |-> op_addr < COUNT)
   else $error("walk beyond its counters");
 
 endmodule
@@ -208,30 +208,30 @@ module alk_csr_cnt_ram_chk #(
 );
 
   a_one_read :
-  assert property (@(posedge clk) disable iff (rst) rd_start |-> !rd_pending_reg)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) rd_start |-> !rd_pending_reg)
   else $error("counter read started while another waits");
 
   a_read_answer :
-  assert property (@(posedge clk) disable iff (rst) rd_take |-> ##4 rd_valid)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) rd_take |-> ##4 rd_valid)
   else $error("counter read not answered four cycles after it took the port");
 
   a_read_after_ops :
-  assert property (@(posedge clk) disable iff (rst) rd_take && MIRROR == 0 |-> !op_valid)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) rd_take && MIRROR == 0 |-> !op_valid)
   else $error("counter read took the port from an update");
 
   a_mirror_read_at_once :
-  assert property (@(posedge clk) disable iff (rst) rd_start && MIRROR != 0 |=> rd_take)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) rd_start && MIRROR != 0 |=> rd_take)
   else $error("counter read of a mirrored group waited for the port");
 
   a_write_range :
-  assert property (@(posedge clk) disable iff (rst) write_valid |-> write_addr < DEPTH)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) write_valid |-> write_addr < DEPTH)
   else $error("counter write beyond the group");
 
 endmodule
 
 bind alk_csr alk_csr_chk u_alk_csr_chk (
     .clk_core      (clk_core),
-    .rst_core      (rst_core),
+    .rst_core      (rst_core_local),
     .init_done     (init_done),
     .s_axil_awvalid(s_axil_awvalid),
     .s_axil_awready(s_axil_awready),

@@ -70,52 +70,52 @@ module alk_fdb_chk #(
 
   // one header per cycle, none during reset or init
   a_one_take :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(taken));
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) $onehot0(taken));
   a_no_take_init :
   assert property (@(posedge clk) !init_done || rst |-> taken == '0);
   a_ready_needs_valid :
-  assert property (@(posedge clk) disable iff (rst) (s_hdr_ready & ~s_hdr_valid) == '0);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) (s_hdr_ready & ~s_hdr_valid) == '0);
 
   // one result per header, in intake order, within the pipeline depth
   a_result_has_header :
-  assert property (@(posedge clk) disable iff (rst) m_res_valid |-> outstanding != 0);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) m_res_valid |-> outstanding != 0);
   a_result_order :
-  assert property (@(posedge clk) disable iff (rst) m_res_valid |->
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) m_res_valid |->
       {m_res_data[`ALK_RES_PORT], m_res_data[`ALK_RES_SA], m_res_data[`ALK_RES_DA]} == front);
   a_result_latency :
-  assert property (@(posedge clk) disable iff (rst) outstanding != 0 |-> ##[0:8] m_res_valid);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) outstanding != 0 |-> ##[0:8] m_res_valid);
   a_outstanding_bound :
-  assert property (@(posedge clk) disable iff (rst) outstanding <= 8);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) outstanding <= 8);
 
   // result mask
   a_mask_no_source :
-  assert property (@(posedge clk) disable iff (rst) m_res_valid |->
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) m_res_valid |->
       ((m_res_data[`ALK_RES_MASK] >> m_res_data[`ALK_RES_PORT]) & 16'd1) == 16'd0);
   a_mask_in_range :
-  assert property (@(posedge clk) disable iff (rst) m_res_valid |->
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) m_res_valid |->
       (NUM_PORTS >= 16 || (m_res_data[`ALK_RES_MASK] >> NUM_PORTS) == 0));
   a_drop_empty :
-  assert property (@(posedge clk) disable iff (rst) m_res_valid |->
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) m_res_valid |->
       (m_res_data[`ALK_RES_DROP] == (m_res_data[`ALK_RES_MASK] == 0)));
 
   // learn queue handshake
   a_learn_ready :
-  assert property (@(posedge clk) s_learn_ready == (init_done && !rst));
+  assert property (@(posedge clk) disable iff ($isunknown(rst)) s_learn_ready == (init_done && !rst));
   a_learn_hold :
-  assert property (@(posedge clk) disable iff (rst) s_learn_valid && !s_learn_ready |=>
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) s_learn_valid && !s_learn_ready |=>
       s_learn_valid && $stable(
       s_learn_data
   ));
   a_learn_taken :
-  assert property (@(posedge clk) disable iff (rst) s_learn_valid && s_learn_ready |=> lin_valid_reg);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) s_learn_valid && s_learn_ready |=> lin_valid_reg);
   a_learn_queued_or_dropped :
-  assert property (@(posedge clk) disable iff (rst) lin_valid_reg |-> $onehot(
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) lin_valid_reg |-> $onehot(
       learn_push
   ) && (queue_drop == ((learn_push & learn_space) == 2'd0)));
   a_no_push_idle :
-  assert property (@(posedge clk) disable iff (rst) !lin_valid_reg |-> learn_push == 2'd0 && !queue_drop);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) !lin_valid_reg |-> learn_push == 2'd0 && !queue_drop);
   a_queue_drop_counted :
-  assert property (@(posedge clk) disable iff (rst) queue_drop |=> evt_learn_drop);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) queue_drop |=> evt_learn_drop);
 
   // one answer per table command of this unit
   always_ff @(posedge clk) begin
@@ -129,9 +129,9 @@ module alk_fdb_chk #(
   end
 
   a_done_once :
-  assert property (@(posedge clk) disable iff (rst) tbl_done |-> cmd_open);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) tbl_done |-> cmd_open);
   a_no_overlap :
-  assert property (@(posedge clk) disable iff (rst) tbl_cmd_valid && cmd_open |-> 0);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) tbl_cmd_valid && cmd_open |-> 0);
 
 endmodule
 
@@ -175,23 +175,23 @@ module alk_fdb_bank_chk #(
 
   // no set is ever written holding one key twice
   a_no_duplicate :
-  assert property (@(posedge clk) disable iff (rst) ram_en && ram_we |-> !has_duplicate(ram_wdata));
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) ram_en && ram_we |-> !has_duplicate(ram_wdata));
 
   // a lookup always gets the bank
   a_lookup_first :
-  assert property (@(posedge clk) disable iff (rst) lk_en && !init_valid |->
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) lk_en && !init_valid |->
       ram_en && !ram_we && ram_addr == lk_set);
 
   // read data always finds the skid register empty, at most two reads wait for a place
   a_skid_free :
-  assert property (@(posedge clk) disable iff (rst) !(skid_valid && d2_valid));
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) !(skid_valid && d2_valid));
   a_ops_in_flight :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       int'(d_valid) + int'(d2_valid) + int'(c_valid) + int'(skid_valid) <= 2);
 
   // a learn is either written or dropped, never both
   a_one_outcome :
-  assert property (@(posedge clk) disable iff (rst) !(evt_learn_pending && evt_drop_pending));
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) !(evt_learn_pending && evt_drop_pending));
 
 endmodule
 
@@ -199,7 +199,7 @@ bind alk_fdb alk_fdb_chk #(
     .NUM_PORTS(NUM_PORTS)
 ) u_alk_fdb_chk (
     .clk           (clk),
-    .rst           (rst),
+    .rst           (rst_local),
     .init_done     (init_done),
     .s_hdr_valid   (s_hdr_valid),
     .s_hdr_ready   (s_hdr_ready),

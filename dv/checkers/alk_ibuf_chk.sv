@@ -57,7 +57,7 @@ module alk_ibuf_chk #(
 
   // cell conservation
   a_cells_conserved :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       init_done |-> int'(list_count) + int'(spare_count) + int'(used_count) == CELLS);
 
   // descriptor conservation
@@ -68,44 +68,44 @@ module alk_ibuf_chk #(
   end
 
   a_descs_conserved :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       init_done |-> int'(pool_ram_count) + int'(pool_spare_count) + int'(pool_read_wait) + int'(descs_held) -
       pending_enq == DESCS);
 
   a_enq_has_desc :
-  assert property (@(posedge clk) disable iff (rst) enq_valid && enq_ready |-> take_valid);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) enq_valid && enq_ready |-> take_valid);
 
   // FIFOs never overflow
   a_verdict_fifo :
-  assert property (@(posedge clk) disable iff (rst) init_done && s_verdict_valid |-> ver_wr_ready);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) init_done && s_verdict_valid |-> ver_wr_ready);
 
   a_frame_fifo :
-  assert property (@(posedge clk) disable iff (rst) rec_valid |-> pend_wr_ready);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) rec_valid |-> pend_wr_ready);
 
   a_free_fifo :
-  assert property (@(posedge clk) disable iff (rst) free_valid |-> free_ready);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) free_valid |-> free_ready);
 
   // inputs from the neighbours
   a_no_beat_in_init :
-  assert property (@(posedge clk) disable iff (rst) s_beat_valid |-> init_done);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) s_beat_valid |-> init_done);
 
   a_grant_phase :
-  assert property (@(posedge clk) disable iff (rst) grant_valid |-> slot_phase == 3'd7);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) grant_valid |-> slot_phase == 3'd7);
 
   a_grant_eligible :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       grant_valid |-> grant_out < NUM_PORTS && elig[{grant_out, grant_class}]);
 
   // granted cell leaves exactly eight cycles later, for eight cycles
   a_cell_timing :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       grant_valid |-> ##8 (m_cell_valid && m_cell_first) ##1 (m_cell_valid && !m_cell_first) [* 7]);
 
   a_cell_start :
-  assert property (@(posedge clk) disable iff (rst) m_cell_first |-> $past(grant_valid, 8));
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) m_cell_first |-> $past(grant_valid, 8));
 
   a_cell_valid :
-  assert property (@(posedge clk) disable iff (rst) m_cell_valid |-> m_cell_first || $past(
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) m_cell_valid |-> m_cell_first || $past(
       m_cell_valid
   ));
 
@@ -126,10 +126,10 @@ module alk_ibuf_chk #(
   endproperty
 
   a_grant_continues :
-  assert property (@(posedge clk) disable iff (rst) p_grant_continues);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) p_grant_continues);
 
   a_grant_ends_frame :
-  assert property (@(posedge clk) disable iff (rst) p_grant_ends_frame);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) p_grant_ends_frame);
 
   // Every cell is allocated once and freed once. A shadow of the chain links
   // lets a one-step chain free be walked here.
@@ -181,7 +181,7 @@ module alk_ibuf_chk #(
   end
 
   a_held_matches_used :
-  assert property (@(posedge clk) disable iff (rst) init_done |-> $countones(held) == used_count);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) init_done |-> $countones(held) == used_count);
 
   // pfc_req and the MAC reset of the cycle before
   logic [`ALK_NUM_CLASSES-1:0] pfc_last;
@@ -193,7 +193,7 @@ module alk_ibuf_chk #(
 
   // pfc_req held 24 MAC cycles after every change but the one a reset makes
   a_pfc_req_hold :
-  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac !== 1'b0)
       !rst_last && (pfc_req != pfc_last) |=> (pfc_req == pfc_last) [* 23]);
 
 endmodule
@@ -202,7 +202,7 @@ bind alk_ibuf alk_ibuf_chk #(
     .NUM_PORTS(NUM_PORTS)
 ) u_alk_ibuf_chk (
     .clk             (clk),
-    .rst             (rst),
+    .rst             (rst_local),
     .init_done       (init_done),
     .slot_phase      (slot_phase),
     .s_beat_valid    (s_beat_valid),
@@ -242,7 +242,7 @@ bind alk_ibuf alk_ibuf_chk #(
     .enq_ready       (u_voq.enq_ready),
     .take_valid      (u_voq.take_valid),
     .mac_clk         (mac_clk),
-    .port_rst_mac    (port_rst_mac),
+    .port_rst_mac    (port_rst_mac_local),
     .pfc_req         (pfc_req)
 );
 
@@ -268,7 +268,7 @@ module alk_ibuf_voq_chk #(
   end
 
   a_more_matches :
-  assert property (@(posedge clk) disable iff (rst) more_wrong == '0);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) more_wrong == '0);
 
 endmodule
 
@@ -303,7 +303,7 @@ module alk_ibuf_admit_chk #(
 
   // the free count kept for the VOQ limit always complements the held count
   a_uncommitted :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0 || !reset_seen)
     int'(total_cells_reg) + int'(uncommitted_reg) == 1024);
 
 endmodule

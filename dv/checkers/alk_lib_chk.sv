@@ -18,19 +18,19 @@ module alk_fifo_chk #(
   wire pop = rd_valid && rd_ready;
 
   a_no_write_full :
-  assert property (@(posedge clk) disable iff (rst) push |-> count < DEPTH)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) push |-> count < DEPTH)
   else $error("alk_fifo written while full");
 
   a_no_read_empty :
-  assert property (@(posedge clk) disable iff (rst) pop |-> count != 0)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) pop |-> count != 0)
   else $error("alk_fifo read while empty");
 
   a_count_range :
-  assert property (@(posedge clk) disable iff (rst) count <= DEPTH)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) count <= DEPTH)
   else $error("alk_fifo count out of range");
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (rst) !$past(
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) !$past(
       rst
   ) |-> count == $past(
       count
@@ -42,7 +42,7 @@ module alk_fifo_chk #(
   else $error("alk_fifo count does not follow pushes and pops");
 
   a_head_stable :
-  assert property (@(posedge clk) disable iff (rst) rd_valid && !rd_ready |=> rd_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) rd_valid && !rd_ready |=> rd_valid && $stable(
       rd_data
   ))
   else $error("alk_fifo head changed while not taken");
@@ -75,7 +75,7 @@ module alk_async_fifo_chk #(
   assign occupancy = wr_bin_reg - rd_bin_reg;
 
   a_wr_gray_one_bit :
-  assert property (@(posedge wr_clk) disable iff (wr_rst) !$past(
+  assert property (@(posedge wr_clk) disable iff (wr_rst !== 1'b0) !$past(
       wr_rst
   ) |-> $countones(
       wr_gray_reg ^ $past(wr_gray_reg)
@@ -83,7 +83,7 @@ module alk_async_fifo_chk #(
   else $error("alk_async_fifo write pointer changed more than one gray bit");
 
   a_rd_gray_one_bit :
-  assert property (@(posedge rd_clk) disable iff (rd_rst) !$past(
+  assert property (@(posedge rd_clk) disable iff (rd_rst !== 1'b0) !$past(
       rd_rst
   ) |-> $countones(
       rd_gray_reg ^ $past(rd_gray_reg)
@@ -91,30 +91,30 @@ module alk_async_fifo_chk #(
   else $error("alk_async_fifo read pointer changed more than one gray bit");
 
   a_wr_gray_code :
-  assert property (@(posedge wr_clk) disable iff (wr_rst)
+  assert property (@(posedge wr_clk) disable iff (wr_rst !== 1'b0)
       wr_gray_reg == (wr_bin_reg ^ (wr_bin_reg >> 1)))
   else $error("alk_async_fifo write pointer not gray coded");
 
   a_no_overflow :
-  assert property (@(posedge wr_clk) disable iff (wr_rst || rd_rst) occupancy <= DEPTH)
+  assert property (@(posedge wr_clk) disable iff (wr_rst !== 1'b0 || rd_rst !== 1'b0) occupancy <= DEPTH)
   else $error("alk_async_fifo written while full");
 
   a_no_underflow :
-  assert property (@(posedge rd_clk) disable iff (wr_rst || rd_rst) occupancy <= DEPTH)
+  assert property (@(posedge rd_clk) disable iff (wr_rst !== 1'b0 || rd_rst !== 1'b0) occupancy <= DEPTH)
   else $error("alk_async_fifo read while empty");
 
   a_no_read_empty :
-  assert property (@(posedge rd_clk) disable iff (wr_rst || rd_rst)
+  assert property (@(posedge rd_clk) disable iff (wr_rst !== 1'b0 || rd_rst !== 1'b0)
       rd_valid && rd_ready |-> occupancy != 0)
   else $error("alk_async_fifo read while empty");
 
   a_no_write_full :
-  assert property (@(posedge wr_clk) disable iff (wr_rst || rd_rst)
+  assert property (@(posedge wr_clk) disable iff (wr_rst !== 1'b0 || rd_rst !== 1'b0)
       wr_valid && wr_ready |-> occupancy != DEPTH)
   else $error("alk_async_fifo written while full");
 
   a_head_stable :
-  assert property (@(posedge rd_clk) disable iff (rd_rst)
+  assert property (@(posedge rd_clk) disable iff (rd_rst !== 1'b0)
       rd_valid && !rd_ready |=> rd_valid && $stable(
       rd_data
   ))
@@ -151,11 +151,11 @@ module alk_cdc_bundle_chk #(
   end
 
   a_hold_stable :
-  assert property (@(posedge src_clk) disable iff (src_rst) !src_ready |=> $stable(hold_reg))
+  assert property (@(posedge src_clk) disable iff (src_rst !== 1'b0) !src_ready |=> $stable(hold_reg))
   else $error("alk_cdc_bundle held bundle changed in flight");
 
   a_dst_stable :
-  assert property (@(posedge dst_clk) disable iff (dst_rst) !$past(
+  assert property (@(posedge dst_clk) disable iff (dst_rst !== 1'b0) !$past(
       dst_rst
   ) && !dst_valid |-> $stable(
       dst_data
@@ -163,7 +163,7 @@ module alk_cdc_bundle_chk #(
   else $error("alk_cdc_bundle output changed without dst_valid");
 
   a_once :
-  assert property (@(posedge dst_clk) disable iff (src_rst || dst_rst)
+  assert property (@(posedge dst_clk) disable iff (src_rst !== 1'b0 || dst_rst !== 1'b0)
       delivered <= sent && sent - delivered <= 2)
   else $error("alk_cdc_bundle delivered %0d of %0d bundles", delivered, sent);
 
@@ -184,7 +184,7 @@ module alk_cdc_pulse_chk (
   assign outstanding = src_count_reg - dst_count_reg;
 
   a_spacing :
-  assert property (@(posedge src_clk) disable iff (src_rst || dst_rst)
+  assert property (@(posedge src_clk) disable iff (src_rst !== 1'b0 || dst_rst !== 1'b0)
       src_pulse |-> outstanding < 7)
   else $error("alk_cdc_pulse pulses too close, %0d outstanding", outstanding);
 
@@ -258,19 +258,19 @@ module alk_rr_arb_chk #(
 );
 
   a_onehot :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(grant))
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) $onehot0(grant))
   else $error("alk_rr_arb grant not one-hot");
 
   a_granted_requests :
-  assert property (@(posedge clk) disable iff (rst) (grant & ~req) == '0)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) (grant & ~req) == '0)
   else $error("alk_rr_arb granted a requester that did not ask");
 
   a_any :
-  assert property (@(posedge clk) disable iff (rst) grant_any == (|req) && grant_any == (|grant))
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) grant_any == (|req) && grant_any == (|grant))
   else $error("alk_rr_arb grant_any wrong");
 
   a_index :
-  assert property (@(posedge clk) disable iff (rst) grant_any |-> grant[grant_idx])
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) grant_any |-> grant[grant_idx])
   else $error("alk_rr_arb grant_idx does not match grant");
 
 endmodule

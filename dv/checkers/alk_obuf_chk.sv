@@ -115,69 +115,69 @@ NUM_PORTS*NC
   end
 
   a_phase_tracks :
-  assert property (@(posedge clk) disable iff (rst) k == 3'(slot_phase - cell_phase));
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) k == 3'(slot_phase - cell_phase));
 
   // cell input
   a_cell_phase :
-  assert property (@(posedge clk) disable iff (rst) s_cell_valid && s_cell_first |-> k == 3'd0);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) s_cell_valid && s_cell_first |-> k == 3'd0);
 
   a_cell_beats :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       s_cell_valid && s_cell_first |=> (s_cell_valid && !s_cell_first) [* 7]);
 
   a_cell_after_init :
-  assert property (@(posedge clk) disable iff (rst) s_cell_valid |-> init_done);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) s_cell_valid |-> init_done);
 
   a_first_in_order :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       s_cell_valid && s_cell_first && s_cell_hdr[`ALK_CH_FIRST] |-> ctx_cells[ctx_index] == 0);
 
   a_cells_per_frame :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       s_cell_valid && s_cell_first && s_cell_hdr[`ALK_CH_LAST] |->
           (s_cell_hdr[`ALK_CH_FIRST] ? (int'(hdr_len) + 63) / 64 == 1 :
                                        ctx_cells[ctx_index] + 1 == ctx_need[ctx_index]));
 
   // space: a first cell always finds its frame's cells
   a_reserve_fits :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       reserve_now |-> int'(reserve_cells) <= int'(reserve_avail) + int'(shared_free));
 
   a_pop_nonempty :
-  assert property (@(posedge clk) disable iff (rst) init_done && link_step |-> free_count != 0);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) init_done && link_step |-> free_count != 0);
 
   a_cells_conserved :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       init_done |-> int'(free_count) + queued_sum + cells_open == CELLS);
 
   a_space_conserved :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       init_done |-> held_sum == queued_sum + reserved_open +
           (release_pending ? int'(release_pending_cells) : 0));
 
   a_space_ops_apart :
-  assert property (@(posedge clk) disable iff (rst) !(reserve_now && release_pending));
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) !(reserve_now && release_pending));
 
   a_stored_within_reserved :
-  assert property (@(posedge clk) disable iff (rst) cells_open <= reserved_open);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) cells_open <= reserved_open);
 
   a_shared_sum :
-  assert property (@(posedge clk) disable iff (rst) shared_sum == int'(shared_used));
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) shared_sum == int'(shared_used));
 
   a_space_bound :
-  assert property (@(posedge clk) disable iff (rst) held_sum <= CELLS);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) held_sum <= CELLS);
 
   // discard events: the frames held and the discards not yet reported never exceed 513, which
   // bounds the lag of the events
   a_discard_pending :
-  assert property (@(posedge clk) disable iff (rst) discard_sum <= CELLS + 1);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) discard_sum <= CELLS + 1);
 
   a_discard_reported :
-  assert property (@(posedge clk) disable iff (rst) discard_sum != 0 |-> evt_discard);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) discard_sum != 0 |-> evt_discard);
 
   // fetch and commit
   a_fetch_held :
-  assert property (@(posedge clk) disable iff (rst || port_rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0 || port_rst !== 1'b0)
       s_fetch_valid && !s_fetch_ready |=> s_fetch_valid && $stable(
       s_fetch_class
   ) && $stable(
@@ -185,16 +185,16 @@ NUM_PORTS*NC
   ));
 
   a_fetch_has_frame :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       s_fetch_valid && s_fetch_ready |-> head_valid[s_fetch_class]);
 
   a_commit_has_frame :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       s_commit_valid && !port_rst |->
           frames[s_commit_class] - unfetched[s_commit_class] > committed[s_commit_class]);
 
   a_head_count_step :
-  assert property (@(posedge clk) disable iff (rst) !port_rst |=> head_count == $past(
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) !port_rst |=> head_count == $past(
       head_count
   ) || head_count == $past(
       head_count
@@ -202,22 +202,22 @@ NUM_PORTS*NC
 
   // transmit
   a_tx_ready :
-  assert property (@(posedge clk) disable iff (rst) m_tx_valid |-> m_tx_ready[m_tx_channel]);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) m_tx_valid |-> m_tx_ready[m_tx_channel]);
 
   a_tx_keep :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       m_tx_valid |-> m_tx_keep[0] && ((m_tx_keep & (m_tx_keep + 8'd1)) == 8'd0) &&
           (m_tx_last || m_tx_keep == 8'hff));
 
   // reset and init
   a_quiet_in_reset :
-  assert property (@(posedge clk) disable iff (rst) port_rst |-> !m_tx_valid && !s_fetch_ready);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) port_rst |-> !m_tx_valid && !s_fetch_ready);
 
   a_ready_in_reset :
-  assert property (@(posedge clk) disable iff (rst) init_done && port_rst |=> ready == '1);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) init_done && port_rst |=> ready == '1);
 
   a_quiet_in_init :
-  assert property (@(posedge clk) disable iff (rst) !init_done |-> ready == '0 && !s_fetch_ready);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) !init_done |-> ready == '0 && !s_fetch_ready);
 
 endmodule
 
@@ -225,8 +225,8 @@ bind alk_obuf alk_obuf_chk #(
     .NUM_PORTS(NUM_PORTS)
 ) u_alk_obuf_chk (
     .clk                  (clk),
-    .rst                  (rst),
-    .port_rst             (port_rst),
+    .rst                  (rst_local),
+    .port_rst             (port_rst_local),
     .slot_phase           (slot_phase),
     .cell_phase           (CELL_PHASE),
     .k                    (k),
@@ -301,28 +301,28 @@ module alk_obuf_flush_chk #(
   assign head[1]  = head_1;
 
   a_record_room :
-  assert property (@(posedge clk) disable iff (rst || port_rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0 || port_rst !== 1'b0)
       fetch_fire |-> count[s_fetch_channel] != 3'd4)
   else $error("fetch with the channel's record queue full");
 
   a_commit_record :
-  assert property (@(posedge clk) disable iff (rst || port_rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0 || port_rst !== 1'b0)
       s_commit_valid |-> count[s_commit_channel] != 3'd0
           && head[s_commit_channel][RECORD_W-1-:3] == s_commit_class)
   else $error("commit does not match the oldest fetched frame of its channel");
 
   a_flush_records :
-  assert property (@(posedge clk) disable iff (rst || port_rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0 || port_rst !== 1'b0)
       s_flush_valid |-> s_flush_frames != 2'd0 && {1'b0, s_flush_frames} <= count[s_flush_channel])
   else $error("flush of more frames than the channel has uncommitted");
 
   a_flush_alone :
-  assert property (@(posedge clk) disable iff (rst || port_rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0 || port_rst !== 1'b0)
       s_flush_valid |-> !s_commit_valid && !flush_pend_reg)
   else $error("flush together with a commit, or before the previous flush is done");
 
   a_no_fetch_in_flush :
-  assert property (@(posedge clk) disable iff (rst || port_rst) flush_pend_reg |-> !fetch_fire)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0 || port_rst !== 1'b0) flush_pend_reg |-> !fetch_fire)
   else $error("fetch while a flush is being returned");
 
 endmodule

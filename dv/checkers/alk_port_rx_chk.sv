@@ -42,7 +42,7 @@ module alk_port_rx_chk (
   end
 
   a_one_header_per_frame :
-  assert property (@(posedge clk_core) disable iff (rst_core)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0)
       (hdr_ahead_reg + hdr_issue - tail_push) inside {2'd0, 2'd1});
 
   // mac side
@@ -63,53 +63,53 @@ module alk_port_rx_chk (
 
   // core side
   a_hdr_fifo_no_overflow :
-  assert property (@(posedge clk_core) disable iff (rst_core) hdr_issue |-> hdr_fifo_ready);
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0) hdr_issue |-> hdr_fifo_ready);
 
   a_tail_fifo_no_overflow :
-  assert property (@(posedge clk_core) disable iff (rst_core) tail_push |-> tail_fifo_ready);
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0) tail_push |-> tail_fifo_ready);
 
   // a runt ends with its own event and leaves no tail
   a_runt_no_tail :
-  assert property (@(posedge clk_core) disable iff (rst_core)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0)
       end_reg && end_runt_reg |-> !tail_push ##1 evt_runt);
 
   a_runt_event_only_for_runts :
-  assert property (@(posedge clk_core) disable iff (rst_core)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0)
       evt_runt |-> $past(end_reg && end_runt_reg));
 
   a_hdr_stable :
-  assert property (@(posedge clk_core) disable iff (rst_core)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0)
       m_hdr_valid && !m_hdr_ready |=> m_hdr_valid && $stable(
       m_hdr_data
   ));
 
   a_tail_stable :
-  assert property (@(posedge clk_core) disable iff (rst_core)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0)
       m_tail_valid && !m_tail_ready |=> m_tail_valid && $stable(
       m_tail_data
   ));
 
   a_error_on_last :
-  assert property (@(posedge clk_core) disable iff (rst_core)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0)
       m_beat_valid && m_beat_error |-> m_beat_last);
 
   a_full_keep_inside :
-  assert property (@(posedge clk_core) disable iff (rst_core)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0)
       m_beat_valid && !m_beat_last |-> m_beat_keep == 8'hff);
 
   // a frame cut by a port reset is closed within three cycles, then the port stays quiet
   a_quiet_in_reset :
-  assert property (@(posedge clk_core) disable iff (rst_core)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0)
       port_rst_core [* 4] |-> !m_beat_valid);
 
 endmodule
 
 bind alk_port_rx alk_port_rx_chk u_port_rx_chk (
     .clk_core       (clk_core),
-    .rst_core       (rst_core),
-    .port_rst_core  (port_rst_core),
+    .rst_core       (rst_core_local),
+    .port_rst_core  (port_rst_core_local),
     .mac_clk        (mac_clk),
-    .port_rst_mac   (port_rst_mac),
+    .port_rst_mac   (port_rst_mac_local),
     .core_ready_mac (core_ready_mac),
     .s_rx_tvalid    (s_rx_tvalid),
     .s_rx_tready    (s_rx_tready),

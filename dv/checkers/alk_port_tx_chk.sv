@@ -49,21 +49,21 @@ module alk_port_tx_chan_chk (
 
   // the core side discards only beats of flushed frames, and keeps their last beat
   a_discard_flushed :
-  assert property (@(posedge clk_core) disable iff (port_rst_core)
+  assert property (@(posedge clk_core) disable iff (port_rst_core !== 1'b0)
       s_valid && s_ready && discard |-> flushed_frames[write_frame_reg])
   else $error("beat of a frame that was not flushed discarded at the core side");
 
   a_pend_blocks_intake :
-  assert property (@(posedge clk_core) disable iff (port_rst_core) last_pend_reg |-> !s_ready)
+  assert property (@(posedge clk_core) disable iff (port_rst_core !== 1'b0) last_pend_reg |-> !s_ready)
   else $error("beat taken while the last beat of a discarded frame waits");
 
   a_pend_pushed :
-  assert property (@(posedge clk_core) disable iff (port_rst_core)
+  assert property (@(posedge clk_core) disable iff (port_rst_core !== 1'b0)
       last_pend_reg && data_wr_ready |=> !last_pend_reg)
   else $error("last beat of a discarded frame not pushed with room in the queue");
 
   a_discard_last_kept :
-  assert property (@(posedge clk_core) disable iff (port_rst_core)
+  assert property (@(posedge clk_core) disable iff (port_rst_core !== 1'b0)
       s_valid && s_ready && discard && s_last |=> last_pend_reg)
   else $error("last beat of a discarded frame lost");
 
@@ -76,24 +76,24 @@ module alk_port_tx_chan_chk (
 
   // AXI4-Stream master
   a_tvalid_held :
-  assert property (@(posedge mac_clk) disable iff (port_rst_mac) m_tvalid && !m_tready |=> m_tvalid)
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac !== 1'b0) m_tvalid && !m_tready |=> m_tvalid)
   else $error("tvalid dropped before tready");
 
   a_payload_stable :
-  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac !== 1'b0)
       m_tvalid && !m_tready |=> $stable(m_tdata) && $stable(m_tkeep) && $stable(m_tlast))
   else $error("payload changed while waiting for tready");
 
   a_no_gap :
-  assert property (@(posedge mac_clk) disable iff (port_rst_mac) in_frame |-> m_tvalid)
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac !== 1'b0) in_frame |-> m_tvalid)
   else $error("gap inside a frame");
 
   a_keep_full :
-  assert property (@(posedge mac_clk) disable iff (port_rst_mac) m_tvalid && !m_tlast |-> m_tkeep == 8'hff)
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac !== 1'b0) m_tvalid && !m_tlast |-> m_tkeep == 8'hff)
   else $error("partial keep before the last beat");
 
   a_keep_contiguous :
-  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac !== 1'b0)
       m_tvalid && m_tlast |-> m_tkeep != 8'h00 && ((m_tkeep + 8'h01) & m_tkeep) == 8'h00)
   else $error("last keep not contiguous from byte 0");
 
@@ -103,36 +103,36 @@ module alk_port_tx_chan_chk (
 
   // framing against the launcher
   a_launch_head_ready :
-  assert property (@(posedge mac_clk) disable iff (port_rst_mac) launch |-> head_ready && !in_frame)
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac !== 1'b0) launch |-> head_ready && !in_frame)
   else $error("launch without a frame ready, or inside a frame");
 
   a_first_is_frame_start :
-  assert property (@(posedge mac_clk) disable iff (port_rst_mac) first_accept |-> user_first && !in_frame)
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac !== 1'b0) first_accept |-> user_first && !in_frame)
   else $error("first beat after launch is not the start of a frame");
 
   a_done_while_busy :
-  assert property (@(posedge mac_clk) disable iff (port_rst_mac) frame_done |-> busy)
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac !== 1'b0) frame_done |-> busy)
   else $error("frame done outside a busy channel");
 
   // flushed frames are dropped whole, and nothing launches before they are gone
   a_drop_bound :
-  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac !== 1'b0)
       drop_frames_reg <= 3'd4 && drop_tokens_reg <= 3'd4)
   else $error("more flushed frames pending than the channel can hold");
 
   // a flush may come while a frame is on the wire, and its beats are dropped only after that
   // frame's last beat has left
   a_flush_not_launch :
-  assert property (@(posedge mac_clk) disable iff (port_rst_mac) flush |-> !launch)
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac !== 1'b0) flush |-> !launch)
   else $error("flush and launch in one cycle");
 
   a_drop_after_frame :
-  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac !== 1'b0)
       drop_beat |-> !in_frame || (m_tvalid && m_tlast))
   else $error("flushed beat dropped before the frame on the wire left the queue");
 
   a_no_launch_dropping :
-  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac !== 1'b0)
       launch |-> drop_frames_reg == 3'd0 && drop_tokens_reg == 3'd0)
   else $error("launch while flushed frames are still in the channel");
 
@@ -142,7 +142,7 @@ module alk_port_tx_chan_chk (
 
   // crossing: a token is never dropped
   a_token_room :
-  assert property (@(posedge clk_core) disable iff (port_rst_core) token_wr_valid |-> token_wr_ready)
+  assert property (@(posedge clk_core) disable iff (port_rst_core !== 1'b0) token_wr_valid |-> token_wr_ready)
   else $error("channel token queue full");
 
 endmodule
@@ -168,42 +168,42 @@ module alk_port_tx_chk (
 
   // commits and records are held until taken, never overwritten
   a_commit_0_kept :
-  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac !== 1'b0)
       first_accept[0] |-> !commit_pend_reg[0] || commit_take_0)
   else $error("express commit overwritten before it crossed");
 
   a_commit_1_kept :
-  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac !== 1'b0)
       first_accept[1] |-> !commit_pend_reg[1] || commit_take_1)
   else $error("preemptable commit overwritten before it crossed");
 
   a_flush_0_kept :
-  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac !== 1'b0)
       flush[0] |-> !flush_pend_reg[0] || flush_take_0)
   else $error("express flush overwritten before it crossed");
 
   a_flush_1_kept :
-  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac !== 1'b0)
       flush[1] |-> !flush_pend_reg[1] || flush_take_1)
   else $error("preemptable flush overwritten before it crossed");
 
   // obuf returns the oldest frames without a commit, so a launched frame commits first
   a_flush_after_commit :
-  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac !== 1'b0)
       (flush_take_0 |-> !first_waiting[0]) and (flush_take_1 |-> !first_waiting[1]))
   else $error("flush crossed ahead of the commit of a launched frame");
 
   a_flush_not_launch :
-  assert property (@(posedge mac_clk) disable iff (port_rst_mac) (flush & launch) == 2'b00)
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac !== 1'b0) (flush & launch) == 2'b00)
   else $error("flush and launch of one channel in one cycle");
 
   a_record_0_kept :
-  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac !== 1'b0)
       rec_valid[0] |-> !rec_pend_reg[0] || rec_take_0)
   else $error("express time stamp overwritten");
 
   a_record_1_kept :
-  assert property (@(posedge mac_clk) disable iff (port_rst_mac)
+  assert property (@(posedge mac_clk) disable iff (port_rst_mac !== 1'b0)
       rec_valid[1] |-> !rec_pend_reg[1] || rec_take_1)
   else $error("preemptable time stamp overwritten");
 
@@ -241,4 +241,7 @@ bind alk_port_tx_chan alk_port_tx_chan_chk u_chk (
     .write_frame_reg(write_frame_reg)
 );
 
-bind alk_port_tx alk_port_tx_chk u_chk (.*);
+bind alk_port_tx alk_port_tx_chk u_chk (
+    .*,
+    .port_rst_mac(port_rst_mac_local)
+);

@@ -34,7 +34,7 @@ module alk_psfp_chk #(
   end
 
   a_one_verdict_per_frame :
-  assert property (@(posedge clk) disable iff (rst) joined_reg <= 4'd13);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) joined_reg <= 4'd13);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -46,34 +46,34 @@ module alk_psfp_chk #(
   end
 
   a_tail_ready_with_valid :
-  assert property (@(posedge clk) disable iff (rst) (s_tail_ready & ~s_tail_valid) == '0);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) (s_tail_ready & ~s_tail_valid) == '0);
 
   a_one_join :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(s_tail_ready));
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) $onehot0(s_tail_ready));
 
   a_one_verdict :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(m_verdict_valid));
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) $onehot0(m_verdict_valid));
 
   a_learn_stable :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       m_learn_valid && !m_learn_ready |=> m_learn_valid && $stable(
       m_learn_data
   ));
 
   a_gate_sweep_copy :
-  assert property (@(posedge clk) disable iff (rst) gate_sweep == !init_done);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) gate_sweep == !init_done);
 
   a_no_result_in_init :
-  assert property (@(posedge clk) disable iff (rst) !init_done |-> !s_res_valid);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) !init_done |-> !s_res_valid);
 
   a_done_answers_command :
-  assert property (@(posedge clk) disable iff (rst) tbl_done |-> pending_reg == 2'd1);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) tbl_done |-> pending_reg == 2'd1);
 
   a_pst_with_verdict :
-  assert property (@(posedge clk) disable iff (rst) pst_valid |-> |m_verdict_valid);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) pst_valid |-> |m_verdict_valid);
 
   a_one_command_at_a_time :
-  assert property (@(posedge clk) disable iff (rst) pending_reg <= 2'd1);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) pending_reg <= 2'd1);
 
 endmodule
 
@@ -88,10 +88,10 @@ module alk_psfp_head_chk (
 
   // table access only takes memory cycles the lookups leave free
   a_sid_port_free :
-  assert property (@(posedge clk) disable iff (rst) h1_valid_reg |-> !tbl_sid_en);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) h1_valid_reg |-> !tbl_sid_en);
 
   a_filter_port_free :
-  assert property (@(posedge clk) disable iff (rst) h3_valid_reg |-> !tbl_filter_en);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) h3_valid_reg |-> !tbl_filter_en);
 
 endmodule
 
@@ -114,19 +114,19 @@ module alk_psfp_tail_chk #(
   // a tail report is held until taken, so a request formed a cycle ahead still finds its tail
   // and its queued result
   a_tail_held :
-  assert property (@(posedge clk) disable iff (rst) ($past(
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) ($past(
       tail_valid & ~tail_ready
   ) & ~tail_valid) == '0);
 
   a_request_current :
-  assert property (@(posedge clk) disable iff (rst) (request & ~(tail_valid & queue_valid)) == '0);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) (request & ~(tail_valid & queue_valid)) == '0);
 
   a_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (rst) (queue_wr_valid & ~queue_wr_ready) == '0);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) (queue_wr_valid & ~queue_wr_ready) == '0);
 
   // a metered frame reads its meter only in a free cycle and never while the meter is updated
   a_meter_read_slot :
-  assert property (@(posedge clk) disable iff (rst) meter_read |-> $past(
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) meter_read |-> $past(
       meter_grant_ok
   ) && !$past(
       meter_busy_hit
@@ -145,7 +145,7 @@ module alk_psfp_gate_step_chk (
 
   // the step sequencer works on no gate that the commit sequencer has yet to reach
   a_step_behind_commit :
-  assert property (@(posedge clk) disable iff (rst) scan && commit_busy && (commit_gate <= scan_gate) |=> scan);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) scan && commit_busy && (commit_gate <= scan_gate) |=> scan);
 
 endmodule
 
@@ -165,17 +165,17 @@ module alk_psfp_gate_chk (
 
   // every gate has taken its stepped walk when an announced step applies
   a_step_ready :
-  assert property (@(posedge clk) disable iff (rst) step_apply && step_pending |-> step_armed && all_switched);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) step_apply && step_pending |-> step_armed && all_switched);
 
   // the sums are read only while they match the pool, and the pool does not change under a step
   a_sum_read_clean :
-  assert property (@(posedge clk) disable iff (rst) sum_read |-> sum_clean);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) sum_read |-> sum_clean);
 
   a_no_pool_write_in_step :
-  assert property (@(posedge clk) disable iff (rst) step_pending |-> !tbl_pool_write);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) step_pending |-> !tbl_pool_write);
 
   a_sum_pool_even :
-  assert property (@(posedge clk) disable iff (rst) sum_pool_grant |-> !phase);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) sum_pool_grant |-> !phase);
 
 endmodule
 
@@ -183,7 +183,7 @@ bind alk_psfp alk_psfp_chk #(
     .NUM_PORTS(NUM_PORTS)
 ) u_psfp_chk (
     .clk(clk),
-    .rst(rst),
+    .rst(rst_local),
     .init_done(init_done),
     .gate_sweep(gate_sweep_reg),
     .s_tail_valid(s_tail_valid),

@@ -184,43 +184,43 @@ module alk_sched_chk #(
 `else
 
   a_grant_one_to_one :
-  assert property (@(posedge clk) disable iff (rst) (grant_valid != '0) |-> !grant_clash);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) (grant_valid != '0) |-> !grant_clash);
 
   a_sel_one_to_one :
-  assert property (@(posedge clk) disable iff (rst) (xbar_sel_valid != '0) |-> !sel_clash);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) (xbar_sel_valid != '0) |-> !sel_clash);
 
   a_grant_phase :
-  assert property (@(posedge clk) disable iff (rst) (grant_valid != '0) |-> slot_phase == 3'd7);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) (grant_valid != '0) |-> slot_phase == 3'd7);
 
   a_resv_connected :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       (slot_phase == 3'd7 && since_reset >= SLOT) |-> !resv_miss);
 
   a_grant_range :
-  assert property (@(posedge clk) disable iff (rst) grant_range && sel_range);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) grant_range && sel_range);
 
   a_phase_after_reset :
   assert property (@(posedge clk) $fell(rst) |-> slot_phase == 3'd0);
 
   a_phase_step :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       !$past(rst) |-> slot_phase == 3'($past(slot_phase) + 1));
 
   a_sel_changes_at_slot_edge :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       (since_reset > 1) && ($changed(xbar_sel_valid) || $changed(xbar_sel_in))
       |-> slot_phase == 3'(SEL_START));
 
   for (genvar g = 0; g < N; g++) begin : g_out
     a_sel_follows_grant :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst !== 1'b0)
         (since_reset > L_IBUF + 1) && slot_phase == 3'(SEL_START)
         |-> xbar_sel_valid[g] == $past(granted_valid[g], L_IBUF) &&
             (!xbar_sel_valid[g] ||
              xbar_sel_in[g*PW+:PW] == $past(granted_in[g*PW+:PW], L_IBUF)));
 
     a_sel_held :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst !== 1'b0)
         $rose(xbar_sel_valid[g]) |=> (xbar_sel_valid[g] && $stable(xbar_sel_in[g*PW+:PW]))[*7]);
   end
 

@@ -208,17 +208,17 @@ module alk_sched_walk_chk #(
   end
 
   a_window_in_force :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       (slot_phase == 3'd0 && checked) |->
       resv_valid == exp_valid && (!exp_valid || (resv_classes == exp_classes && resv_map == exp_map)))
   else $error("alk_sched_walk: window registers differ from the window in force at the slot time");
 
   a_window_one_to_one :
-  assert property (@(posedge clk) disable iff (rst) resv_valid |-> !map_clash)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) resv_valid |-> !map_clash)
   else $error("alk_sched_walk: window reserves one input or output twice");
 
   a_window_quiet :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       !resv_valid |-> resv_classes == '0 && resv_map == '0)
   else $error("alk_sched_walk: window fields set without a window");
 

@@ -16,19 +16,19 @@ module alk_time_replica_chk (
 );
 
   a_mark_held :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       mark_valid && !mark_ready |=> mark_valid && $stable(mark_data))
   else $error("replica mark withdrawn before the crossing took it");
 
   // the slew is limited so that a locked replica never runs backwards within an epoch
   a_monotonic :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       mac_time_valid && $past(mac_time_valid) && mac_epoch == $past(mac_epoch)
       |-> mac_time > $past(mac_time) || mac_time == $past(mac_time))
   else $error("locked replica ran backwards");
 
   a_ns_range :
-  assert property (@(posedge clk) disable iff (rst) mac_time[31:0] < 32'd1000000000)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) mac_time[31:0] < 32'd1000000000)
   else $error("replica ns field out of range");
 
   a_invalid_in_reset :
@@ -37,13 +37,13 @@ module alk_time_replica_chk (
 
   // the old epoch never shows the step instant or later
   a_step_not_early :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       mac_time_valid && mac_step_pending |-> mac_sched_ns < mac_step_at)
   else $error("replica reached the step instant without applying the step");
 
   // a valid replica changes epoch only by its own step, by one, with the offset on its count
   a_epoch_by_step :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       mac_time_valid && $past(mac_time_valid) && mac_epoch != $past(mac_epoch)
       |-> $past(apply) && mac_epoch == $past(mac_epoch) + 4'd1
           && (mac_sched_ns - $past(mac_sched_ns) - step_data[127:64]) < 64'd256
@@ -52,15 +52,15 @@ module alk_time_replica_chk (
   else $error("replica epoch changed without its step, or the step was not exact");
 
   a_apply_pending :
-  assert property (@(posedge clk) disable iff (rst) apply |-> mac_step_pending && !load_now)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) apply |-> mac_step_pending && !load_now)
   else $error("replica applied a step that does not follow its epoch");
 
   a_pending_ends :
-  assert property (@(posedge clk) disable iff (rst) apply |=> !mac_step_pending)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) apply |=> !mac_step_pending)
   else $error("step still pending after the replica applied it");
 
   a_schedule_matches :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       mac_time_valid |-> mac_sched_ns == mac_time[79:32] * 64'd1000000000 + mac_time[31:0])
   else $error("replica schedule time differs from its seconds and ns");
 
@@ -82,22 +82,22 @@ module alk_time_loop_chk (
 );
 
   a_corr_held :
-  assert property (@(posedge clk) disable iff (rst) corr_valid && !corr_ready |=> corr_valid)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) corr_valid && !corr_ready |=> corr_valid)
   else $error("correction request dropped before the crossing took it");
 
   a_set_unlocks :
-  assert property (@(posedge clk) disable iff (rst) set_event |=> !lock)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) set_event |=> !lock)
   else $error("replica loop kept its lock across a time set");
 
   a_straddle_dropped :
-  assert property (@(posedge clk) disable iff (rst) take && straddle |-> mismatch_reg && start_load)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) take && straddle |-> mismatch_reg && start_load)
   else $error("a mark that straddles a step entered the loop");
 
   a_no_load_near_step :
-  assert property (@(posedge clk) disable iff (rst) start_load |-> !s4_near_reg)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) start_load |-> !s4_near_reg)
   else $error("replica load started from a sample close before a step");
 
-  c_straddle : cover property (@(posedge clk) disable iff (rst) fresh && straddle);
+  c_straddle : cover property (@(posedge clk) disable iff (rst !== 1'b0) fresh && straddle);
 
 endmodule
 
@@ -116,30 +116,35 @@ module alk_time_chk #(
 );
 
   a_read_answer :
-  assert property (@(posedge clk_core) disable iff (rst_core) ts_rd_valid == $past(ts_rd_req))
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0) ts_rd_valid == $past(ts_rd_req))
   else $error("time stamp read not answered exactly one cycle later");
 
   a_read_empty :
-  assert property (@(posedge clk_core) disable iff (rst_core)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0)
       ts_rd_req && ({ts_rd_port, ts_rd_dir} >= 2 * NUM_PORTS || !ts_pending[{ts_rd_port, ts_rd_dir}])
       |=> !ts_rd_data[127])
   else $error("read of an empty time stamp queue returned a valid entry");
 
   a_read_full :
-  assert property (@(posedge clk_core) disable iff (rst_core)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0)
       ts_rd_req && {ts_rd_port, ts_rd_dir} < 2 * NUM_PORTS && ts_pending[{ts_rd_port, ts_rd_dir}]
       |=> ts_rd_data[127])
   else $error("read of a pending time stamp queue returned no entry");
 
   a_master_ns_range :
-  assert property (@(posedge clk_core) disable iff (rst_core) time_now[63:32] < 32'd1000000000)
+  assert property (@(posedge clk_core) disable iff (rst_core !== 1'b0) time_now[63:32] < 32'd1000000000)
   else $error("master ns field out of range");
 
 endmodule
 
 bind alk_time_replica alk_time_replica_chk u_chk (.*);
 bind alk_time_loop alk_time_loop_chk u_chk (.*);
-bind alk_time alk_time_chk #(.NUM_PORTS(NUM_PORTS)) u_chk (.*);
+bind alk_time alk_time_chk #(
+    .NUM_PORTS(NUM_PORTS)
+) u_chk (
+    .*,
+    .rst_core(rst_core_local)
+);
 
 module alk_list_timer_chk (
     input logic        clk,
@@ -178,48 +183,48 @@ module alk_list_timer_chk (
   end
 
   a_calc_held :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       calc_req_valid && !calc_req_ready |=> calc_req_valid && $stable({calc_req_base, calc_req_cycle, calc_req_now}))
   else $error("list timer withdrew or changed a calculator request");
 
   a_calc_one_at_a_time :
-  assert property (@(posedge clk) disable iff (rst) calc_outstanding |-> !calc_req_valid)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) calc_outstanding |-> !calc_req_valid)
   else $error("list timer asked the calculator again before its answer");
 
   a_calc_cycle_nonzero :
-  assert property (@(posedge clk) disable iff (rst) calc_req_valid |-> calc_req_cycle != 32'd0)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) calc_req_valid |-> calc_req_cycle != 32'd0)
   else $error("list timer asked the calculator with cycle 0");
 
   a_cycle_held :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       cycle_valid && !cycle_ready |=> cycle_valid && $stable({cycle_start, cycle_end, cycle_from, cycle_idle, cycle_epoch}))
   else $error("list timer changed a cycle before the walker took it");
 
   a_cycle_order :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       cycle_valid |-> cycle_start <= cycle_from && cycle_from < cycle_end)
   else $error("list timer handed out a cycle that ends before it begins");
 
   a_cut_alone :
-  assert property (@(posedge clk) disable iff (rst) cut_valid |-> !cycle_valid)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) cut_valid |-> !cycle_valid)
   else $error("cut while a cycle is offered");
 
   a_pending_ends :
-  assert property (@(posedge clk) disable iff (rst) $fell(pending) |-> bank_swap || $past(evt_change_error))
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) $fell(pending) |-> bank_swap || $past(evt_change_error))
   else $error("pending fell without a change or an error");
 
   // the change unit changes the sequencer's state only while it holds the lock
   a_act_locked :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       act_drop || act_cut || act_next || act_set |-> lock_req && lock_grant)
   else $error("list timer acted on its sequencer without the lock");
 
   a_lock_no_offer :
-  assert property (@(posedge clk) disable iff (rst) lock_req && lock_grant |=> !$rose(cycle_valid))
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) lock_req && lock_grant |=> !$rose(cycle_valid))
   else $error("list timer offered a cycle while its sequencer was locked");
 
   // cycles keep coming while the calculator answers a commit or a step
-  c_offer_during_calc : cover property (@(posedge clk) disable iff (rst) calc_outstanding && $rose(cycle_valid));
+  c_offer_during_calc : cover property (@(posedge clk) disable iff (rst !== 1'b0) calc_outstanding && $rose(cycle_valid));
 
 endmodule
 
@@ -243,19 +248,19 @@ module alk_time_calc_chk #(
   end
 
   a_ready_one_hot :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(req_ready))
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) $onehot0(req_ready))
   else $error("calculator took two requests at once");
 
   a_ready_to_valid :
-  assert property (@(posedge clk) disable iff (rst) (req_ready & ~req_valid) == '0)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) (req_ready & ~req_valid) == '0)
   else $error("calculator took a request nobody made");
 
   a_one_answer :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(resp_valid) && (resp_valid & ~outstanding) == '0)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) $onehot0(resp_valid) && (resp_valid & ~outstanding) == '0)
   else $error("calculator answered twice or answered a client with nothing outstanding");
 
   a_answer_in_time :
-  assert property (@(posedge clk) disable iff (rst) $rose(|outstanding) |-> ##[1:`ALK_CALC_LATENCY] |resp_valid)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) $rose(|outstanding) |-> ##[1:`ALK_CALC_LATENCY] |resp_valid)
   else $error("calculator took longer than its latency");
 
 endmodule
@@ -274,24 +279,24 @@ module alk_time_step_chk (
 
   // the reach of step_at is decided a cycle ahead; it must match the direct test of the cycle
   a_reach_ahead :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       step_ready |-> step_apply == (remain_after[17] || remain_after == 18'd0))
   else $error("step apply differs from the reach of step_at in its cycle");
 
   a_apply_while_pending :
-  assert property (@(posedge clk) disable iff (rst) step_apply |-> step_pending)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) step_apply |-> step_pending)
   else $error("step applied without a pending step");
 
   a_apply_once :
-  assert property (@(posedge clk) disable iff (rst) step_apply |=> !step_pending)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) step_apply |=> !step_pending)
   else $error("step still pending after it applied");
 
   a_pending_stable :
-  assert property (@(posedge clk) disable iff (rst) step_pending && $past(step_pending) |-> $stable(step_at) && $stable(step_epoch))
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) step_pending && $past(step_pending) |-> $stable(step_at) && $stable(step_epoch))
   else $error("pending step changed its instant or epoch");
 
   a_no_step_with_set :
-  assert property (@(posedge clk) disable iff (rst) !(set_apply && step_apply))
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) !(set_apply && step_apply))
   else $error("step and set applied together");
 
 endmodule

@@ -28,51 +28,51 @@ module alk_tsel_launch_chk (
 );
 
   a_start_enabled :
-  assert property (@(posedge clk) disable iff (rst) start != 2'b00 |-> enable)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) start != 2'b00 |-> enable)
   else $error("frame started with transmit disabled or no valid replica");
 
   a_start_head_ready :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       (start[0] |-> chan_head_ready[0]) and (start[1] |-> chan_head_ready[1]))
   else $error("frame started before it was safe from underrun");
 
   a_launch_pulse :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       (launch[0] |=> !launch[0]) and (launch[1] |=> !launch[1]))
   else $error("launch held for two cycles");
 
   // fetch crossing
   a_fetch_room :
-  assert property (@(posedge clk) disable iff (rst) fetch_valid |-> fetch_ready)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) fetch_valid |-> fetch_ready)
   else $error("fetch written to a full crossing");
 
   a_fetch_known :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       fetch_valid |-> known[fetch_data[2:0]] && head_valid_reg[fetch_data[2:0]])
   else $error("fetch of a class whose status is stale or empty");
 
   a_fetch_window :
-  assert property (@(posedge clk) disable iff (rst) window <= 4'd14)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) window <= 4'd14)
   else $error("more than 14 fetches not reflected in the status");
 
   // a flush leaves only once obuf has taken every earlier fetch, and never with a launch
   a_flush_ordered :
-  assert property (@(posedge clk) disable iff (rst) flush_go != 2'b00 |-> window == 4'd0)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) flush_go != 2'b00 |-> window == 4'd0)
   else $error("flush issued with fetches still in flight");
 
   a_flush_not_fetch :
-  assert property (@(posedge clk) disable iff (rst) flush_go != 2'b00 |-> !fetch_valid)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) flush_go != 2'b00 |-> !fetch_valid)
   else $error("flush and fetch in one cycle");
 
   a_flush_failed :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       (flush_go[0] |-> fail[0] && !start[0]) and (flush_go[1] |-> fail[1] && !start[1]))
   else $error("flush of a frame that passed its final check");
 
   // a class changes channel only with nothing of it fetched or on the wire
   for (genvar c = 0; c < 8; c++) begin : g_class
     a_move_empty :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst !== 1'b0)
         class_chan_reg[c] != $past(class_chan_reg[c]) |-> $past(inflight_reg[c*2+:2]) == 2'd0)
     else $error("class %0d changed channel with frames in flight", c);
   end
@@ -89,12 +89,12 @@ module alk_tsel_launch_chk (
   assign head_duration[1] = g_chan_1_head_duration;
 
   a_start_gate_open :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       (start[0] |-> gate_state[head_class[0]]) and (start[1] |-> gate_state[head_class[1]]))
   else $error("frame of a closed class started");
 
   a_start_credit :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       (start[0] |-> credit_ok[head_class[0]]) and (start[1] |-> credit_ok[head_class[1]]))
   else $error("frame of a shaped class started with negative credit");
 
@@ -125,7 +125,7 @@ module alk_tsel_launch_chk (
   for (genvar ch = 0; ch < 2; ch++) begin : g_span
     for (genvar s = 0; s < 2; s++) begin : g_slot
       a_span_open :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst !== 1'b0)
           left_reg[ch][s] != 0 |-> gate_state[class_reg[ch][s]] || skip_reg[ch][s])
       else $error("channel %0d: frame of class %0d overlaps its gate close", ch, class_reg[ch][s]);
     end
@@ -146,15 +146,15 @@ module alk_tsel_gate_chk (
 );
 
   a_window_bound :
-  assert property (@(posedge clk) disable iff (rst) count_reg <= `ALK_TS_WINDOW)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) count_reg <= `ALK_TS_WINDOW)
   else $error("gate event window over %0d entries", `ALK_TS_WINDOW);
 
   a_no_pop_empty :
-  assert property (@(posedge clk) disable iff (rst) pop |-> count_reg != 0)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) pop |-> count_reg != 0)
   else $error("gate event popped from an empty window");
 
   a_state_by_event :
-  assert property (@(posedge clk) disable iff (rst) !apply |=> $stable(gate_reg))
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) !apply |=> $stable(gate_reg))
   else $error("gate states changed without an event");
 
   // events of one epoch come in time order
@@ -172,7 +172,7 @@ module alk_tsel_gate_chk (
   end
 
   a_time_order :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       s_gev_valid && s_gev_ready && seen_reg && s_gev_data[`ALK_GEV_EPOCH] == epoch_reg
       |-> s_gev_data[`ALK_GEV_TIME] >= time_reg)
   else $error("gate event earlier than the one before it in the same epoch");
@@ -189,7 +189,7 @@ module alk_tsel_chk (
 );
 
   a_fetch_held :
-  assert property (@(posedge clk_core) disable iff (port_rst_core)
+  assert property (@(posedge clk_core) disable iff (port_rst_core !== 1'b0)
       m_fetch_valid && !m_fetch_ready |=> m_fetch_valid && $stable(m_fetch_class) && $stable(m_fetch_channel))
   else $error("fetch request changed before obuf took it");
 
@@ -237,27 +237,27 @@ module alk_tsel_cbs_chk (
 );
 
   a_frozen_closed :
-  assert property (@(posedge clk) disable iff (rst || !enable)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0 || !enable)
       !sending && !gate_open && $past(enable) |=> $stable(credit_reg))
   else $error("credit moved while the gate was closed");
 
   a_idle_reset :
-  assert property (@(posedge clk) disable iff (rst || !enable)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0 || !enable)
       !sending && gate_open && !waiting && credit_reg > 0 |=> credit_reg == 0)
   else $error("positive credit kept with nothing waiting");
 
   a_idle_never_positive :
-  assert property (@(posedge clk) disable iff (rst || !enable)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0 || !enable)
       !sending && gate_open && !waiting && credit_reg <= 0 |=> credit_reg <= 0)
   else $error("credit rose above zero with nothing waiting");
 
   a_upper :
-  assert property (@(posedge clk) disable iff (rst || !enable)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0 || !enable)
       !sending && $stable(hi_reg) && credit_reg <= hi_reg |=> credit_reg <= hi_reg)
   else $error("credit above hiCredit");
 
   a_lower :
-  assert property (@(posedge clk) disable iff (rst || !enable)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0 || !enable)
       sending && $stable(lo_reg) && credit_reg >= lo_reg |=> credit_reg >= lo_reg)
   else $error("credit below loCredit");
 

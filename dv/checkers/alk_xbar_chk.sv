@@ -50,22 +50,22 @@ module alk_xbar_chk #(
 
   for (genvar g = 0; g < N; g++) begin : g_out
     a_sel_in_range :
-    assert property (@(posedge clk) disable iff (rst) sel_valid[g] |-> sel_ok[g]);
+    assert property (@(posedge clk) disable iff (rst !== 1'b0) sel_valid[g] |-> sel_ok[g]);
 
     a_selected_valid :
-    assert property (@(posedge clk) disable iff (rst) sel_valid[g] |-> src_valid[g]);
+    assert property (@(posedge clk) disable iff (rst !== 1'b0) sel_valid[g] |-> src_valid[g]);
 
     a_valid_follows :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst !== 1'b0)
         !$past(rst) |-> m_cell_valid[g] == $past(sel_valid[g] && src_valid[g]));
 
     a_first_follows :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst !== 1'b0)
         !$past(rst) |-> m_cell_first[g] == $past(sel_valid[g] && src_valid[g] && src_first[g]));
 
     // the unused words of a frame's last cell are never written, so compare unknown bits too
     a_data_follows :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst !== 1'b0)
         m_cell_valid[g] |-> m_cell_data[g*DW+:DW] === $past(src_data[g*DW+:DW]) &&
             m_cell_hdr[g*HW+:HW] === $past(src_hdr[g*HW+:HW]));
   end
@@ -76,7 +76,7 @@ bind alk_xbar alk_xbar_chk #(
     .NUM_PORTS(NUM_PORTS)
 ) u_alk_xbar_chk (
     .clk         (clk),
-    .rst         (rst),
+    .rst         (rst_local),
     .s_cell_valid(s_cell_valid),
     .s_cell_first(s_cell_first),
     .s_cell_data (s_cell_data),

@@ -99,13 +99,13 @@ module alk_ibuf_voq_props #(
   wire single_ok = !check || (last_check == (cells_m1[last_voq] == '0));
 
   a_voq_no_extra :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) !empty_take);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0 || !reset_seen) !empty_take);
 
   a_voq_order :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) check |-> send_pay == expected);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0 || !reset_seen) check |-> send_pay == expected);
 
   a_voq_frame_whole :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) cell_ok && single_ok);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0 || !reset_seen) cell_ok && single_ok);
 
 endmodule
 

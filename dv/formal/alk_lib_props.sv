@@ -38,7 +38,7 @@ module alk_fifo_props #(
   end
 
   a_order :
-  assert property (@(posedge clk) disable iff (rst) pop |-> filled && read_data == head)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) pop |-> filled && read_data == head)
   else $error("alk_fifo read %0h, %0h was next", read_data, head);
 
 endmodule
@@ -84,7 +84,7 @@ module alk_async_fifo_props #(
   end
 
   a_order :
-  assert property (@(posedge rd_clk) disable iff (wr_rst || rd_rst)
+  assert property (@(posedge rd_clk) disable iff (wr_rst !== 1'b0 || rd_rst !== 1'b0)
       rd_valid |-> read_data == written_head)
   else $error("alk_async_fifo head %0h, %0h was written there", read_data, written_head);
 

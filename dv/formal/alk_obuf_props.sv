@@ -38,15 +38,15 @@ module alk_obuf_space_props #(
 
   for (genvar g = 0; g < NC; g++) begin : g_class
     a_guar_within_min :
-    assert property (@(posedge clk) disable iff (rst || !checks_on)
+    assert property (@(posedge clk) disable iff (rst !== 1'b0 || !checks_on)
         guar_used[g] <= cfg_class_min[g*COUNT_W+:COUNT_W]);
   end
 
   a_shared_within_pool :
-  assert property (@(posedge clk) disable iff (rst || !checks_on) shared_used <= shared_size);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0 || !checks_on) shared_used <= shared_size);
 
   a_release_no_underflow :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       release_valid |-> int'(release_cells) <=
           int'(guar_used[release_class]) + int'(shared_class[release_class]));
 

@@ -108,10 +108,10 @@ module alk_sched_props #(
 
   for (genvar g = 0; g < N; g++) begin : g_port
     a_grant_requested :
-    assert property (@(posedge clk) disable iff (rst) grant_valid[g] |-> requested[g]);
+    assert property (@(posedge clk) disable iff (rst !== 1'b0) grant_valid[g] |-> requested[g]);
 
     a_first_lock :
-    assert property (@(posedge clk) disable iff (rst) first_free[g] |-> since_first[g] >= FIRST_GAP);
+    assert property (@(posedge clk) disable iff (rst !== 1'b0) first_free[g] |-> since_first[g] >= FIRST_GAP);
   end
 
 endmodule

@@ -169,25 +169,25 @@ module alk_tsel_gate_props (
       op_hold;
 
   p_start_open :
-  assert property (@(posedge clk) disable iff (rst) (start & ~head_open) == 2'b00)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) (start & ~head_open) == 2'b00)
   else $error("frame of a closed class started");
 
   p_span_open :
-  assert property (@(posedge clk) disable iff (rst) (span_active & ~span_open & ~span_skip) == 4'h0)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) (span_active & ~span_open & ~span_skip) == 4'h0)
   else $error("frame overlaps the close of its gate");
 
   p_span_held :
-  assert property (@(posedge clk) disable iff (rst) (span_active & ~span_open) != 4'h0 |-> held_now)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) (span_active & ~span_open) != 4'h0 |-> held_now)
   else $error("preemptable frame overlaps a close that leaves the MAC released");
 
   p_launch_len :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
       (launch[0] |-> launch_len[0+:`ALK_LEN_W] == started_len[0+:`ALK_LEN_W]) and
       (launch[1] |-> launch_len[`ALK_LEN_W+:`ALK_LEN_W] == started_len[`ALK_LEN_W+:`ALK_LEN_W]))
   else $error("launched length differs from the fetched frame");
 
   p_queue_bound :
-  assert property (@(posedge clk) disable iff (rst) queue_ok == 2'b11)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) queue_ok == 2'b11)
   else $error("more than two fetched frames on a channel");
 
 endmodule

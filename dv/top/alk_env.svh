@@ -145,9 +145,12 @@ class alk_env;
     if (first_read) read_first();
   endtask
 
-  // the master clock counts from zero once the core leaves reset
+  // The master clock counts from zero once the core logic leaves reset, which follows the release of
+  // rst_core by the two core cycles of the reset tree.
+  localparam realtime CORE_RESET_LATENCY_NS = 2 * 1.875;
+
   function void ptp_restart(realtime t);
-    ptp.start(t, 0.0, 1.0);
+    ptp.start(t + CORE_RESET_LATENCY_NS, 0.0, 1.0);
   endfunction
 
   task read_first();

@@ -144,6 +144,9 @@ module tb_top;
     int errors;
 
     if (!$value$plusargs("test=%s", name)) name = "unicast";
+    // The assertions of the design wait until the power-up reset has passed its reset trees, whose
+    // registers start unknown or at random values.
+    $assertoff(0, dut);
     axil.rst = 1;
     #1;
     env = new(NUM_PORTS, axil);
@@ -154,6 +157,7 @@ module tb_top;
     env.start();
     for (int p = 0; p < NUM_PORTS; p++) env.rx[p].reset_request = 8;
     env.core_cycles(40);
+    $asserton(0, dut);
     axil.rst <= 0;
     for (int p = 0; p < NUM_PORTS; p++) mac_vif[p].core_rst <= 0;
     env.ptp_restart($realtime);

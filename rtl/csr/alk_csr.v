@@ -140,6 +140,34 @@ module alk_csr #(
     input  wire [                           NUM_PORTS*32-1:0] tsel_status
 );
 
+  // reset stages, one per port for the port resets
+  wire                 rst_core_local;
+  wire [NUM_PORTS-1:0] port_rst_core_local;
+  wire [NUM_PORTS-1:0] port_rst_mac_local;
+
+  alk_reset_stage u_reset_stage (
+      .clk    (clk_core),
+      .rst_in (rst_core),
+      .rst_out(rst_core_local)
+  );
+
+  genvar r;
+  generate
+    for (r = 0; r < NUM_PORTS; r = r + 1) begin : g_port_reset
+      alk_reset_stage u_port_reset_stage (
+          .clk    (clk_core),
+          .rst_in (port_rst_core[r]),
+          .rst_out(port_rst_core_local[r])
+      );
+
+      alk_reset_stage u_mac_reset_stage (
+          .clk    (mac_clk[r]),
+          .rst_in (port_rst_mac[r]),
+          .rst_out(port_rst_mac_local[r])
+      );
+    end
+  endgenerate
+
   localparam N = NUM_PORTS;
 
   // write and read sides of the slave
@@ -221,7 +249,7 @@ module alk_csr #(
       .NUM_PORTS(N)
   ) u_axil (
       .clk           (clk_core),
-      .rst           (rst_core),
+      .rst           (rst_core_local),
       .init_done     (init_done),
       .cnt_clearing  (cnt_clearing),
       .s_axil_awvalid(s_axil_awvalid),
@@ -274,7 +302,7 @@ module alk_csr #(
       .NUM_PORTS(N)
   ) u_regs (
       .clk               (clk_core),
-      .rst               (rst_core),
+      .rst               (rst_core_local),
       .wr_en             (wr_en),
       .wr_addr           (wr_addr),
       .wr_low_byte       (wr_mask[0]),
@@ -320,7 +348,7 @@ module alk_csr #(
       .NUM_PORTS(N)
   ) u_time (
       .clk            (clk_core),
-      .rst            (rst_core),
+      .rst            (rst_core_local),
       .wr_en          (wr_en),
       .wr_addr        (wr_addr),
       .wr_set         (wr_set),
@@ -345,7 +373,7 @@ module alk_csr #(
       .NUM_PORTS(N)
   ) u_counters (
       .clk                (clk_core),
-      .rst                (rst_core),
+      .rst                (rst_core_local),
       .clear              (counter_clear),
       .verdict_valid      (verdict_valid),
       .verdict_data       (verdict_data),
@@ -380,7 +408,7 @@ module alk_csr #(
       .NUM_PORTS(N)
   ) u_sched (
       .clk               (clk_core),
-      .rst               (rst_core),
+      .rst               (rst_core_local),
       .wr_en             (wr_en),
       .wr_addr           (wr_addr),
       .wr_data           (wr_data),
@@ -426,7 +454,7 @@ module alk_csr #(
 
   alk_csr_tbl u_tbl (
       .clk             (clk_core),
-      .rst             (rst_core),
+      .rst             (rst_core_local),
       .start           (tbl_start),
       .start_table     (wr_set[`ALK_TBL_ID_W-1:0]),
       .start_op        (wr_set[`ALK_TBL_ID_W+:`ALK_TBL_OP_W]),
@@ -466,10 +494,10 @@ module alk_csr #(
       .NUM_PORTS(N)
   ) u_cfg (
       .clk            (clk_core),
-      .rst            (rst_core),
+      .rst            (rst_core_local),
       .mac_clk        (mac_clk),
-      .port_rst_core  (port_rst_core),
-      .port_rst_mac   (port_rst_mac),
+      .port_rst_core  (port_rst_core_local),
+      .port_rst_mac   (port_rst_mac_local),
       .wr_port        (wr_port),
       .wr_class       (wr_class),
       .wr_obuf_min    (wr_obuf_min),

@@ -37,6 +37,15 @@ module alk_fdb #(
     output reg                             init_done
 );
 
+  // reset stage
+  wire rst_local;
+
+  alk_reset_stage u_reset_stage (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(rst_local)
+  );
+
   localparam HDR_W = `ALK_HDR_W;
   localparam PORT_W = `ALK_PORT_W;
   localparam MASK_W = `ALK_MAX_PORTS;
@@ -74,7 +83,7 @@ module alk_fdb #(
   wire    [VLAN_W-1:0] vlan_default;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_local) begin
       init_active_reg <= 1'b1;
       init_count_reg <= 12'd0;
       init_done <= 1'b0;
@@ -115,14 +124,14 @@ module alk_fdb #(
 
   assign stall = s2_valid_reg && s2_two_cycle_reg && !s2_phase_reg;
   assign last_issue = s2_valid_reg && !stall;
-  assign take = init_done && !rst && !stall;
+  assign take = init_done && !rst_local && !stall;
 
   alk_rr_arb #(
       .N    (NUM_PORTS),
       .IDX_W(PORT_W)
   ) u_intake_arb (
       .clk      (clk),
-      .rst      (rst),
+      .rst      (rst_local),
       .req      (s_hdr_valid & {NUM_PORTS{init_done}}),
       .advance  (take),
       .grant    (grant),
@@ -174,7 +183,7 @@ module alk_fdb #(
   );
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_local) begin
       s1_valid_reg <= 1'b0;
       s2_valid_reg <= 1'b0;
       s2_phase_reg <= 1'b0;
@@ -226,7 +235,7 @@ module alk_fdb #(
   wire [ VLAN_W-1:0] vlan_rdata;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_local) begin
       s3_valid_reg <= 1'b0;
     end else begin
       s3_valid_reg <= last_issue;
@@ -259,7 +268,7 @@ module alk_fdb #(
   end
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_local) begin
       s4_valid_reg <= 1'b0;
     end else begin
       s4_valid_reg <= s3_valid_reg;
@@ -287,7 +296,7 @@ module alk_fdb #(
   reg [  SET_W-1:0] s5_sa_set_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_local) begin
       s5_valid_reg <= 1'b0;
     end else begin
       s5_valid_reg <= s4_valid_reg;
@@ -362,7 +371,7 @@ module alk_fdb #(
   reg [  SET_W-1:0] s6_sa_set_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_local) begin
       s6_valid_reg <= 1'b0;
     end else begin
       s6_valid_reg <= s5_valid_reg;
@@ -419,7 +428,7 @@ module alk_fdb #(
   end
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_local) begin
       m_res_valid <= 1'b0;
     end else begin
       m_res_valid <= s6_valid_reg;
@@ -454,10 +463,10 @@ module alk_fdb #(
   wire [             1:0] learn_space;
   wire                    queue_drop;
 
-  assign s_learn_ready = init_done && !rst;
+  assign s_learn_ready = init_done && !rst_local;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_local) begin
       lin_valid_reg <= 1'b0;
     end else begin
       lin_valid_reg <= s_learn_valid && init_done;
@@ -493,7 +502,7 @@ module alk_fdb #(
   assign visit_start = tick_due_reg && (visit_pending_reg == 2'd0);
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_local) begin
       age_limit_reg <= 22'd0;
       age_timer_reg <= 22'd0;
       tick_due_reg <= 1'b0;
@@ -539,7 +548,7 @@ module alk_fdb #(
       .SET_W(SET_W)
   ) u_access (
       .clk           (clk),
-      .rst           (rst),
+      .rst           (rst_local),
       .tbl_cmd_valid (tbl_cmd_valid),
       .tbl_cmd_table (tbl_cmd_table),
       .tbl_cmd_op    (tbl_cmd_op),
@@ -610,7 +619,7 @@ module alk_fdb #(
           .SET_W(SET_W)
       ) u_bank (
           .clk              (clk),
-          .rst              (rst),
+          .rst              (rst_local),
           .enable           (init_done),
           .init_valid       (bank_init_valid),
           .init_set         (init_count_reg[SET_W-1:0]),
@@ -655,7 +664,7 @@ module alk_fdb #(
   assign age_ack   = {age_pend[1] && !age_pend[0], age_pend[0]};
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_local) begin
       evt_learn <= 1'b0;
       evt_learn_drop <= 1'b0;
       evt_age <= 1'b0;

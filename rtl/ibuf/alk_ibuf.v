@@ -50,6 +50,22 @@ module alk_ibuf #(
     output wire                                  init_done
 );
 
+  // reset stages
+  wire rst_local;
+  wire port_rst_mac_local;
+
+  alk_reset_stage u_reset_stage (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(rst_local)
+  );
+
+  alk_reset_stage u_mac_reset_stage (
+      .clk    (mac_clk),
+      .rst_in (port_rst_mac),
+      .rst_out(port_rst_mac_local)
+  );
+
   localparam NC = `ALK_NUM_CLASSES;
   localparam PW = `ALK_PORT_W;
   localparam CW = `ALK_CLASS_W;
@@ -140,16 +156,22 @@ module alk_ibuf #(
   wire              pfc_settled;
   wire              pfc_take;
 
-  // The core reset is registered once per buffer, and that copy resets the buffer, so the
-  // reset from the port loads one flop here. The keep attribute stops synthesis from joining
-  // the copies of all ports again.
-  (* keep *)reg               rst_reg;
+  // The init flag is registered, and the receive stage takes a copy of its own, because the
+  // flag gates the write enables of every flop of that stage.
+  (* keep *)reg               init_done_reg;
+  (* keep *)reg               rx_enable_reg;
 
   always @(posedge clk) begin
-    rst_reg <= rst;
+    if (rst_local) begin
+      init_done_reg <= 1'b0;
+      rx_enable_reg <= 1'b0;
+    end else begin
+      init_done_reg <= free_init_done && voq_init_done;
+      rx_enable_reg <= free_init_done && voq_init_done;
+    end
   end
 
-  assign init_done = free_init_done && voq_init_done;
+  assign init_done = init_done_reg;
 
   alk_ibuf_rx #(
       .CELL_W(CELL_W),
@@ -157,8 +179,8 @@ module alk_ibuf #(
       .REC_W (REC_W)
   ) u_rx (
       .clk         (clk),
-      .rst         (rst_reg),
-      .enable      (init_done),
+      .rst         (rst_local),
+      .enable      (rx_enable_reg),
       .s_beat_valid(s_beat_valid),
       .s_beat_data (s_beat_data),
       .s_beat_keep (s_beat_keep),
@@ -185,7 +207,7 @@ module alk_ibuf #(
       .CNT_W (CNT_W)
   ) u_free (
       .clk        (clk),
-      .rst        (rst_reg),
+      .rst        (rst_local),
       .slot_phase (slot_phase),
       .init_done  (free_init_done),
       .alloc_valid(alloc_valid),
@@ -217,7 +239,7 @@ module alk_ibuf #(
       .REC_W    (REC_W)
   ) u_admit (
       .clk              (clk),
-      .rst              (rst_reg),
+      .rst              (rst_local),
       .enable           (init_done),
       .s_verdict_valid  (s_verdict_valid),
       .s_verdict_data   (s_verdict_data),
@@ -278,7 +300,7 @@ module alk_ibuf #(
       .M1_W     (M1_W)
   ) u_voq (
       .clk             (clk),
-      .rst             (rst_reg),
+      .rst             (rst_local),
       .slot_phase      (slot_phase),
       .init_done       (voq_init_done),
       .obuf_ready      (obuf_ready),
@@ -324,7 +346,7 @@ module alk_ibuf #(
       .M1_W   (M1_W)
   ) u_tx (
       .clk             (clk),
-      .rst             (rst_reg),
+      .rst             (rst_local),
       .slot_phase      (slot_phase),
       .send_valid      (send_valid),
       .send_cell       (send_cell),
@@ -383,7 +405,7 @@ module alk_ibuf #(
   assign pfc_take = pfc_settled && (xoff_mac != pfc_req_reg) && (pfc_hold_reg == HOLD_LAST);
 
   always @(posedge mac_clk) begin
-    if (port_rst_mac) begin
+    if (port_rst_mac_local) begin
       xoff_prev_reg <= {NC{1'b0}};
       pfc_req_reg   <= {NC{1'b0}};
       pfc_hold_reg  <= HOLD_LAST;

@@ -39,6 +39,22 @@ module alk_obuf #(
     output wire                                   init_done
 );
 
+  // reset stages
+  wire rst_local;
+  wire port_rst_local;
+
+  alk_reset_stage u_reset_stage (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(rst_local)
+  );
+
+  alk_reset_stage u_port_reset_stage (
+      .clk    (clk),
+      .rst_in (port_rst),
+      .rst_out(port_rst_local)
+  );
+
   localparam CW = `ALK_CLASS_W;
   localparam LW = `ALK_LEN_W;
   localparam DW = `ALK_DATA_W;
@@ -65,7 +81,7 @@ module alk_obuf #(
   reg [`ALK_SLOT_W-1:0] k;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_local) begin
       k <= -CELL_PHASE;
     end else begin
       k <= slot_phase + 1'b1 - CELL_PHASE;
@@ -77,7 +93,7 @@ module alk_obuf #(
   reg               init_done_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_local) begin
       sweep_reg     <= {COUNT_W{1'b0}};
       init_done_reg <= 1'b0;
     end else if (!init_done_reg) begin
@@ -96,16 +112,16 @@ module alk_obuf #(
   reg        discard_slot_reg;
   wire       any_frames;
 
-  wire       force_ready = port_rst || force_reg;
+  wire       force_ready = port_rst_local || force_reg;
   wire       discard_new = force_ready || (tail_reg != 6'd0);
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_local) begin
       force_reg        <= 1'b0;
       tail_reg         <= 6'd0;
       discard_slot_reg <= 1'b0;
     end else begin
-      force_reg <= port_rst || (force_reg && (any_frames || discard_slot_reg == 1'b0));
+      force_reg <= port_rst_local || (force_reg && (any_frames || discard_slot_reg == 1'b0));
       if (force_ready) begin
         tail_reg <= TAIL_CYCLES;
       end else if (tail_reg != 6'd0) begin
@@ -144,7 +160,7 @@ module alk_obuf #(
       .CELL_AW  (CELL_AW)
   ) u_reasm (
       .clk           (clk),
-      .rst           (rst),
+      .rst           (rst_local),
       .init_done     (init_done_reg),
       .discard_slot  (discard_slot_reg),
       .s_cell_valid  (s_cell_valid),
@@ -199,8 +215,8 @@ module alk_obuf #(
       .COUNT_W  (COUNT_W)
   ) u_queue (
       .clk                (clk),
-      .rst                (rst),
-      .port_rst           (port_rst),
+      .rst                (rst_local),
+      .port_rst           (port_rst_local),
       .k                  (k),
       .init_done          (init_done_reg),
       .discard_slot       (discard_slot_reg),
@@ -294,7 +310,7 @@ module alk_obuf #(
   reg [CELL_AW-1:0] link_wdata_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_local) begin
       link_wen_reg   <= 1'b0;
       link_waddr_reg <= {CELL_AW{1'b0}};
       link_wdata_reg <= {CELL_AW{1'b0}};
@@ -321,7 +337,7 @@ module alk_obuf #(
 
   // free list
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_local) begin
       free_head_reg  <= {CELL_AW{1'b0}};
       free_count_reg <= {COUNT_W{1'b0}};
     end else if (!init_done_reg) begin
@@ -350,7 +366,7 @@ module alk_obuf #(
   wire word_write = write_store_reg && (k == K_WORD0 || k == K_WORD1);
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_local) begin
       write_store_reg <= 1'b0;
       write_cell_reg  <= {CELL_AW{1'b0}};
     end else if (k == K_ARRIVE) begin
@@ -383,8 +399,8 @@ module alk_obuf #(
       .CELL_AW(CELL_AW)
   ) u_egress (
       .clk          (clk),
-      .rst          (rst),
-      .port_rst     (port_rst),
+      .rst          (rst_local),
+      .port_rst     (port_rst_local),
       .phase        (k),
       .start_valid  (fetch_fire),
       .start_channel(s_fetch_channel),

@@ -37,6 +37,29 @@ module alk_port_rx (
     output wire                       evt_runt_error
 );
 
+  // reset stages
+  wire rst_core_local;
+  wire port_rst_core_local;
+  wire port_rst_mac_local;
+
+  alk_reset_stage u_reset_stage (
+      .clk    (clk_core),
+      .rst_in (rst_core),
+      .rst_out(rst_core_local)
+  );
+
+  alk_reset_stage u_port_reset_stage (
+      .clk    (clk_core),
+      .rst_in (port_rst_core),
+      .rst_out(port_rst_core_local)
+  );
+
+  alk_reset_stage u_mac_reset_stage (
+      .clk    (mac_clk),
+      .rst_in (port_rst_mac),
+      .rst_out(port_rst_mac_local)
+  );
+
   localparam DW = `ALK_DATA_W;
   localparam KW = `ALK_KEEP_W;
   localparam TW = `ALK_TIME_W;
@@ -81,7 +104,7 @@ module alk_port_rx (
       .q  (core_ready_mac)
   );
 
-  assign s_rx_tready = !port_rst_mac && core_ready_mac && cross_wr_ready;
+  assign s_rx_tready = !port_rst_mac_local && core_ready_mac && cross_wr_ready;
   assign cross_push = s_rx_tvalid && s_rx_tready;
   assign cross_wr_data = {
     mac_epoch,
@@ -105,12 +128,12 @@ module alk_port_rx (
       .ADDR_W(CROSS_ADDR_W)
   ) u_cross (
       .wr_clk  (mac_clk),
-      .wr_rst  (port_rst_mac),
+      .wr_rst  (port_rst_mac_local),
       .wr_valid(cross_push),
       .wr_ready(cross_wr_ready),
       .wr_data (cross_wr_data),
       .rd_clk  (clk_core),
-      .rd_rst  (port_rst_core),
+      .rd_rst  (port_rst_core_local),
       .rd_valid(cross_rd_valid),
       .rd_ready(cross_rd_ready),
       .rd_data (cross_rd_data)
@@ -136,13 +159,13 @@ module alk_port_rx (
 
   // A port reset stops reading at once and closes a frame already started with one
   // errored beat, so ibuf, fdb and psfp each still see the frame end.
-  assign cross_rd_ready = !port_rst_core;
-  assign take_word      = cross_rd_valid && !port_rst_core;
-  assign abort_now      = port_rst_core && open_reg;
+  assign cross_rd_ready = !port_rst_core_local;
+  assign take_word      = cross_rd_valid && !port_rst_core_local;
+  assign abort_now      = port_rst_core_local && open_reg;
   assign entry_last     = abort_now || cross_rd_data[WORD_LAST];
 
   always @(posedge clk_core) begin
-    if (rst_core) begin
+    if (rst_core_local) begin
       in_valid_reg <= 1'b0;
       open_reg     <= 1'b0;
     end else begin
@@ -195,7 +218,7 @@ module alk_port_rx (
   assign too_long     = total > {1'b0, cfg_max_len};
 
   always @(posedge clk_core) begin
-    if (rst_core) begin
+    if (rst_core_local) begin
       count_reg <= {COUNT_W{1'b0}};
     end else if (in_valid_reg) begin
       count_reg <= total;
@@ -210,7 +233,7 @@ module alk_port_rx (
   reg [KW-1:0] beat_keep_reg;
 
   always @(posedge clk_core) begin
-    if (rst_core) begin
+    if (rst_core_local) begin
       beat_valid_reg <= 1'b0;
     end else begin
       beat_valid_reg <= in_valid_reg && (forward || in_last_reg);
@@ -276,7 +299,7 @@ module alk_port_rx (
   wire              seen_runt;
 
   always @(posedge clk_core) begin
-    if (rst_core) begin
+    if (rst_core_local) begin
       end_reg        <= 1'b0;
       seen_valid_reg <= 1'b0;
     end else begin
@@ -368,7 +391,7 @@ module alk_port_rx (
   end
 
   always @(posedge clk_core) begin
-    if (rst_core) begin
+    if (rst_core_local) begin
       hdr_done_reg <= 1'b0;
     end else if (in_valid_reg && in_first_reg) begin
       hdr_done_reg <= 1'b0;
@@ -382,7 +405,7 @@ module alk_port_rx (
       .ADDR_W(FRAME_FIFO_ADDR_W)
   ) u_hdr_fifo (
       .clk     (clk_core),
-      .rst     (rst_core),
+      .rst     (rst_core_local),
       .wr_valid(hdr_issue),
       .wr_ready(hdr_fifo_ready),
       .wr_data (hdr_word),
@@ -491,7 +514,7 @@ module alk_port_rx (
   reg  runt_error_reg;
 
   always @(posedge clk_core) begin
-    if (rst_core) begin
+    if (rst_core_local) begin
       runt_pulse_reg <= 1'b0;
     end else begin
       runt_pulse_reg <= end_reg && end_runt_reg;
@@ -512,7 +535,7 @@ module alk_port_rx (
       .ADDR_W(FRAME_FIFO_ADDR_W)
   ) u_tail_fifo (
       .clk     (clk_core),
-      .rst     (rst_core),
+      .rst     (rst_core_local),
       .wr_valid(tail_push),
       .wr_ready(tail_fifo_ready),
       .wr_data (tail_word),
@@ -530,7 +553,7 @@ module alk_port_rx (
   assign frame_good = !end_error_reg && !end_runt_reg && !end_long_reg;
 
   always @(posedge clk_core) begin
-    if (rst_core) begin
+    if (rst_core_local) begin
       rxts_valid_reg <= 1'b0;
     end else begin
       rxts_valid_reg <= end_reg && frame_good && ptp_event && ts_valid_reg;

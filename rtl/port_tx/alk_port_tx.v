@@ -41,6 +41,22 @@ module alk_port_tx (
     output wire [`ALK_TSREC_W-1:0] m_txts_data
 );
 
+  // reset stages
+  wire port_rst_core_local;
+  wire port_rst_mac_local;
+
+  alk_reset_stage u_port_reset_stage (
+      .clk    (clk_core),
+      .rst_in (port_rst_core),
+      .rst_out(port_rst_core_local)
+  );
+
+  alk_reset_stage u_mac_reset_stage (
+      .clk    (mac_clk),
+      .rst_in (port_rst_mac),
+      .rst_out(port_rst_mac_local)
+  );
+
   localparam CW = `ALK_CLASS_W;
   localparam LW = `ALK_LEN_W;
   localparam RW = `ALK_TSREC_W;
@@ -65,7 +81,7 @@ module alk_port_tx (
     for (ch = 0; ch < 2; ch = ch + 1) begin : g_chan
       alk_port_tx_chan u_chan (
           .clk_core     (clk_core),
-          .port_rst_core(port_rst_core),
+          .port_rst_core(port_rst_core_local),
           .s_valid      (s_tx_valid && (s_tx_channel == ch)),
           .s_ready      (s_tx_ready[ch]),
           .s_data       (s_tx_data),
@@ -73,7 +89,7 @@ module alk_port_tx (
           .s_last       (s_tx_last),
           .s_user       (s_tx_user),
           .mac_clk      (mac_clk),
-          .port_rst_mac (port_rst_mac),
+          .port_rst_mac (port_rst_mac_local),
           .launch       (launch[ch]),
           .flush        (flush[ch]),
           .flush_frames (flush_frames[ch*2+:2]),
@@ -93,7 +109,7 @@ module alk_port_tx (
 
       alk_port_tx_parse u_parse (
           .clk      (mac_clk),
-          .rst      (port_rst_mac),
+          .rst      (port_rst_mac_local),
           .accept   (tvalid[ch] && tready[ch]),
           .first    (first_accept[ch]),
           .last     (tlast[ch]),
@@ -143,7 +159,7 @@ module alk_port_tx (
   assign flush_take_1 = flush_ok_1 && !flush_ok_0 && (commit_pend_reg == 2'b00) && commit_wr_ready;
 
   always @(posedge mac_clk) begin
-    if (port_rst_mac) begin
+    if (port_rst_mac_local) begin
       commit_pend_reg <= 2'b00;
       flush_pend_reg  <= 2'b00;
     end else begin
@@ -198,11 +214,11 @@ module alk_port_tx (
   wire          cross_rd_valid;
   wire [XW-1:0] cross_rd_data;
 
-  assign m_commit_valid   = cross_rd_valid && !cross_rd_data[XW-1] && !port_rst_core;
+  assign m_commit_valid   = cross_rd_valid && !cross_rd_data[XW-1] && !port_rst_core_local;
   assign m_commit_channel = cross_rd_data[XW-2];
   assign m_commit_class   = cross_rd_data[LW+:CW];
   assign m_commit_len     = cross_rd_data[LW-1:0];
-  assign m_flush_valid    = cross_rd_valid && cross_rd_data[XW-1] && !port_rst_core;
+  assign m_flush_valid    = cross_rd_valid && cross_rd_data[XW-1] && !port_rst_core_local;
   assign m_flush_channel  = cross_rd_data[XW-2];
   assign m_flush_frames   = cross_rd_data[1:0];
 
@@ -211,12 +227,12 @@ module alk_port_tx (
       .ADDR_W(2)
   ) u_commit_cross (
       .wr_clk  (mac_clk),
-      .wr_rst  (port_rst_mac),
+      .wr_rst  (port_rst_mac_local),
       .wr_valid((commit_pend_reg != 2'b00) || flush_ok_0 || flush_ok_1),
       .wr_ready(commit_wr_ready),
       .wr_data (cross_data),
       .rd_clk  (clk_core),
-      .rd_rst  (port_rst_core),
+      .rd_rst  (port_rst_core_local),
       .rd_valid(cross_rd_valid),
       .rd_ready(1'b1),
       .rd_data (cross_rd_data)
@@ -232,7 +248,7 @@ module alk_port_tx (
   assign rec_take_1 = rec_pend_reg[1] && !rec_pend_reg[0];
 
   always @(posedge mac_clk) begin
-    if (port_rst_mac) begin
+    if (port_rst_mac_local) begin
       rec_pend_reg <= 2'b00;
     end else begin
       rec_pend_reg[0] <= rec_valid[0] || (rec_pend_reg[0] && !rec_take_0);

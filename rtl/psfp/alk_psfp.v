@@ -52,6 +52,15 @@ module alk_psfp #(
     output wire                                               psfp_evt_blocked
 );
 
+  // reset stage
+  wire rst_local;
+
+  alk_reset_stage u_reset_stage (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(rst_local)
+  );
+
   localparam SID_ENTRY_W = 71;
   localparam SID_WAYS = 4;
   localparam SID_SET_W = 9;
@@ -76,7 +85,7 @@ module alk_psfp #(
   // The gate engine takes its own copy of the sweep flag because the flag selects the address
   // and data of every gate RAM, a load that would slow the flag of the other units.
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_local) begin
       sweep_reg       <= {SWEEP_W{1'b0}};
       init_done_reg   <= 1'b0;
       gate_sweep_reg  <= 1'b1;
@@ -126,7 +135,7 @@ module alk_psfp #(
       .SWEEP_W    (HEAD_SWEEP_W)
   ) u_head (
       .clk             (clk),
-      .rst             (rst),
+      .rst             (rst_local),
       .sweep_active    (head_sweep_reg),
       .sweep_index     (sweep_reg[HEAD_SWEEP_W-1:0]),
       .s_res_valid     (s_res_valid),
@@ -190,7 +199,7 @@ module alk_psfp #(
       .NUM_PORTS(NUM_PORTS)
   ) u_join (
       .clk                (clk),
-      .rst                (rst),
+      .rst                (rst_local),
       .s_queue_valid      (queue_valid),
       .s_queue_data       (queue_data),
       .s_tail_valid       (s_tail_valid),
@@ -211,7 +220,7 @@ module alk_psfp #(
       .NUM_PORTS(NUM_PORTS)
   ) u_tail (
       .clk                (clk),
-      .rst                (rst),
+      .rst                (rst_local),
       .decide_valid       (decide_valid),
       .decide_port        (decide_port),
       .decide_tail        (decide_tail),
@@ -257,7 +266,7 @@ module alk_psfp #(
 
   alk_psfp_meter u_meter (
       .clk              (clk),
-      .rst              (rst),
+      .rst              (rst_local),
       .sweep_active     (meter_sweep_reg),
       .sweep_index      (sweep_reg[MW-1:0]),
       .sched_now_lo     (sched_now[15:0]),
@@ -294,17 +303,19 @@ module alk_psfp #(
   wire [ `ALK_TBL_DATA_W-1:0] gate_tbl_rdata;
   wire                        unused_mask = &{1'b0, commit_mask};
 
-  // The gate unit takes the reset a cycle late, through a register, to keep the reset input
-  // off the data pins of its per-gate flags.
-  reg                         gate_rst_reg;
+  // The gate unit takes the reset a cycle late, through a stage of its own, to keep the unit's
+  // reset off the data pins of its per-gate flags.
+  wire                        gate_rst;
 
-  always @(posedge clk) begin
-    gate_rst_reg <= rst;
-  end
+  alk_reset_stage u_gate_reset_stage (
+      .clk    (clk),
+      .rst_in (rst_local),
+      .rst_out(gate_rst)
+  );
 
   alk_psfp_gate u_gate (
       .clk             (clk),
-      .rst             (gate_rst_reg),
+      .rst             (gate_rst),
       .sweep_active    (gate_sweep_reg),
       .sweep_index     (sweep_reg),
       .sched_now       (sched_now),
@@ -375,7 +386,7 @@ module alk_psfp #(
       .HANDLE_W   (HANDLE_W)
   ) u_tbl (
       .clk           (clk),
-      .rst           (rst),
+      .rst           (rst_local),
       .tbl_cmd_valid (tbl_cmd_valid),
       .tbl_cmd_table (tbl_cmd_table),
       .tbl_cmd_op    (tbl_cmd_op),

@@ -57,6 +57,15 @@ module alk_sched #(
     output wire                                            evt_change_error
 );
 
+  // reset stage
+  wire rst_local;
+
+  alk_reset_stage u_reset_stage (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(rst_local)
+  );
+
   localparam N = NUM_PORTS;
   localparam EW = `ALK_RSV_PAIR_LSB + N * `ALK_RSV_PAIR_W;
   localparam TW = `ALK_STIME_W;
@@ -85,7 +94,7 @@ module alk_sched #(
       .LEN_W(`ALK_LEN_W)
   ) u_timer (
       .clk             (clk),
-      .rst             (rst),
+      .rst             (rst_local),
       .sched_now       (sched_now),
       .sched_epoch     (sched_epoch),
       .step_pending    (step_pending),
@@ -147,7 +156,7 @@ module alk_sched #(
       .NUM_PORTS(N)
   ) u_table (
       .clk          (clk),
-      .rst          (rst),
+      .rst          (rst_local),
       .tbl_cmd_valid(tbl_cmd_valid),
       .tbl_cmd_table(tbl_cmd_table),
       .tbl_cmd_op   (tbl_cmd_op),
@@ -177,7 +186,7 @@ module alk_sched #(
       .NUM_PORTS(N)
   ) u_walk (
       .clk         (clk),
-      .rst         (rst),
+      .rst         (rst_local),
       .slot_phase  (slot_phase),
       .sched_now   (sched_now),
       .sched_epoch (sched_epoch),
@@ -214,7 +223,7 @@ module alk_sched #(
       .NUM_PORTS(N)
   ) u_match (
       .clk           (clk),
-      .rst           (rst),
+      .rst           (rst_local),
       .slot_phase    (slot_phase),
       .elig          (elig),
       .head_last     (head_last),

@@ -54,6 +54,15 @@ module alk_time #(
     output wire                                  pps
 );
 
+  // reset stage
+  wire rst_core_local;
+
+  alk_reset_stage u_reset_stage (
+      .clk    (clk_core),
+      .rst_in (rst_core),
+      .rst_out(rst_core_local)
+  );
+
   localparam N = NUM_PORTS;
   localparam CALC_IDX_W = $clog2(N + 2);
   localparam IW = `ALK_INCR_W;
@@ -161,7 +170,7 @@ module alk_time #(
   end
 
   always @(posedge clk_core) begin
-    if (rst_core) begin
+    if (rst_core_local) begin
       frac_reg          <= 32'd0;
       ns_reg            <= 32'd0;
       sec_reg           <= {SW{1'b0}};
@@ -263,7 +272,7 @@ module alk_time #(
   endgenerate
 
   always @(posedge clk_core) begin
-    if (rst_core) begin
+    if (rst_core_local) begin
       flat_low_reg       <= 32'd0;
       flat_high_reg      <= 32'd0;
       flat_high_plus_reg <= 32'd1;
@@ -299,7 +308,7 @@ module alk_time #(
 
   alk_time_step u_step (
       .clk             (clk_core),
-      .rst             (rst_core),
+      .rst             (rst_core_local),
       .sched_now       (sched_now),
       .sched_epoch     (epoch_reg),
       .ns_advance      (ns_advance),
@@ -331,7 +340,7 @@ module alk_time #(
       .IDX_W  (CALC_IDX_W)
   ) u_calc (
       .clk        (clk_core),
-      .rst        (rst_core),
+      .rst        (rst_core_local),
       .req_valid  (calc_req_valid),
       .req_ready  (calc_req_ready),
       .req_base   (calc_req_base),
@@ -345,7 +354,7 @@ module alk_time #(
   // the pending step goes to every replica once its seconds and ns are known, and a time set
   // cancels it there; a port reset sends the current state again
   always @(posedge clk_core) begin
-    if (rst_core) begin
+    if (rst_core_local) begin
       step_ready_last_reg <= 1'b0;
     end else begin
       step_ready_last_reg <= step_ready;
@@ -357,7 +366,7 @@ module alk_time #(
 
   // pulse per second, high for the first half of every second
   always @(posedge clk_core) begin
-    if (rst_core) begin
+    if (rst_core_local) begin
       pps_reg <= 1'b0;
     end else begin
       pps_reg <= (ns_reg < HALF_SECOND);
@@ -369,7 +378,7 @@ module alk_time #(
   // MAC increment, shared by the replicas
   alk_time_scale u_scale (
       .clk     (clk_core),
-      .rst     (rst_core),
+      .rst     (rst_core_local),
       .cfg_incr(incr_reg),
       .mac_incr(mac_incr)
   );
@@ -390,6 +399,28 @@ module alk_time #(
   genvar p;
   generate
     for (p = 0; p < N; p = p + 1) begin : g_port
+      // reset stages of the port slice
+      wire rst_core_port;
+      wire port_rst_core_local;
+      wire port_rst_mac_local;
+
+      alk_reset_stage u_core_reset_stage (
+          .clk    (clk_core),
+          .rst_in (rst_core),
+          .rst_out(rst_core_port)
+      );
+
+      alk_reset_stage u_port_reset_stage (
+          .clk    (clk_core),
+          .rst_in (port_rst_core[p]),
+          .rst_out(port_rst_core_local)
+      );
+
+      alk_reset_stage u_mac_reset_stage (
+          .clk    (mac_clk[p]),
+          .rst_in (port_rst_mac[p]),
+          .rst_out(port_rst_mac_local)
+      );
       wire                      mark_toggle;
       wire                      mark_src_valid;
       wire                      mark_src_ready;
@@ -408,7 +439,7 @@ module alk_time #(
       wire [`ALK_TM_STEP_W-1:0] step_dst_data;
 
       always @(posedge clk_core) begin
-        if (port_rst_core[p]) begin
+        if (port_rst_core_local) begin
           step_need_reg <= 1'b1;
         end else if (step_announce) begin
           step_need_reg <= 1'b1;
@@ -421,19 +452,19 @@ module alk_time #(
           .WIDTH(`ALK_TM_STEP_W)
       ) u_step_cross (
           .src_clk  (clk_core),
-          .src_rst  (port_rst_core[p]),
+          .src_rst  (port_rst_core_local),
           .src_valid(step_need_reg),
           .src_ready(step_src_ready),
           .src_data (step_bundle),
           .dst_clk  (mac_clk[p]),
-          .dst_rst  (port_rst_mac[p]),
+          .dst_rst  (port_rst_mac_local),
           .dst_valid(step_dst_valid),
           .dst_data (step_dst_data)
       );
 
       alk_time_replica u_replica (
           .clk             (mac_clk[p]),
-          .rst             (port_rst_mac[p]),
+          .rst             (port_rst_mac_local),
           .corr_valid      (corr_dst_valid),
           .corr_data       (corr_dst_data),
           .mark_valid      (mark_src_valid),
@@ -455,19 +486,19 @@ module alk_time #(
           .WIDTH(`ALK_TM_MARK_W)
       ) u_mark_cross (
           .src_clk  (mac_clk[p]),
-          .src_rst  (port_rst_mac[p]),
+          .src_rst  (port_rst_mac_local),
           .src_valid(mark_src_valid),
           .src_ready(mark_src_ready),
           .src_data (mark_src_data),
           .dst_clk  (clk_core),
-          .dst_rst  (port_rst_core[p]),
+          .dst_rst  (port_rst_core_local),
           .dst_valid(mark_dst_valid),
           .dst_data (mark_dst_data)
       );
 
       alk_time_loop u_loop (
           .clk        (clk_core),
-          .rst        (port_rst_core[p]),
+          .rst        (port_rst_core_local),
           .time_now   (time_now),
           .sched_now  (sched_now),
           .sched_epoch(epoch_reg),
@@ -490,12 +521,12 @@ module alk_time #(
           .WIDTH(`ALK_TM_CORR_W)
       ) u_corr_cross (
           .src_clk  (clk_core),
-          .src_rst  (port_rst_core[p]),
+          .src_rst  (port_rst_core_local),
           .src_valid(corr_src_valid),
           .src_ready(corr_src_ready),
           .src_data (corr_src_data),
           .dst_clk  (mac_clk[p]),
-          .dst_rst  (port_rst_mac[p]),
+          .dst_rst  (port_rst_mac_local),
           .dst_valid(corr_dst_valid),
           .dst_data (corr_dst_data)
       );
@@ -513,7 +544,7 @@ module alk_time #(
           .ADDR_W(4)
       ) u_rx_queue (
           .clk     (clk_core),
-          .rst     (rst_core),
+          .rst     (rst_core_port),
           .wr_valid(s_rxts_valid[p]),
           .wr_ready(rx_wr_ready[p]),
           .wr_data (s_rxts_data[p*RW+:RW]),
@@ -529,25 +560,25 @@ module alk_time #(
           .ADDR_W(2)
       ) u_tx_cross (
           .wr_clk  (mac_clk[p]),
-          .wr_rst  (port_rst_mac[p]),
-          .wr_valid(s_txts_valid[p] && !port_rst_mac[p]),
+          .wr_rst  (port_rst_mac_local),
+          .wr_valid(s_txts_valid[p] && !port_rst_mac_local),
           .wr_ready(tx_cross_ready),
           .wr_data (s_txts_data[p*RW+:RW]),
           .rd_clk  (clk_core),
-          .rd_rst  (port_rst_core[p]),
+          .rd_rst  (port_rst_core_local),
           .rd_valid(tx_cross_raw[p]),
           .rd_ready(1'b1),
           .rd_data (tx_cross_data[p*RW+:RW])
       );
 
-      assign tx_cross_valid[p] = tx_cross_raw[p] && !port_rst_core[p];
+      assign tx_cross_valid[p] = tx_cross_raw[p] && !port_rst_core_local;
 
       alk_fifo #(
           .WIDTH (RW),
           .ADDR_W(4)
       ) u_tx_queue (
           .clk     (clk_core),
-          .rst     (rst_core),
+          .rst     (rst_core_port),
           .wr_valid(tx_cross_valid[p]),
           .wr_ready(tx_wr_ready[p]),
           .wr_data (tx_cross_data[p*RW+:RW]),
@@ -563,7 +594,7 @@ module alk_time #(
       assign ts_pending[2*p+1] = tx_rd_valid[p];
 
       always @(posedge clk_core) begin
-        if (rst_core) begin
+        if (rst_core_port) begin
           overflow_reg[2*p+:2] <= 2'b00;
         end else begin
           overflow_reg[2*p]   <= s_rxts_valid[p] && !rx_wr_ready[p];
@@ -606,7 +637,7 @@ module alk_time #(
   assign rd_record = slot_data[slot*RW+:RW];
 
   always @(posedge clk_core) begin
-    if (rst_core) begin
+    if (rst_core_local) begin
       rd_valid_reg <= 1'b0;
       rd_data_reg  <= {`ALK_TBL_DATA_W{1'b0}};
     end else begin

@@ -66,9 +66,54 @@ module alk_switch #(
   localparam KW = `ALK_KEEP_W;
   localparam TW = `ALK_TIME_W;
 
-  // resets per port
+  // reset trees
+  // Every reset passes this stage and one more in each unit, or in each port slice of a unit. The
+  // outputs that carry transfers are held off from the reset input on, through the cycles in
+  // which the reset is still on its way to the units, by a copy of the unit stage kept here.
+  wire         rst_core_stage;
+  wire         rst_core_shadow;
+  wire         core_reset_busy;
   wire [N-1:0] port_rst_core;
+  wire [N-1:0] port_rst_mac_in;
   wire [N-1:0] port_rst_mac;
+  wire [N-1:0] port_rst_mac_shadow;
+  wire [N-1:0] mac_reset_busy;
+
+  alk_reset_stage u_core_reset_stage (
+      .clk    (clk_core),
+      .rst_in (rst_core),
+      .rst_out(rst_core_stage)
+  );
+
+  alk_reset_stage u_core_reset_shadow (
+      .clk    (clk_core),
+      .rst_in (rst_core_stage),
+      .rst_out(rst_core_shadow)
+  );
+
+  assign core_reset_busy = rst_core || rst_core_stage || rst_core_shadow;
+
+  // outputs held off in reset
+  wire [   N-1:0] rx_tready;
+  wire [   N-1:0] txe_tvalid;
+  wire [   N-1:0] txp_tvalid;
+  wire [   N-1:0] tsel_tx_hold;
+  wire [N*NC-1:0] ibuf_pfc_req;
+  wire            axil_awready;
+  wire            axil_wready;
+  wire            axil_bvalid;
+  wire            axil_arready;
+  wire            axil_rvalid;
+  wire            csr_irq;
+  wire            time_pps;
+
+  assign s_axil_awready = axil_awready && !core_reset_busy;
+  assign s_axil_wready  = axil_wready && !core_reset_busy;
+  assign s_axil_bvalid  = axil_bvalid && !core_reset_busy;
+  assign s_axil_arready = axil_arready && !core_reset_busy;
+  assign s_axil_rvalid  = axil_rvalid && !core_reset_busy;
+  assign irq            = csr_irq && !core_reset_busy;
+  assign pps            = time_pps && !core_reset_busy;
 
   // init sweeps
   wire         fdb_init_done;
@@ -289,16 +334,35 @@ module alk_switch #(
 
       alk_port_reset u_port_reset (
           .clk_core     (clk_core),
-          .rst_core     (rst_core),
+          .rst_core     (rst_core_stage),
           .mac_clk      (mac_clk[p]),
           .mac_rst      (mac_rst[p]),
           .port_rst_core(port_rst_core[p]),
-          .port_rst_mac (port_rst_mac[p])
+          .port_rst_mac (port_rst_mac_in[p])
       );
+
+      alk_reset_stage u_mac_reset_stage (
+          .clk    (mac_clk[p]),
+          .rst_in (port_rst_mac_in[p]),
+          .rst_out(port_rst_mac[p])
+      );
+
+      alk_reset_stage u_mac_reset_shadow (
+          .clk    (mac_clk[p]),
+          .rst_in (port_rst_mac[p]),
+          .rst_out(port_rst_mac_shadow[p])
+      );
+
+      assign mac_reset_busy[p] = port_rst_mac_in[p] || port_rst_mac[p] || port_rst_mac_shadow[p];
+      assign s_rx_tready[p] = rx_tready[p] && !mac_reset_busy[p];
+      assign m_txe_tvalid[p] = txe_tvalid[p] && !mac_reset_busy[p];
+      assign m_txp_tvalid[p] = txp_tvalid[p] && !mac_reset_busy[p];
+      assign tx_hold[p] = tsel_tx_hold[p] && !mac_reset_busy[p];
+      assign pfc_req[p*NC+:NC] = ibuf_pfc_req[p*NC+:NC] & {NC{!mac_reset_busy[p]}};
 
       alk_port_rx u_port_rx (
           .clk_core       (clk_core),
-          .rst_core       (rst_core),
+          .rst_core       (rst_core_stage),
           .port_rst_core  (port_rst_core[p]),
           .mac_clk        (mac_clk[p]),
           .port_rst_mac   (port_rst_mac[p]),
@@ -308,7 +372,7 @@ module alk_switch #(
           .mac_epoch      (mac_epoch[p*`ALK_EPOCH_W+:`ALK_EPOCH_W]),
           .core_ready     (init_done),
           .s_rx_tvalid    (s_rx_tvalid[p]),
-          .s_rx_tready    (s_rx_tready[p]),
+          .s_rx_tready    (rx_tready[p]),
           .s_rx_tdata     (s_rx_tdata[p*DW+:DW]),
           .s_rx_tkeep     (s_rx_tkeep[p*KW+:KW]),
           .s_rx_tlast     (s_rx_tlast[p]),
@@ -338,7 +402,7 @@ module alk_switch #(
           .PORT_ID  (p)
       ) u_ibuf (
           .clk              (clk_core),
-          .rst              (rst_core),
+          .rst              (rst_core_stage),
           .mac_clk          (mac_clk[p]),
           .port_rst_mac     (port_rst_mac[p]),
           .slot_phase       (slot_phase),
@@ -361,7 +425,7 @@ module alk_switch #(
           .m_cell_first     (icell_first[p]),
           .m_cell_data      (icell_data[p*DW+:DW]),
           .m_cell_hdr       (icell_hdr[p*`ALK_CH_W+:`ALK_CH_W]),
-          .pfc_req          (pfc_req[p*NC+:NC]),
+          .pfc_req          (ibuf_pfc_req[p*NC+:NC]),
           .cfg_lossless_mask(cfg_lossless_mask),
           .cfg_pause_mode   (cfg_pause_mode),
           .cfg_cell_min     (cfg_cell_min),
@@ -385,7 +449,7 @@ module alk_switch #(
           .NUM_PORTS(N)
       ) u_obuf (
           .clk           (clk_core),
-          .rst           (rst_core),
+          .rst           (rst_core_stage),
           .port_rst      (port_rst_core[p]),
           .slot_phase    (slot_phase),
           .s_cell_valid  (ocell_valid[p]),
@@ -423,7 +487,7 @@ module alk_switch #(
           .PORT_ID(p)
       ) u_tsel (
           .clk_core           (clk_core),
-          .rst_core           (rst_core),
+          .rst_core           (rst_core_stage),
           .port_rst_core      (port_rst_core[p]),
           .sched_now          (sched_now),
           .sched_epoch        (sched_epoch),
@@ -483,7 +547,7 @@ module alk_switch #(
           .mac_step_at        (mac_step_at[p*`ALK_STIME_W+:`ALK_STIME_W]),
           .mac_time_valid     (mac_time_valid[p]),
           .mac_cfg            (mac_cfg[p*`ALK_MACCFG_W+:`ALK_MACCFG_W]),
-          .mac_pfc_req        (pfc_req[p*NC+:NC]),
+          .mac_pfc_req        (ibuf_pfc_req[p*NC+:NC]),
           .launch             (launch[p*2+:2]),
           .launch_len         (launch_len[p*2*`ALK_LEN_W+:2*`ALK_LEN_W]),
           .flush              (flush[p*2+:2]),
@@ -491,7 +555,7 @@ module alk_switch #(
           .chan_head_ready    (chan_head_ready[p*2+:2]),
           .chan_frame_done    (chan_frame_done[p*2+:2]),
           .chan_busy          (chan_busy[p*2+:2]),
-          .tx_hold            (tx_hold[p])
+          .tx_hold            (tsel_tx_hold[p])
       );
 
       alk_port_tx u_port_tx (
@@ -521,12 +585,12 @@ module alk_switch #(
           .chan_head_ready(chan_head_ready[p*2+:2]),
           .chan_frame_done(chan_frame_done[p*2+:2]),
           .chan_busy      (chan_busy[p*2+:2]),
-          .m_txe_tvalid   (m_txe_tvalid[p]),
+          .m_txe_tvalid   (txe_tvalid[p]),
           .m_txe_tready   (m_txe_tready[p]),
           .m_txe_tdata    (m_txe_tdata[p*DW+:DW]),
           .m_txe_tkeep    (m_txe_tkeep[p*KW+:KW]),
           .m_txe_tlast    (m_txe_tlast[p]),
-          .m_txp_tvalid   (m_txp_tvalid[p]),
+          .m_txp_tvalid   (txp_tvalid[p]),
           .m_txp_tready   (m_txp_tready[p]),
           .m_txp_tdata    (m_txp_tdata[p*DW+:DW]),
           .m_txp_tkeep    (m_txp_tkeep[p*KW+:KW]),
@@ -557,7 +621,7 @@ module alk_switch #(
       .NUM_PORTS(N)
   ) u_fdb (
       .clk           (clk_core),
-      .rst           (rst_core),
+      .rst           (rst_core_stage),
       .s_hdr_valid   (hdr_valid),
       .s_hdr_ready   (hdr_ready),
       .s_hdr_data    (hdr_data),
@@ -588,7 +652,7 @@ module alk_switch #(
       .NUM_PORTS(N)
   ) u_psfp (
       .clk            (clk_core),
-      .rst            (rst_core),
+      .rst            (rst_core_stage),
       .s_res_valid    (res_valid),
       .s_res_data     (res_data),
       .s_tail_valid   (tail_valid),
@@ -647,7 +711,7 @@ module alk_switch #(
       .NUM_PORTS(N)
   ) u_sched (
       .clk           (clk_core),
-      .rst           (rst_core),
+      .rst           (rst_core_stage),
       .slot_phase    (slot_phase),
       .elig          (elig),
       .head_last     (head_last),
@@ -703,7 +767,7 @@ module alk_switch #(
       .NUM_PORTS(N)
   ) u_xbar (
       .clk         (clk_core),
-      .rst         (rst_core),
+      .rst         (rst_core_stage),
       .s_cell_valid(icell_valid),
       .s_cell_first(icell_first),
       .s_cell_data (icell_data),
@@ -720,7 +784,7 @@ module alk_switch #(
       .NUM_PORTS(N)
   ) u_time (
       .clk_core      (clk_core),
-      .rst_core      (rst_core),
+      .rst_core      (rst_core_stage),
       .mac_clk       (mac_clk),
       .port_rst_mac  (port_rst_mac),
       .port_rst_core (port_rst_core),
@@ -766,38 +830,38 @@ module alk_switch #(
       .ts_rd_data    (ts_rd_data),
       .ts_pending    (ts_pending),
       .ts_overflow   (ts_overflow),
-      .pps           (pps)
+      .pps           (time_pps)
   );
 
   alk_csr #(
       .NUM_PORTS(N)
   ) u_csr (
       .clk_core         (clk_core),
-      .rst_core         (rst_core),
+      .rst_core         (rst_core_stage),
       .init_done        (init_done),
       .mac_clk          (mac_clk),
       .port_rst_mac     (port_rst_mac),
       .port_rst_core    (port_rst_core),
       .s_axil_awvalid   (s_axil_awvalid),
-      .s_axil_awready   (s_axil_awready),
+      .s_axil_awready   (axil_awready),
       .s_axil_awaddr    (s_axil_awaddr),
       .s_axil_awprot    (s_axil_awprot),
       .s_axil_wvalid    (s_axil_wvalid),
-      .s_axil_wready    (s_axil_wready),
+      .s_axil_wready    (axil_wready),
       .s_axil_wdata     (s_axil_wdata),
       .s_axil_wstrb     (s_axil_wstrb),
-      .s_axil_bvalid    (s_axil_bvalid),
+      .s_axil_bvalid    (axil_bvalid),
       .s_axil_bready    (s_axil_bready),
       .s_axil_bresp     (s_axil_bresp),
       .s_axil_arvalid   (s_axil_arvalid),
-      .s_axil_arready   (s_axil_arready),
+      .s_axil_arready   (axil_arready),
       .s_axil_araddr    (s_axil_araddr),
       .s_axil_arprot    (s_axil_arprot),
-      .s_axil_rvalid    (s_axil_rvalid),
+      .s_axil_rvalid    (axil_rvalid),
       .s_axil_rready    (s_axil_rready),
       .s_axil_rdata     (s_axil_rdata),
       .s_axil_rresp     (s_axil_rresp),
-      .irq              (irq),
+      .irq              (csr_irq),
       .mac_cfg          (mac_cfg),
       .cfg_default_vid  (cfg_default_vid),
       .cfg_default_pcp  (cfg_default_pcp),
@@ -864,7 +928,7 @@ module alk_switch #(
       .pst_valid        (pst_valid),
       .pst_data         (pst_data),
       .psfp_evt_blocked (psfp_evt_blocked),
-      .pps              (pps),
+      .pps              (time_pps),
       .sched_tbl_done   (sched_tbl_done),
       .sched_tbl_status (sched_tbl_status),
       .sched_tbl_index  (sched_tbl_index),

@@ -78,6 +78,29 @@ module alk_tsel #(
     output wire                                   tx_hold
 );
 
+  // reset stages
+  wire rst_core_local;
+  wire port_rst_core_local;
+  wire port_rst_mac_local;
+
+  alk_reset_stage u_reset_stage (
+      .clk    (clk_core),
+      .rst_in (rst_core),
+      .rst_out(rst_core_local)
+  );
+
+  alk_reset_stage u_port_reset_stage (
+      .clk    (clk_core),
+      .rst_in (port_rst_core),
+      .rst_out(port_rst_core_local)
+  );
+
+  alk_reset_stage u_mac_reset_stage (
+      .clk    (mac_clk),
+      .rst_in (port_rst_mac),
+      .rst_out(port_rst_mac_local)
+  );
+
   wire                  gev_valid;
   wire                  gev_ready;
   wire [`ALK_GEV_W-1:0] gev_data;
@@ -87,8 +110,8 @@ module alk_tsel #(
       .PORT_ID(PORT_ID)
   ) u_walker (
       .clk             (clk_core),
-      .rst             (rst_core),
-      .port_rst        (port_rst_core),
+      .rst             (rst_core_local),
+      .port_rst        (port_rst_core_local),
       .sched_now       (sched_now),
       .sched_epoch     (sched_epoch),
       .step_pending    (step_pending),
@@ -136,7 +159,7 @@ module alk_tsel #(
   // crossings, gate window and launchers
   alk_tsel_egress u_egress (
       .clk_core           (clk_core),
-      .port_rst_core      (port_rst_core),
+      .port_rst_core      (port_rst_core_local),
       .head_valid         (head_valid),
       .head_len           (head_len),
       .head_count         (head_count),
@@ -152,7 +175,7 @@ module alk_tsel #(
       .tsel_evt_hold      (tsel_evt_hold),
       .tsel_evt_hold_class(tsel_evt_hold_class),
       .mac_clk            (mac_clk),
-      .port_rst_mac       (port_rst_mac),
+      .port_rst_mac       (port_rst_mac_local),
       .mac_sched_ns       (mac_sched_ns),
       .mac_epoch          (mac_epoch),
       .mac_step_pending   (mac_step_pending),

@@ -17,6 +17,15 @@ module alk_xbar #(
     output reg  [  NUM_PORTS*`ALK_CH_W-1:0] m_cell_hdr
 );
 
+  // reset stage
+  wire rst_local;
+
+  alk_reset_stage u_reset_stage (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(rst_local)
+  );
+
   localparam N = NUM_PORTS;
   localparam PW = `ALK_PORT_W;
   localparam DW = `ALK_DATA_W;
@@ -50,7 +59,7 @@ module alk_xbar #(
   end
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_local) begin
       m_cell_valid <= {N{1'b0}};
       m_cell_first <= {N{1'b0}};
     end else begin
