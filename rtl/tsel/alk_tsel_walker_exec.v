@@ -94,6 +94,7 @@ module alk_tsel_walker_exec #(
   reg [9:0] s2_gate_reg;
   reg [RW-1:0] s2_start_reg;
   reg [RW-1:0] acc_reg;
+  reg acc_full_reg;
   reg s3_valid_reg;
   reg [7:0] s3_index_reg;
   reg [9:0] s3_gate_reg;
@@ -164,6 +165,10 @@ module alk_tsel_walker_exec #(
   wire [RW:0] acc_sum = {
     acc_mid[P1_W] ? acc_part2_carry : acc_part2, acc_mid[P1_W-1:0], acc_part0[P0_W-1:0]
   };
+  // A sum past the offset range is held as a flag beside the end and saturated where the end is
+  // read, so that the carry out of the add does not select every bit of the end in its own cycle.
+  wire [RW-1:0] acc_end = acc_full_reg ? REL_MAX : acc_reg;
+  wire acc_end_skip = acc_full_reg ? (rel_from_reg == REL_MAX) : (acc_reg <= rel_from_reg);
   wire send_ok = !event_full && cmp_result(
       view_cmp_reg
   ) && (!old_check_reg || cmp_result(
@@ -351,15 +356,18 @@ module alk_tsel_walker_exec #(
     if (state_reg == ST_OFFSET_HIGH) begin
       read_index_reg <= 9'd0;
       acc_reg        <= {RW{1'b0}};
+      acc_full_reg   <= 1'b0;
     end else if (take_event) begin
       read_index_reg <= {1'b0, s3_index_reg} + 9'd1;
       acc_reg        <= s3_end_reg;
+      acc_full_reg   <= 1'b0;
     end else begin
       if (issue) begin
         read_index_reg <= read_index_reg + 9'd1;
       end
       if (s1_valid_reg) begin
-        acc_reg <= acc_sum[RW] ? REL_MAX : acc_sum[RW-1:0];
+        acc_reg      <= acc_sum[RW-1:0];
+        acc_full_reg <= acc_full_reg || acc_sum[RW];
       end
     end
 
@@ -369,14 +377,14 @@ module alk_tsel_walker_exec #(
 
     s2_index_reg   <= s1_index_reg;
     s2_gate_reg    <= s1_data_reg[9:0];
-    s2_start_reg   <= acc_reg;
+    s2_start_reg   <= acc_end;
 
-    // acc_reg now holds the end of the entry in stage 2
+    // acc_end is now the end of the entry in stage 2
     s3_index_reg   <= s2_index_reg;
     s3_gate_reg    <= s2_gate_reg;
     s3_start_reg   <= s2_start_reg;
-    s3_end_reg     <= acc_reg;
-    s3_skip_reg    <= (acc_reg <= rel_from_reg) && (s2_index_reg != last_index_reg);
+    s3_end_reg     <= acc_end;
+    s3_skip_reg    <= acc_end_skip && (s2_index_reg != last_index_reg);
     s3_late_reg    <= s2_start_reg < rel_from_reg;
   end
 
