@@ -210,17 +210,30 @@ module alk_port_tx (
     end
   end
 
-  // nothing leaves a crossing while its read half is in reset
+  // The read side of the crossing is registered, because its pointer compare and word select
+  // would otherwise share a cycle with the rewind records of the output buffer. Nothing leaves a
+  // crossing while its read half is in reset.
   wire          cross_rd_valid;
   wire [XW-1:0] cross_rd_data;
+  reg           cross_valid_reg;
+  reg  [XW-1:0] cross_data_reg;
 
-  assign m_commit_valid   = cross_rd_valid && !cross_rd_data[XW-1] && !port_rst_core_local;
-  assign m_commit_channel = cross_rd_data[XW-2];
-  assign m_commit_class   = cross_rd_data[LW+:CW];
-  assign m_commit_len     = cross_rd_data[LW-1:0];
-  assign m_flush_valid    = cross_rd_valid && cross_rd_data[XW-1] && !port_rst_core_local;
-  assign m_flush_channel  = cross_rd_data[XW-2];
-  assign m_flush_frames   = cross_rd_data[1:0];
+  always @(posedge clk_core) begin
+    if (port_rst_core_local) begin
+      cross_valid_reg <= 1'b0;
+    end else begin
+      cross_valid_reg <= cross_rd_valid;
+    end
+    cross_data_reg <= cross_rd_data;
+  end
+
+  assign m_commit_valid   = cross_valid_reg && !cross_data_reg[XW-1] && !port_rst_core_local;
+  assign m_commit_channel = cross_data_reg[XW-2];
+  assign m_commit_class   = cross_data_reg[LW+:CW];
+  assign m_commit_len     = cross_data_reg[LW-1:0];
+  assign m_flush_valid    = cross_valid_reg && cross_data_reg[XW-1] && !port_rst_core_local;
+  assign m_flush_channel  = cross_data_reg[XW-2];
+  assign m_flush_frames   = cross_data_reg[1:0];
 
   alk_async_fifo #(
       .WIDTH (XW),
