@@ -71,6 +71,7 @@ module alk_time_replica (
   reg                         held_reg;
   reg  [                 1:0] arm_reg;
   reg  [              SW-1:0] jump_sec_reg;
+  reg  [              SW-1:0] jump_sec_step_reg;
   reg  [                31:0] jump_ns_reg;
   reg  [    `ALK_STIME_W-1:0] jump_flat_reg;
   reg  [    `ALK_STIME_W-1:0] remain_reg;
@@ -313,15 +314,19 @@ module alk_time_replica (
       remain_reg    <= step_at - flat_reg - {{(`ALK_STIME_W - 9) {1'b0}}, advance};
     end else begin
       remain_reg <= remain_reg - {{(`ALK_STIME_W - 9) {1'b0}}, advance};
-      // the seconds of the offset follow a cycle after its ns, so the wrap count is registered
-      // between the ns adds and the seconds add
+      // The seconds of the offset follow a cycle after its ns, so the wrap count is registered
+      // between the ns adds and the seconds add. The seconds of the step are added in the cycle
+      // before, and the wrap of the count only picks one of two sums, because it comes late
+      // behind the fraction carry.
       if (arm_reg == ARM_OFFSET) begin
-        jump_ns_reg      <= offset_ns;
-        jump_flat_reg    <= jump_flat_reg + {{(`ALK_STIME_W - 9) {1'b0}}, advance} + step_offset;
-        offset_wraps_reg <= offset_wraps;
+        jump_sec_step_reg <= jump_sec_reg + step_sec;
+        jump_ns_reg       <= offset_ns;
+        jump_flat_reg     <= jump_flat_reg + {{(`ALK_STIME_W - 9) {1'b0}}, advance} + step_offset;
+        offset_wraps_reg  <= offset_wraps;
       end else if (arm_reg == ARM_SEC) begin
-        jump_sec_reg  <= jump_sec_reg + step_sec + {{(SW - 2) {1'b0}}, offset_wraps_reg} +
-            {{(SW - 1) {1'b0}}, jump_wrap};
+        jump_sec_reg <= jump_wrap ?
+            jump_sec_step_reg + {{(SW - 2) {1'b0}}, offset_wraps_reg} + {{(SW - 1) {1'b0}}, 1'b1} :
+            jump_sec_step_reg + {{(SW - 2) {1'b0}}, offset_wraps_reg};
         jump_ns_reg <= jump_ns_next;
         jump_flat_reg <= jump_flat_next;
       end else begin
