@@ -104,7 +104,8 @@ module alk_port_rx (
       .q  (core_ready_mac)
   );
 
-  assign s_rx_tready = !port_rst_mac_local && core_ready_mac && cross_wr_ready;
+  // ready also drops with the reset input, in the cycle before the reset reaches the logic
+  assign s_rx_tready = !port_rst_mac && !port_rst_mac_local && core_ready_mac && cross_wr_ready;
   assign cross_push = s_rx_tvalid && s_rx_tready;
   assign cross_wr_data = {
     mac_epoch,
