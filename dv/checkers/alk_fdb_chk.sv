@@ -100,7 +100,7 @@ module alk_fdb_chk #(
 
   // learn queue handshake
   a_learn_ready :
-  assert property (@(posedge clk) disable iff ($isunknown(rst)) s_learn_ready == (init_done && !rst));
+  assert property (@(posedge clk) !$isunknown(rst) |-> s_learn_ready == (init_done && !rst));
   a_learn_hold :
   assert property (@(posedge clk) disable iff (rst !== 1'b0) s_learn_valid && !s_learn_ready |=>
       s_learn_valid && $stable(

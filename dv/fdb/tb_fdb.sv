@@ -1199,8 +1199,10 @@ module tb_fdb;
     send(3, m, random_unicast(), 12'd1, 0);
     taken_before = headers_taken;
 
-    // the command is sent in the first cycle out of reset and waits for the init sweep
+    // the command is sent in the first cycle in which the unit's logic is out of reset, one cycle
+    // after rst behind the unit's reset stage, and waits for the init sweep
     rst <= 1'b0;
+    @(posedge clk);
     tbl_cmd_valid <= 1'b1;
     tbl_cmd_table <= `ALK_TBL_MAC;
     tbl_cmd_op <= `ALK_TBL_OP_LOOKUP;

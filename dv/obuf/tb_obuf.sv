@@ -18,8 +18,8 @@ module tb_obuf #(
   // a release is seen in ready no later than this after both its conditions hold
   localparam int RELEASE_MARGIN = 256;
   localparam int RING = 64;
-  // the init sweep visits every cell once
-  localparam int INIT_CYCLES = CELLS + 1;
+  // the init sweep visits every cell once, behind the unit's reset stage
+  localparam int INIT_CYCLES = CELLS + 2;
   // a port_tx channel that the MAC does not drain takes about this many beats
   localparam int HOLD_BEATS = 48;
   // mac_rst for 12 cycles of the 156.25 MHz MAC clock
@@ -58,8 +58,18 @@ module tb_obuf #(
 
   always #0.9375 clk = ~clk;
 
+  // the unit's logic follows rst and port_rst through its reset stage, one cycle late, and so
+  // does the scheduler's phase in the switch
+  logic rst_unit = 1'b1;
+  logic port_rst_unit = 1'b1;
+
   always @(posedge clk) begin
-    if (rst) slot_phase <= '0;
+    rst_unit <= rst;
+    port_rst_unit <= port_rst;
+  end
+
+  always @(posedge clk) begin
+    if (rst_unit) slot_phase <= '0;
     else slot_phase <= slot_phase + 1'b1;
   end
 
@@ -570,12 +580,12 @@ module tb_obuf #(
     logic [7:0] keep_exp;
     longint when;
     if (!m_tx_valid) return;
-    ch = m_tx_channel;
-    if (!m_tx_ready[ch]) return;
-    if (in_reset) begin
-      fail("beat during port reset");
+    if (port_rst_unit) begin
+      fail("beat offered during port reset");
       return;
     end
+    ch = m_tx_channel;
+    if (!m_tx_ready[ch]) return;
     if (chan_expect[ch].size() == 0) begin
       fail($sformatf("beat on channel %0d with no fetched frame", ch));
       return;
@@ -788,8 +798,10 @@ module tb_obuf #(
       drive_commit();
       drive_flush();
       drive_source();
-      m_tx_ready[0] <= ($urandom_range(99, 0) < tx_ready_pct) && !tx_stalled(0);
-      m_tx_ready[1] <= ($urandom_range(99, 0) < tx_ready_pct) && !drain_hold() && !tx_stalled(1);
+      // the channels take nothing from a port reset on, which reaches the logic a cycle later
+      m_tx_ready[0] <= ($urandom_range(99, 0) < tx_ready_pct) && !tx_stalled(0) && !in_reset;
+      m_tx_ready[1] <= ($urandom_range(99, 0) < tx_ready_pct) && !drain_hold() && !tx_stalled(1) &&
+          !in_reset;
       cyc++;
     end
   end

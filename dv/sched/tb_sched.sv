@@ -24,6 +24,9 @@ module tb_sched #(
   // clock and reset
   logic clk = 1'b0;
   logic rst = 1'b1;
+  // The scheduler and the crossbar take a reset through their reset stages, a cycle after their
+  // input, so the design's reset rises a cycle ahead of the reset of the model.
+  logic dut_rst = 1'b1;
 
   always #0.9375 clk = ~clk;
 
@@ -55,7 +58,7 @@ module tb_sched #(
       .NUM_PORTS(N)
   ) u_sched (
       .clk           (clk),
-      .rst           (rst),
+      .rst           (dut_rst),
       .slot_phase    (slot_phase),
       .elig          (elig_q),
       .head_last     (head_last_q),
@@ -75,7 +78,7 @@ module tb_sched #(
       .NUM_PORTS(N)
   ) u_xbar (
       .clk         (clk),
-      .rst         (rst),
+      .rst         (dut_rst),
       .s_cell_valid(icell_valid),
       .s_cell_first(icell_first),
       .s_cell_data (icell_data),
@@ -652,8 +655,11 @@ module tb_sched #(
 
   task automatic pulse_reset(int cycles);
     @(negedge clk);
+    dut_rst = 1'b1;
+    @(negedge clk);
     rst = 1'b1;
     repeat (cycles) @(negedge clk);
+    dut_rst = 1'b0;
     rst = 1'b0;
   endtask
 
@@ -729,6 +735,7 @@ module tb_sched #(
     endcase
 
     repeat (4) @(negedge clk);
+    dut_rst = 1'b0;
     rst = 1'b0;
 
     case (test_name)

@@ -12,6 +12,7 @@ module tb_xbar #(
 
   logic clk = 1'b0;
   logic rst = 1'b1;
+  bit rst_unit;
 
   always #0.9375 clk = ~clk;
 
@@ -112,20 +113,23 @@ module tb_xbar #(
     stimulus();
     @(negedge clk);
 
-    // a reset drops whatever is on the outputs
+    // A reset drops whatever is on the outputs. The unit's logic sees rst through its reset stage,
+    // as it was sampled at the edge before.
     rst = 1'b0;
+    rst_unit = 1'b1;
     for (int cycle = 0; cycle < 4000; cycle++) begin
       predict();
       if (cycle == 2000) rst = 1'b1;
       if (cycle == 2003) rst = 1'b0;
       @(posedge clk);
       #0.1;
-      if (rst) begin
+      if (rst_unit) begin
         for (int o = 0; o < N; o++) begin
           want_valid[o] = 0;
           want_first[o] = 0;
         end
       end
+      rst_unit = rst;
       check();
       @(negedge clk);
       stimulus();

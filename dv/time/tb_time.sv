@@ -19,6 +19,10 @@ module tb_time;
 
   logic clk_core = 1'b0;
   logic rst_core = 1'b1;
+  // the unit's logic follows rst_core through its reset stage, one cycle late
+  logic rst_core_unit = 1'b1;
+
+  always @(posedge clk_core) rst_core_unit <= rst_core;
   logic [N-1:0] mac_clk = '0;
   logic [N-1:0] mac_rst = '1;
   wire [N-1:0] port_rst_mac;
@@ -188,7 +192,7 @@ module tb_time;
   endfunction
 
   always @(posedge clk_core) begin
-    if (rst_core) begin
+    if (rst_core_unit) begin
       model_sec = 0;
       model_sub = 0;
       model_pps = 1'b0;
@@ -259,7 +263,7 @@ module tb_time;
 
   // master compared every cycle, after the design has settled
   always @(negedge clk_core) begin
-    if (!rst_core) begin
+    if (!rst_core_unit) begin
       master_checks++;
       if (time_now !== {model_sec[47:0], model_sub[63:32], model_sub[31:0]}) begin
         master_errors++;
