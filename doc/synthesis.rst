@@ -38,7 +38,8 @@ Constraints
 
 Every clock is asynchronous to every other one, since each crossing goes through the library's
 synchronizers. Inputs and outputs have a maximum delay of a fifth of their clock period and a minimum delay
-of 0. The fan-out limit of 24 makes synthesis buffer wide nets itself.
+of 0. The fan-out limit of 24 makes synthesis buffer wide nets itself. ``rst_core`` and each ``mac_rst``
+reach only the first register of their reset tree and the port reset, so they are timed as any other input.
 
 Reports
 =======
@@ -53,13 +54,13 @@ decides whether a build meets its clock.
 Measured results
 ================
 
-Both builds were synthesized on the RTL of this revision with the settings of ``make synth`` and two
-threads each. Other simulation and synthesis jobs shared the eight cores and the 24 GiB of the machine
-throughout, so wall times are a guide only. The 16-port step of one ``make synth`` was ended by the
-machine's memory limit after 9 minutes, and that build was then run again by itself with
-``make synth/ports-16``, still beside the other jobs. The 4-port netlist of ``make synth`` is identical, byte for byte, to
-that of a run of ``make synth/ports-4`` on the same RTL, whose wall time and peak memory are given. Slacks
-are in ps.
+Both builds were synthesized with the settings of ``make synth`` and two threads each, one build at a time,
+with ``make synth/ports-16`` and ``make synth/ports-4 SYN_PATHS=4000``. The second lists 4,000 endpoints of
+each clock so that every failing endpoint is listed. Other simulation and synthesis jobs of the team kept
+the eight cores of the machine at a load of about 30 throughout, so the wall times are several times those
+of a quiet machine and are a guide only. The 16-port build took the RTL with the reset trees, before the
+three path changes of the next section, which were made while it ran. The 4-port build took the RTL of
+this revision. Slacks are in ps.
 
 .. list-table::
    :header-rows: 1
@@ -69,31 +70,69 @@ are in ps.
      - Area (um2)
      - Macros
      - Core clock, static (failing endpoints)
-     - MAC clocks, worst static
+     - MAC clocks, worst static (failing endpoints)
      - Layout estimate, core clock
      - Synthesis step, whole target, peak memory
    * - 4 ports
-     - 943,986, 228,156
-     - 458,372
+     - 954,093, 231,326
+     - 459,625
      - 787: 50 of 256x256, 26 of 256x32, 1 of 256x128, 12 of 256x64, 250 of 512x8, 448 register files
        128x64
-     - -138 (976)
-     - +22, none failing
-     - met, 52 ps to spare
-     - 224 s, 5 min 8 s, 2.97 GB
+     - -164 (400)
+     - +192, none failing
+     - met, 4 ps to spare
+     - 1,090 s, 19 min 46 s, 2.8 GiB
    * - 16 ports
-     - 3,704,996, 870,422
-     - 1,506,485
+     - 3,721,608, 872,300
+     - 1,508,012
      - 1,901: 194 of 256x256, 26 of 256x32, 1 of 256x128, 4 of 256x64, 310 of 512x8, 1,366 register
        files 128x64
-     - -207 (1,143)
-     - -100 on port 12 (3) and -61 on port 5 (2), every other MAC clock +28 or more
-     - missed by 25 ps
-     - 760 s, 19 min 46 s, 10.3 GB
+     - -133 (2,188)
+     - -100 on port 5 (3) and -46 on port 13 (2), every other MAC clock +67 or more
+     - met, 2 ps to spare
+     - 4,220 s, 1 h 26 min, 9.4 GiB
 
-The failing endpoints of the core clock in the 4-port build are listed below by start and end, with the
-worst slack and the number of endpoints. Only those that start at the ``rst_core`` input run between
-units.
+Every reset reaches the logic through its reset tree, a register at the top of the block and one in each
+unit or port slice (see Clocks and resets in the interface specification). The 313 registers
+of the reset trees of the 16-port build are all kept in the netlist. No failing endpoint of either build
+starts at ``rst_core``, at ``mac_rst`` or at a register of a reset tree, where the revision before had 501
+such endpoints in the 16-port build, and the input buffer's init flag, now registered with a copy for the
+receive stage, no longer drives the 795 endpoints of that stage. In the 16-port build this holds for the
+1,000 endpoints that were listed for the core clock, down to -54 ps, and the remaining 1,188 are not named.
+
+The failing endpoints of the core clock in the 4-port build, all of which were listed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start and end
+     - Worst
+     - Endpoints
+     - Cause
+   * - ``alk_tsel_walker_exec`` state to the epoch of the list timer's status
+     - -164
+     - 87
+     - the decode of the walker state on the enables of the list timer's registers, -129 on 28 endpoints
+       in the revision before
+   * - ``alk_time_step`` state to the step offset magnitude
+     - -149
+     - 9
+     - the state decode in front of the select of the 64-bit magnitude
+   * - ``alk_psfp_meter_calc``, last update time to the products
+     - -106
+     - 43
+     - the time difference and the first carry-save levels, -92 in the revision before
+   * - ``alk_obuf_space`` released class to the guaranteed space counts
+     - -29
+     - 12
+     - class decode on the enables of eight counters, -34 in the revision before
+   * - ``alk_port_tx_chan``, range crossing to the words of the data crossing
+     - -20
+     - 249
+     - the write data and enables of the data crossing, which the 16-port build misses from the
+       pending last beat
+
+The failing endpoints of the core clock in the 16-port build, from the 1,000 listed:
 
 .. list-table::
    :header-rows: 1
@@ -103,65 +142,31 @@ units.
      - Endpoints
      - Cause
    * - ``alk_tsel_walker_exec``, accumulated entry end to itself
-     - -138
-     - 56
-     - an 11-bit add, the carry select of two upper parts and the saturation to the largest offset, which
-       fans out to all 34 bits, in one cycle
-   * - ``alk_tsel_walker_exec`` state to the cycle registers of the list timer
-     - -129
-     - 28
-     - the decode of the state drives the enables of the cycle registers through chains of
-       single-strength cells
-   * - ``alk_psfp_meter_calc``, last update time to the products, and the coupled overflow
-     - -92
-     - 25
-     - the time difference and the first carry-save levels, which met the clock by 18 ps with the policer
-       alone
-   * - ``alk_time`` master, fraction carry and set time to the seconds
-     - -90
-     - 4
-     - step seconds select behind the wrap count of the step sums
-   * - ``alk_ibuf_free`` init flag to the receive stage of the input buffer
-     - -61
-     - 795
-     - one flag on the write enables of the stage's flops
-   * - ``rst_core`` to the step offset magnitude of the time unit
-     - -46
-     - 14
-     - the core reset tree, about 1,000 ps to the unit
-   * - ``alk_time_loop`` epoch to the loop corrections
-     - -43
-     - 12
-     - epoch compare on the enables of the correction registers
-   * - ``alk_obuf_space`` released class to the guaranteed space counts
-     - -34
-     - 42
-     - class decode on the enables of eight counters
+     - -133
+     - 37
+     - the saturation of the sum selects all 34 bits behind the carry of the add
+   * - ``alk_port_tx_chan``, pending last beat to the words of the data crossing
+     - -130
+     - 961
+     - the flag selects the write data of the crossing and, through ``s_ready``, the beat that the output
+       buffer offers back to the same write
+   * - ``alk_time_step``, quotient to the seconds of a step
+     - -84
+     - 1
+     - one path of the step arithmetic
+   * - ``alk_ibuf_free``, done flag to the free count
+     - -77
+     - 1
+     - the flag on the enable of the count
 
-In the 16-port build 1,000 of the 1,143 failing core endpoints were listed. Of these, 501 start at the
-``rst_core`` input (worst -207, into the list timers of transmission selection and the scheduler, the
-register block and the time unit), 166 are the guaranteed space counts of the output buffers (-52), 122
-the walker's accumulated end (-174), 73 the meter products of the policer (-120) and 27 the remainder of
-the time unit's cycle-start calculator (-132). One set runs between units: 110 endpoints from the read
-pointer of the commit crossing of the transmit port to the rewind records of the output buffer's queue
-(-193), a path that meets in the 4-port build. MAC clocks 5 and 12 miss in the replica of the time unit,
-from the fraction to the seconds of a step (-61 and -100). By the layout estimate the 16-port build
-misses by 25 ps, on the walker's accumulated end.
+MAC clocks 5 and 13 missed in the time replica, from the fraction of the count to the seconds of a step
+(``jump_sec_reg``), as the two MAC clocks 5 and 12 of the revision before did. By the layout estimate the
+16-port build meets the core clock, where the revision before missed it by 25 ps. Its latest paths are the
+write pointer of the walker's event ring, the cell links of the reassembly of the output buffer and the read
+word of a small FIFO, each with 2 to 5 ps to spare.
 
-Most of these endpoints sit behind a net of large fan-out, which static timing takes as synthesis left it,
-as chains of single-strength cells that each drive 20 or more loads with slews of 200 to 400 ps. The
-layout estimate buffers these nets and meets the clock in the 4-port build. The walker's accumulated end
-is the path of real logic that is left, and the one that the estimate of the 16-port build misses. Keeping the saturation out of that cycle, as a flag held beside the accumulated end,
-would close it, and that change is not yet made.
-
-Paths closed in the whole build
--------------------------------
-
-Before these changes the 4-port build missed the core clock by 155 ps in static timing on 426 endpoints
-and by 2 ps by the layout estimate, and every MAC clock met with 169 ps or more. No failing endpoint ran
-between two units except from ``rst_core``, so the misses from the scheduler to the policer and from the
-time replica to transmission selection that an earlier revision showed were not seen in it. The paths
-below were changed in the RTL and each change was checked in a run of the whole 4-port build.
+Paths changed in this revision
+------------------------------
 
 .. list-table::
    :header-rows: 1
@@ -169,44 +174,38 @@ below were changed in the RTL and each change was checked in a run of the whole 
    * - Path
      - Cause
      - Change
-     - Before
+     - Before, 16 ports
      - After
-   * - ``alk_time`` fraction carry of the master to the ns and seconds of a step
-     - three 34-bit sums rippling from the carry, then the wrap count and the select of the seconds
-     - sums formed in a 16-bit and an 18-bit part, the upper part for both carries
-     - -155 (38)
-     - the ns met, the seconds -90 (2)
-   * - ``alk_tsel_walker_exec`` start of the cycle to the offset of its start point
-     - 32-bit subtract of the upper half with the borrow, then the clamp, in one state
-     - upper half formed in 16-bit parts for both borrows in the state before, clamp on registers
-     - -110 (23), and -2 by the estimate
-     - met
-   * - ``alk_list_timer_seq`` core reset to the end offset
-     - the reset on the enable of 64 flops that are only read in the next state
-     - end offset loaded outside the reset branch
-     - -102 (34)
-     - met
-   * - ``alk_obuf_queue`` class of a released queue to the discard counters
-     - select of the frame and commit counts, subtract and four-term add in one cycle
-     - frames left in the released queue counted a cycle later
-     - -100 (12)
-     - met
-   * - ``alk_psfp_gate_look`` slot head to the state in force
-     - head index arithmetic in front of eight slot selects
-     - slots in search order decoded to one-hot words as the head is taken
-     - -75 (36), in the run after the first four changes
-     - met
+   * - ``rst_core`` to the flops of every unit
+     - one input net to about 870,000 registers
+     - reset trees of kept registers, one at the top and one per unit or port slice
+     - -207 (501) from ``rst_core`` in the revision before
+     - none failing in either build
+   * - ``alk_ibuf_free`` init flag to the receive stage
+     - one flag on the write enables of the stage's flops
+     - flag registered, with a kept copy for the receive stage
+     - -61 (795) in the 4-port build of the revision before
+     - none failing in either build
    * - ``alk_tsel_walker_exec`` accumulated entry end
-     - 34-bit add and saturation in one cycle
-     - two, then three parts with carry select
-     - -72 (20)
-     - -102, then -138, not closed
+     - 34-bit add and saturation in one cycle, in three parts with carry select
+     - overflow kept as a flag beside the end, saturated where the end is read
+     - -133 (37), and the layout estimate's latest path in the revision before
+     - not failing in the 4-port build, where the revision before had -138 (56)
+   * - ``alk_port_tx`` commit crossing to the rewind records of the output buffer
+     - pointer compare and word select of the crossing in the cycle of the records
+     - read side of the crossing registered, commits and flushes a core cycle later
+     - -193 (110) in the revision before, not failing in the 16-port run above
+     - not failing in the 4-port build, as before
+   * - ``alk_time_replica`` fraction to the seconds of a step (MAC clock)
+     - fraction add, ns wrap, then a four-term 48-bit add with the wrap as carry
+     - seconds of the step added in the cycle before, the wrap picks one of two sums
+     - -100 (3) on port 5, -46 (2) on port 13
+     - every MAC clock met in the 4-port build, as before
 
-After the first four changes a run gave -102 ps on 191 endpoints and met the estimate by 6 ps. The last
-two changes gave the figures of the table above. The input buffer's init flag, which had met, then
-failed on 795 endpoints, because synthesis buffered that net anew when the netlist changed elsewhere.
-Synthesis gives the same netlist for the same RTL and settings, so these moves come from the changes, not
-from the runs.
+The three changes in the lower rows were not yet in the RTL of the 16-port run, and that build was not
+run again with them. The time unit's loop from one port's phase offset to the error stage of the others,
+which the layout estimate of the revision before showed in the 16-port build, was not among the latest
+paths of the estimate above and was not changed.
 
 Units alone
 -----------
@@ -626,7 +625,7 @@ interval sums and the walk's next event time.
 Continuous integration
 ======================
 
-CI does not run ``make synth``. On two threads the 4-port build takes about 5 minutes in 3 GB and the
-16-port build about 20 minutes in 10.3 GB, so the target can join CI once the core clock is met, on a machine that has that
-memory free. Layout, the equivalence checks of routed netlists and the netlist simulation are run by
+CI does not run ``make synth``. On two threads and a loaded machine the 4-port build took 20 minutes in
+2.8 GiB and the 16-port build 86 minutes in 9.4 GiB (see Measured results), so the target can join CI once
+the core clock is met, on a machine that has that memory free. Layout, the equivalence checks of routed netlists and the netlist simulation are run by
 ``make pnr`` and ``make gate-sim`` outside CI, as the Layout page describes.
