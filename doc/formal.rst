@@ -214,8 +214,9 @@ on a machine whose load average from other jobs stayed near 18 on 8 cores:
      - ``rx_bmc`` 40 s, ``tx_bmc`` 17 s, ``rx_cover`` 25 s
      - 82 s
    * - ``port_reset``
-     - ``prove`` 3 s, ``cover`` 59 s
-     - 62 s
+     - ``prove`` 17 s, ``cover`` 630 s, wall times at a load near 30 after the settle of the core half grew
+       to 11 cycles, which moved the cover of a MAC reset alone to step 115 of its depth of 140
+     - 647 s
    * - ``obuf_space``
      - ``base`` 30 s, ``cover`` 8 s
      - 38 s

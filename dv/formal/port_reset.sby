@@ -6,8 +6,8 @@ cover
 multiclock on
 prove: mode prove
 cover: mode cover
-cover: depth 110
-timeout 300
+cover: depth 140
+timeout 900
 
 [engines]
 prove: abc pdr
