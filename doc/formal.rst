@@ -251,7 +251,8 @@ two machines for the same task.
      - ``rx_bmc`` 78 s, ``tx_bmc`` 22 s, ``rx_cover`` 45 s
    * - ``port_reset``
      - ``prove`` 3 s, ``cover`` 59 s
-     - ``prove`` 7 s, ``cover`` 105 s
+     - ``prove`` 17 s, ``cover`` 630 s (wall times at a load near 30), after the settle of the core half grew
+       to 11 cycles, which moved the cover of a MAC reset alone to step 115 of its depth of 140
    * - ``obuf_space``
      - ``base`` 30 s, ``cover`` 8 s
      - ``cover`` 14 s, ``base`` stopped at its limit of 420 s of wall time

@@ -141,6 +141,34 @@ module alk_csr #(
     input  wire [                              NUM_PORTS-1:0] tsel_evt_forced
 );
 
+  // reset stages, one per port for the port resets
+  wire                 rst_core_local;
+  wire [NUM_PORTS-1:0] port_rst_core_local;
+  wire [NUM_PORTS-1:0] port_rst_mac_local;
+
+  alk_reset_stage u_reset_stage (
+      .clk    (clk_core),
+      .rst_in (rst_core),
+      .rst_out(rst_core_local)
+  );
+
+  genvar r;
+  generate
+    for (r = 0; r < NUM_PORTS; r = r + 1) begin : g_port_reset
+      alk_reset_stage u_port_reset_stage (
+          .clk    (clk_core),
+          .rst_in (port_rst_core[r]),
+          .rst_out(port_rst_core_local[r])
+      );
+
+      alk_reset_stage u_mac_reset_stage (
+          .clk    (mac_clk[r]),
+          .rst_in (port_rst_mac[r]),
+          .rst_out(port_rst_mac_local[r])
+      );
+    end
+  endgenerate
+
   localparam N = NUM_PORTS;
 
   // write and read sides of the slave
@@ -222,7 +250,7 @@ module alk_csr #(
       .NUM_PORTS(N)
   ) u_axil (
       .clk           (clk_core),
-      .rst           (rst_core),
+      .rst           (rst_core_local),
       .init_done     (init_done),
       .cnt_clearing  (cnt_clearing),
       .s_axil_awvalid(s_axil_awvalid),
@@ -275,7 +303,7 @@ module alk_csr #(
       .NUM_PORTS(N)
   ) u_regs (
       .clk               (clk_core),
-      .rst               (rst_core),
+      .rst               (rst_core_local),
       .wr_en             (wr_en),
       .wr_addr           (wr_addr),
       .wr_low_byte       (wr_mask[0]),
@@ -322,7 +350,7 @@ module alk_csr #(
       .NUM_PORTS(N)
   ) u_time (
       .clk            (clk_core),
-      .rst            (rst_core),
+      .rst            (rst_core_local),
       .wr_en          (wr_en),
       .wr_addr        (wr_addr),
       .wr_set         (wr_set),
@@ -347,7 +375,7 @@ module alk_csr #(
       .NUM_PORTS(N)
   ) u_counters (
       .clk                (clk_core),
-      .rst                (rst_core),
+      .rst                (rst_core_local),
       .clear              (counter_clear),
       .verdict_valid      (verdict_valid),
       .verdict_data       (verdict_data),
@@ -383,7 +411,7 @@ module alk_csr #(
       .NUM_PORTS(N)
   ) u_sched (
       .clk               (clk_core),
-      .rst               (rst_core),
+      .rst               (rst_core_local),
       .wr_en             (wr_en),
       .wr_addr           (wr_addr),
       .wr_data           (wr_data),
@@ -429,7 +457,7 @@ module alk_csr #(
 
   alk_csr_tbl u_tbl (
       .clk             (clk_core),
-      .rst             (rst_core),
+      .rst             (rst_core_local),
       .start           (tbl_start),
       .start_table     (wr_set[`ALK_TBL_ID_W-1:0]),
       .start_op        (wr_set[`ALK_TBL_ID_W+:`ALK_TBL_OP_W]),
@@ -469,10 +497,10 @@ module alk_csr #(
       .NUM_PORTS(N)
   ) u_cfg (
       .clk            (clk_core),
-      .rst            (rst_core),
+      .rst            (rst_core_local),
       .mac_clk        (mac_clk),
-      .port_rst_core  (port_rst_core),
-      .port_rst_mac   (port_rst_mac),
+      .port_rst_core  (port_rst_core_local),
+      .port_rst_mac   (port_rst_mac_local),
       .wr_port        (wr_port),
       .wr_class       (wr_class),
       .wr_obuf_min    (wr_obuf_min),

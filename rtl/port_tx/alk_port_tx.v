@@ -42,6 +42,22 @@ module alk_port_tx (
     output wire [`ALK_TSREC_W-1:0] m_txts_data
 );
 
+  // reset stages
+  wire port_rst_core_local;
+  wire port_rst_mac_local;
+
+  alk_reset_stage u_port_reset_stage (
+      .clk    (clk_core),
+      .rst_in (port_rst_core),
+      .rst_out(port_rst_core_local)
+  );
+
+  alk_reset_stage u_mac_reset_stage (
+      .clk    (mac_clk),
+      .rst_in (port_rst_mac),
+      .rst_out(port_rst_mac_local)
+  );
+
   localparam CW = `ALK_CLASS_W;
   localparam LW = `ALK_LEN_W;
   localparam RW = `ALK_TSREC_W;
@@ -68,7 +84,7 @@ module alk_port_tx (
     for (ch = 0; ch < 2; ch = ch + 1) begin : g_chan
       alk_port_tx_chan u_chan (
           .clk_core     (clk_core),
-          .port_rst_core(port_rst_core),
+          .port_rst_core(port_rst_core_local),
           .s_valid      (s_tx_valid && (s_tx_channel == ch)),
           .s_ready      (s_tx_ready[ch]),
           .s_data       (s_tx_data),
@@ -76,7 +92,7 @@ module alk_port_tx (
           .s_last       (s_tx_last),
           .s_user       (s_tx_user),
           .mac_clk      (mac_clk),
-          .port_rst_mac (port_rst_mac),
+          .port_rst_mac (port_rst_mac_local),
           .launch       (launch[ch]),
           .flush        (flush[ch]),
           .flush_frames (flush_frames[ch*2+:2]),
@@ -96,7 +112,7 @@ module alk_port_tx (
 
       alk_port_tx_parse u_parse (
           .clk      (mac_clk),
-          .rst      (port_rst_mac),
+          .rst      (port_rst_mac_local),
           .accept   (tvalid[ch] && tready[ch]),
           .first    (first_accept[ch]),
           .last     (tlast[ch]),
@@ -146,7 +162,7 @@ module alk_port_tx (
   assign flush_take_1 = flush_ok_1 && !flush_ok_0 && (commit_pend_reg == 2'b00) && commit_wr_ready;
 
   always @(posedge mac_clk) begin
-    if (port_rst_mac) begin
+    if (port_rst_mac_local) begin
       commit_pend_reg <= 2'b00;
       flush_pend_reg  <= 2'b00;
     end else begin
@@ -197,29 +213,42 @@ module alk_port_tx (
     end
   end
 
-  // nothing leaves a crossing while its read half is in reset
+  // The read side of the crossing is registered, because its pointer compare and word select
+  // would otherwise share a cycle with the rewind records of the output buffer. Nothing leaves a
+  // crossing while its read half is in reset.
   wire          cross_rd_valid;
   wire [XW-1:0] cross_rd_data;
+  reg           cross_valid_reg;
+  reg  [XW-1:0] cross_data_reg;
 
-  assign m_commit_valid   = cross_rd_valid && !cross_rd_data[XW-1] && !port_rst_core;
-  assign m_commit_channel = cross_rd_data[XW-2];
-  assign m_commit_class   = cross_rd_data[LW+:CW];
-  assign m_commit_len     = cross_rd_data[LW-1:0];
-  assign m_flush_valid    = cross_rd_valid && cross_rd_data[XW-1] && !port_rst_core;
-  assign m_flush_channel  = cross_rd_data[XW-2];
-  assign m_flush_frames   = cross_rd_data[1:0];
+  always @(posedge clk_core) begin
+    if (port_rst_core_local) begin
+      cross_valid_reg <= 1'b0;
+    end else begin
+      cross_valid_reg <= cross_rd_valid;
+    end
+    cross_data_reg <= cross_rd_data;
+  end
+
+  assign m_commit_valid   = cross_valid_reg && !cross_data_reg[XW-1] && !port_rst_core_local;
+  assign m_commit_channel = cross_data_reg[XW-2];
+  assign m_commit_class   = cross_data_reg[LW+:CW];
+  assign m_commit_len     = cross_data_reg[LW-1:0];
+  assign m_flush_valid    = cross_valid_reg && cross_data_reg[XW-1] && !port_rst_core_local;
+  assign m_flush_channel  = cross_data_reg[XW-2];
+  assign m_flush_frames   = cross_data_reg[1:0];
 
   alk_async_fifo #(
       .WIDTH (XW),
       .ADDR_W(2)
   ) u_commit_cross (
       .wr_clk  (mac_clk),
-      .wr_rst  (port_rst_mac),
+      .wr_rst  (port_rst_mac_local),
       .wr_valid((commit_pend_reg != 2'b00) || flush_ok_0 || flush_ok_1),
       .wr_ready(commit_wr_ready),
       .wr_data (cross_data),
       .rd_clk  (clk_core),
-      .rd_rst  (port_rst_core),
+      .rd_rst  (port_rst_core_local),
       .rd_valid(cross_rd_valid),
       .rd_ready(1'b1),
       .rd_data (cross_rd_data)
@@ -235,7 +264,7 @@ module alk_port_tx (
   assign rec_take_1 = rec_pend_reg[1] && !rec_pend_reg[0];
 
   always @(posedge mac_clk) begin
-    if (port_rst_mac) begin
+    if (port_rst_mac_local) begin
       rec_pend_reg <= 2'b00;
     end else begin
       rec_pend_reg[0] <= rec_valid[0] || (rec_pend_reg[0] && !rec_take_0);
