@@ -9,7 +9,8 @@ cases R1 to R5. The later changes of the architecture were reviewed in the same 
 R11: the refusal of a time step and a commit during each other's lead, the fixed read latencies of the
 counters with the mirror RAMs of the stream and meter groups, the stream gates across a time step, and the
 transmit pacing of the MAC with its control frames and the launcher's frame duration. The release of
-``pfc_req`` by the launcher was reviewed the same way, which added cases R12 to R17. Every fix below is
+``pfc_req`` by the launcher, the second walk context of the reservation walker and the outcomes of requests
+that meet were reviewed the same way, which added cases R12 to R23. Every fix below is
 part of the architecture. The last column names the test or run that covers the case, or says that it does
 not exist yet.
 
@@ -288,4 +289,53 @@ not exist yet.
      - critical
      - The forced release age is 150 MAC cycles, which gives the 2,709.1 ns above. The XOFF levels follow
        from it.
-     - The levels and ``top_flood15_lossless`` are not part of this change.
+     - ``top_flood15_lossless`` (15 inputs flooding 64-byte lossless frames at 16 ports, partners at the
+       worst response, no frame lost, PFC raised on every input) and ``top_pfc`` (XOFF at the reset level of
+       224 descriptors).
+   * - R18
+     - A lossless class is kept in XOFF for 5 ms by a closed gate at a hot output. A standard partner resumes
+       after its pause time (at most 3.355 ms at 10 Gb/s) and floods a buffer that holds only its headroom.
+     - major
+     - Not built. The interface specification states the pause time the MAC must send and that the block
+       does not refresh a held XOFF, so a class may not be held longer than the partner's pause time.
+     - None. Listed in the known issues.
+   * - R19
+     - The partner model answers 819.2 ns each way, while the budget allows 909.6 ns for link and PHY, so the
+       flood test runs inside the budget.
+     - minor
+     - The partner model uses the budget's figures.
+     - ``top_flood15_lossless`` and every top-level test with PFC, whose partner answers within 773 MAC cycles
+       of the control frame, drawn below that bound with the seed.
+   * - R20
+     - A full table of 1,024 windows of 32 ns, ``step_at`` 100 ns after a cycle start, and a step landing in
+       window 1,023. The landing cycle reaches the second walk context only after the first context has
+       taken the cut cycle, so the first 210 slots after the step get no window.
+     - major
+     - The next epoch's landing cycle is handed to the free context through a register of its own as soon
+       as it exists.
+     - ``sched_walk_step_early_forward`` and ``_back`` (``step_at`` 100 ns after a cycle start),
+       ``sched_walk_step_change`` (a change 1 us before ``step_at``), ``sched_walk_step_deep_forward`` and
+       ``_back`` (landing in window 1,023 of a full table), every slot checked.
+   * - R21
+     - A step lands on entry 255 of a full gate list of 128 ns entries. The events sent during the lead are
+       1,422 ns ahead, below the 1.5 us that the transmission selection specification gives.
+     - minor
+     - The gate list walker finds its landing entry during the lead, in spare read cycles, and starts its walk
+       there.
+     - ``walker_step_deep`` (full lists on 16 ports, landings at both ends, every event at least 1,893 ns
+       ahead).
+   * - R22
+     - Fifteen ports send 64-byte frames at line rate to one station. An aging visit of its set that waits for
+       lookups in flight never finishes, and a DELETE of that set times out.
+     - major
+     - The visit does not wait. It compares the lookups of its set in flight with the ways it read and keeps
+       the ways they hit.
+     - ``top_meet_age_hit`` and ``top_meet_age_learn``, and the bound checker of the aging visit in every test
+       with a MAC table. The flood of one hot station with a delete in its set is not written.
+   * - R23
+     - A meter table write waits for the write-back of its meter and holds off every metered frame meanwhile,
+       so a stream of such writes makes the metered backlog grow.
+     - minor
+     - While the write waits only the frames of that meter are held off.
+     - ``top_meet_meter`` and the bound checker of the meter wait. A stream of meter writes at line rate is not
+       written.
