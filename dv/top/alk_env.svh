@@ -129,6 +129,25 @@ class alk_env;
     repeat (n) @(posedge mac[port].clk);
   endtask
 
+  // Waits until the ideal clock reads at least t, in steps of at most 100 ns, so that a time step on
+  // the way is seen within 100 ns.
+  task wait_ptp(real t);
+    forever begin
+      realtime target = ptp.when($realtime, t);
+      if (target <= $realtime) break;
+      if (target - $realtime > 100.0) #(100.0);
+      else begin
+        // delays in this package round to whole ns, so the last one may end up to 0.5 ns early
+        #(target - $realtime);
+        break;
+      end
+    end
+    // At the nominal rate every 15 ns of PTP time is a core clock edge, and a register access
+    // started in that step can be withdrawn by the master before the slave samples it. Callers
+    // therefore resume on a falling edge.
+    @(negedge axil_vif.clk);
+  endtask
+
   // Core reset for the given number of cycles. With first_read set, a register read is
   // offered in the first cycle after the reset ends.
   task core_reset(int cycles, bit first_read = 0);

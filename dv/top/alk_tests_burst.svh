@@ -152,9 +152,9 @@ class alk_burst_tests extends alk_sched_tests;
           end
         join_none
       end
-      wait_ptp(window + 1000.0);
+      env.wait_ptp(window + 1000.0);
     end
-    wait_ptp(real'(change + (first_cycle + rounds + 1) * Cycle));
+    env.wait_ptp(real'(change + (first_cycle + rounds + 1) * Cycle));
     env.drain(10000.0);
     $display("burst: traffic took %.1f us", ($realtime - traffic_start) / 1000.0);
     finish_slot_checks();

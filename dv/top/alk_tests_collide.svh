@@ -478,10 +478,10 @@ class alk_collide_tests extends alk_sched_tests;
     env.ptp.start($realtime, real'(now), 1.0);
     env.axil.read_ok(ALK_REG_STEP_STATUS, status);
     step_epoch = status[7:4];
-    wait_ptp(real'(set_ns + CommitLead - 3000));
+    env.wait_ptp(real'(set_ns + CommitLead - 3000));
     step_refused("a step 3 us before the set's lead ends");
 
-    wait_ptp(real'(set_ns + CommitLead + 3000));
+    env.wait_ptp(real'(set_ns + CommitLead + 3000));
     write64(ALK_REG_STEP_OFFSET_LO, 1000);
     env.axil.write_ok(ALK_REG_STEP_CTRL, 1);
     env.axil.read_ok(ALK_REG_STEP_STATUS, status);

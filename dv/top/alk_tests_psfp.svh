@@ -93,15 +93,6 @@ class alk_psfp_tests;
     return env.ptp.at($realtime);
   endfunction
 
-  // A target can fall exactly on a core clock edge (every 15 ns of PTP time does at the nominal rate),
-  // and a register access started there races that edge. Ending on the next edge drives every access
-  // after it clear of the edge.
-  task wait_ptp(real t);
-    realtime target = env.ptp.when($realtime, t);
-    if (target > $realtime) #(target - $realtime);
-    @(posedge env.axil_vif.clk);
-  endtask
-
   // tables
 
   task table_op(int table_id, int op, int index, bit [127:0] data, output int code, output bit [127:0] rdata);
@@ -197,7 +188,7 @@ class alk_psfp_tests;
       alk_sgate_config c = model.last_config(g);
       if (c != null && c.change_time > last_change) last_change = c.change_time;
     end
-    wait_ptp(real'(last_change) + 1000.0);
+    env.wait_ptp(real'(last_change) + 1000.0);
     deadline = ptp_now() + 100000.0;
     do begin
       env.axil.read_ok(RegGateStatus, status);
@@ -236,7 +227,7 @@ class alk_psfp_tests;
   // queues a frame so that its first beat's cycle begins within half a MAC cycle of stamp
   task send_stamped(alk_frame f, real stamp);
     int p = f.src;
-    wait_ptp(stamp - env.mac_period[p] / 2.0);
+    env.wait_ptp(stamp - env.mac_period[p] / 2.0);
     env.rx[p].send(f);
     while (!f.sent) env.mac_cycles(p, 1);
   endtask
@@ -720,7 +711,7 @@ class alk_psfp_tests;
     sent = 0;
     while (sent < frames) begin
       int burst = $urandom_range(7, 2);
-      wait_ptp(ptp_now() + $urandom_range(9000, 2000));
+      env.wait_ptp(ptp_now() + $urandom_range(9000, 2000));
       for (int i = 0; i < burst && sent < frames; i++) begin
         int len = ($urandom_range(3, 0) == 0) ? $urandom_range(1518, 1001) : $urandom_range(1000, 64);
         env.rx[camera.src].send(stream_frame(camera, len));
@@ -1281,7 +1272,7 @@ class alk_psfp_tests;
       env.axil.read_ok(ALK_REG_STEP_STATUS, status);
       if (!status[8]) fail("a step requested while one is pending was not refused");
       check_irq(8, "step refused");
-      wait_ptp(real'({high, low}) + 3000.0);
+      env.wait_ptp(real'({high, low}) + 3000.0);
       check_irq(7, "step applied");
     end
 

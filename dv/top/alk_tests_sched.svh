@@ -142,24 +142,6 @@ class alk_sched_tests;
     return env.ptp.at($realtime);
   endfunction
 
-  // Waits until the ideal clock reads at least t. It waits in steps of at most 100 ns, so that a time
-  // step on the way is seen within 100 ns.
-  task wait_ptp(real t);
-    forever begin
-      realtime target = env.ptp.when($realtime, t);
-      if (target <= $realtime) break;
-      if (target - $realtime > 100.0) #(100.0);
-      else begin
-        // delays in this package round to whole ns, so the last one may end up to 0.5 ns early
-        #(target - $realtime);
-        break;
-      end
-    end
-    // the delay can end on a core clock edge, where a bus request driven now would be sampled too late
-    // and withdrawn in the same step, so callers resume on a falling edge
-    @(negedge env.axil.vif.clk);
-  endtask
-
   // Schedule time read through SCHED_TIME against the ideal clock over the span of the read.
   task check_sched_time(string when);
     longint value;
@@ -230,7 +212,7 @@ class alk_sched_tests;
     if (program_lists) foreach (cfgs[s]) program_schedule(s, cfgs[s]);
     foreach (cfgs[s]) mask |= (s < 2) ? (32'd1 << s) : (32'd1 << (16 + s - 2));
     env.axil.write_ok(ALK_REG_COMMIT_MASK, mask);
-    if (write_at > 0) wait_ptp(write_at);
+    if (write_at > 0) env.wait_ptp(write_at);
     span_start = ptp_now();
     env.axil.write_ok(ALK_REG_COMMIT_CTRL, 1);
     span_end = ptp_now();
@@ -368,7 +350,7 @@ class alk_sched_tests;
 
   // a frame sent so that its last beat leaves the MAC near schedule time t
   task send_ending_at(int port, alk_frame f, real t);
-    wait_ptp(t - ((f.len() + 7) / 8 + 1) * env.mac_period[port]);
+    env.wait_ptp(t - ((f.len() + 7) / 8 + 1) * env.mac_period[port]);
     env.rx[port].send(f);
   endtask
 
@@ -578,7 +560,7 @@ class alk_sched_tests;
       if (!status[8]) fail("a step requested while one is pending was not refused");
       expect_irq(ALK_IRQ_STEP_REFUSED, "STEP_REFUSED");
       check_sched_time("before a step");
-      wait_ptp(real'(at) - 200.0);
+      env.wait_ptp(real'(at) - 200.0);
       check_sched_time("just before a step");
       wait_step_done();
       expect_irq(ALK_IRQ_STEP_APPLIED, "STEP_APPLIED");
@@ -809,9 +791,9 @@ class alk_sched_tests;
         alk_frame f = frame_to(0, 1, $urandom_range(1518, 1024), 5);
         resv_check.track(f, 1, 5);
         send_ending_at(0, f, window + $urandom_range(400, 0) - 500.0);
-      end else wait_ptp(window);
+      end else env.wait_ptp(window);
     end
-    wait_ptp(real'(change) + (cycles + 3) * 3000.0);
+    env.wait_ptp(real'(change) + (cycles + 3) * 3000.0);
     stop_feeders();
     env.drain();
     finish_slot_checks();
@@ -835,7 +817,7 @@ class alk_sched_tests;
       resv_check.track(f, 1, 5);
       send_ending_at(0, f, window - 900.0 + 15.0 * (k % 61));
     end
-    wait_ptp(real'(change) + (cycles + 3) * 3000.0);
+    env.wait_ptp(real'(change) + (cycles + 3) * 3000.0);
     stop_feeders();
     env.drain();
     finish_slot_checks();
@@ -860,7 +842,7 @@ class alk_sched_tests;
         send_ending_at(2, g, window - 300.0 + 7.5 * (k % 40));
       join
     end
-    wait_ptp(real'(change) + (cycles + 3) * 3000.0);
+    env.wait_ptp(real'(change) + (cycles + 3) * 3000.0);
     env.drain();
     finish_slot_checks();
     if (resv_check.before_window_other == 0) fail("no window followed a slot given to another input");
@@ -897,9 +879,9 @@ class alk_sched_tests;
           send_ending_at(q, g, window - 15.0 * $urandom_range(8, 0));
         join_none
       end
-      wait_ptp(window + 200.0);
+      env.wait_ptp(window + 200.0);
     end
-    wait_ptp(real'(change) + (cycles + 3) * 4000.0);
+    env.wait_ptp(real'(change) + (cycles + 3) * 4000.0);
     env.drain();
     finish_slot_checks();
     if (resv_check.served == 0) fail("no reserved slot was served with cells waiting");
@@ -991,7 +973,7 @@ class alk_sched_tests;
       // aim the step 200 ns into a window
       cycle_now = longint'(ptp_now()) + StepLead;
       at = change + ((cycle_now - change) / 3000 + 1) * 3000 + 1200;
-      wait_ptp(real'(at - StepLead) - 20.0);
+      env.wait_ptp(real'(at - StepLead) - 20.0);
       step(offsets[i], step_at);
       if (model.window_at(real'(step_at)).pair[1] != 0)
         $display("step at %0d lands outside the window", step_at);
@@ -1100,7 +1082,7 @@ class alk_sched_tests;
                model.resv.piece_at(target - 1).describe());
     end
     wait_change(new_cfgs);
-    wait_ptp(real'(target) + 32000.0);
+    env.wait_ptp(real'(target) + 32000.0);
     stop_feeders();
     env.drain();
     finish_slot_checks();
@@ -1142,7 +1124,7 @@ class alk_sched_tests;
       end
       if (!near_step && open_at >= longint'(ptp_now()) + 1700) begin
         f = frame_to(src, dst, 128, 7);
-        wait_ptp(real'(open_at) - 1500.0);
+        env.wait_ptp(real'(open_at) - 1500.0);
         if (class7_stop) break;
         inject[src].push_back(f);
         inject_due[src].push_back($realtime);
@@ -1232,7 +1214,7 @@ class alk_sched_tests;
       longint first_cycle = (longint'(ptp_now()) + 4000 - change) / Cycle + 2;
       for (int k = 0; k < per_stream; k++) begin
         longint cycle_start = change + (first_cycle + k) * Cycle;
-        wait_ptp(real'(cycle_start - 2 * Cycle));
+        env.wait_ptp(real'(cycle_start - 2 * Cycle));
         if (k % 50 == 0)
           $display("use case 1: round %0d of %0d at %.1f us", k, per_stream, $realtime / 1000.0);
         for (int s = 0; s < streams && k * streams + s < total; s++) begin
@@ -1247,7 +1229,7 @@ class alk_sched_tests;
           inject_due[2*s].push_back(env.ptp.when($realtime, real'(open_at - InjectLead)));
         end
       end
-      wait_ptp(real'(change + (first_cycle + per_stream + 2) * Cycle));
+      env.wait_ptp(real'(change + (first_cycle + per_stream + 2) * Cycle));
     end
     $display("use case 1: scheduled traffic took %.1f us", ($realtime - traffic_start) / 1000.0);
     check_end = ptp_now();
@@ -1473,14 +1455,14 @@ class alk_sched_tests;
       env.model.whole_drop_allowed[f.id] = 1;
       env.rx[0].send(f);
     end
-    wait_ptp(real'(change) + 50000.0);
+    env.wait_ptp(real'(change) + 50000.0);
     env.mac_reset(1, 12);
     reset_end_ptp = ptp_now();
     for (int i = 0; i < 10; i++) begin
       env.rx[2].send(frame_to(2, 1, 512, 3));
       env.rx[0].send(frame_to(0, 1, 512, 0));
     end
-    wait_ptp(real'(change) + 200000.0 + 20000.0);
+    env.wait_ptp(real'(change) + 200000.0 + 20000.0);
     env.drain();
     foreach (env.tx[1].frames[i]) begin
       alk_capture x = env.tx[1].frames[i];

@@ -65,7 +65,7 @@ class alk_step_tests extends alk_sched_tests;
   // a frame whose first beat's cycle begins within half a MAC cycle of stamp, waiting across steps
   task send_stamped(alk_frame f, real stamp);
     int p = f.src;
-    wait_ptp(stamp - env.mac_period[p] / 2.0);
+    env.wait_ptp(stamp - env.mac_period[p] / 2.0);
     env.rx[p].send(f);
     while (!f.sent) env.mac_cycles(p, 1);
   endtask
@@ -195,7 +195,7 @@ class alk_step_tests extends alk_sched_tests;
     end
     psfp.commit_gates(current_time, refused);
     if (refused) fail("stream gate commit ahead of the forward step refused");
-    wait_ptp(real'(current_time) + 1000.0);
+    env.wait_ptp(real'(current_time) + 1000.0);
     expect_lead(0, "before a step after the lead");
 
     // the step jumps from before the change to 7 us after it
@@ -227,7 +227,7 @@ class alk_step_tests extends alk_sched_tests;
     end
     psfp.commit_gates(current_time, refused);
     if (refused) fail("stream gate commit ahead of the backward step refused");
-    wait_ptp(real'(current_time) + 1000.0);
+    env.wait_ptp(real'(current_time) + 1000.0);
     expect_lead(0, "before a step after the lead");
     begin
       longint step_at_guess = longint'(ptp_now()) + StepLead;
@@ -301,10 +301,10 @@ class alk_step_tests extends alk_sched_tests;
     if (refused) fail("commit refused with no step pending");
     expect_lead(1, "after a commit");
     step_refused(1000, 0, "step in a commit's lead");
-    wait_ptp(real'(now) - 2000.0);
+    env.wait_ptp(real'(now) - 2000.0);
     expect_lead(1, "2 us before the commit time");
     step_refused(-1000, 0, "step at the end of a commit's lead");
-    wait_ptp(real'(now) + 200.0);
+    env.wait_ptp(real'(now) + 200.0);
     expect_lead(0, "after the commit time");
     wait_change(cfgs);
 
@@ -337,7 +337,7 @@ class alk_step_tests extends alk_sched_tests;
       commit(cfgs, refused, now);
       if (refused) fail("commit after the step refused");
       change = base;
-      wait_ptp(real'(now) + 1000.0);
+      env.wait_ptp(real'(now) + 1000.0);
       expect_lead(0, "before a step after the lead");
       begin
         longint step_at_guess = longint'(ptp_now()) + StepLead;
@@ -351,7 +351,7 @@ class alk_step_tests extends alk_sched_tests;
       wait_change(cfgs);
       check_sched_time("after a step over a change");
     end
-    wait_ptp(ptp_now() + 30000.0);
+    env.wait_ptp(ptp_now() + 30000.0);
     class7_stop = 1;
     env.core_cycles(4000);
     stop_feeders();

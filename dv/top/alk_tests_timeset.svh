@@ -131,7 +131,7 @@ class alk_timeset_tests extends alk_sched_tests;
     env.core_cycles(200);
     expect_set_refused(1, "a set in a commit's lead");
     check_sched_time("after a set in a commit's lead");
-    wait_ptp(real'(now) - 1000.0);
+    env.wait_ptp(real'(now) - 1000.0);
     expect_lead(1, "1 us before the commit time");
     write_set(longint'(ptp_now()) / 2);
     env.core_cycles(200);
@@ -160,13 +160,13 @@ class alk_timeset_tests extends alk_sched_tests;
       cfgs[5] = gate_pattern(base, 3000, 2000, 500);
     end
     commit_after_set(cfgs, 1, "a commit right after a set");
-    wait_ptp(real'(target + SetLead / 2));
+    env.wait_ptp(real'(target + SetLead / 2));
     commit_after_set(cfgs, 1, "a commit in the middle of a set's lead");
-    wait_ptp(real'(target + SetLead - 1500));
+    env.wait_ptp(real'(target + SetLead - 1500));
     commit_after_set(cfgs, 1, "a commit at the end of a set's lead");
 
     // after the lead a commit is taken and its schedules change
-    wait_ptp(real'(target + SetLead + 500));
+    env.wait_ptp(real'(target + SetLead + 500));
     commit_after_set(cfgs, 0, "a commit after a set's lead");
     wait_change(cfgs);
     expect_set_refused(0, "at the end");

@@ -69,7 +69,7 @@ class alk_tx_tests extends alk_sched_tests;
         end
         begin
           for (int i = 0; i < 5; i++) begin
-            wait_ptp(hold_at + 500.0 + i * 1400.0 + $urandom_range(300, 0));
+            env.wait_ptp(hold_at + 500.0 + i * 1400.0 + $urandom_range(300, 0));
             env.rx[2].send(frame_to(2, 1, $urandom_range(400, 64), 7));
           end
         end
