@@ -1001,32 +1001,49 @@ Flushed frame numbers
 =====================
 
 The transmit channel discards at the core side the beats of frames that the MAC side flushed. Both sides
-number the frames of a channel in 4 bits, so the discard is exact only while the flushed range holds fewer
-than 16 frames and the frame being taken lies less than 16 frames past the start of the range and at most
-16 before its end. The channel checker keeps the same numbers without wrap, loads and clears its copies of
-the range on the conditions of the crossing that carries it, and asserts that bound
-(``a_range_window``), together with the agreement of the low 4 bits with the channel's own numbers
-(``a_range_numbers``). ``c_range_discard`` covers a discard inside a range.
+number the frames of a channel in 5 bits, and the MAC side keeps only the newest eight frames of the flushed
+range (transmit port specification, Flush), so the range stays within the numbers however many frames are
+flushed in a row. The channel checker keeps the same numbers without wrap, both for the range as the channel
+keeps it and for the whole range, and loads and clears its copies on the conditions of the crossing that
+carries them.
 
-The bound does not hold. In ``egress_window`` the preemptable channel flushed 16 frames with no launch
-between them (frames 91 to 106 of the run), so its 4-bit range wrapped to an empty one at the core side while
-frame 106 was still coming from obuf. The core side then discarded nothing of that frame, and the test's own
-checks pass because the MAC side still drops the beats of every flushed frame. The test is listed in
-``dv/known_failures.txt`` until the frame numbers or the flush rules change.
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``a_range_numbers``
+     - The low 5 bits of the checker's copies equal the channel's own numbers.
+   * - ``a_range_window``
+     - The range holds fewer than 32 frames, and the frame being taken lies less than 32 frames past its
+       start and at most 32 before its end.
+   * - ``a_discard_exact``
+     - A beat taken at the core side is discarded exactly when its frame lies in the whole range last
+       received. It fails if a frame left out of the range had not passed the core side.
+   * - ``c_range_discard``, ``c_range_cut``
+     - Cover a discard inside a range, and a range shorter than the whole range.
+
+In ``egress_window`` the preemptable channel flushes 16 frames with no launch between them. With 4-bit
+numbers and no limit, as the channel was first built, that range wrapped to an empty one at the core side,
+which then discarded nothing of the last of them, and only the drop at the MAC side kept the test's own
+checks passing.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Result
-   * - The 27 tests of ``dv/egress/tb_egress.f`` in the simulator
-     - 26 pass, ``egress_window`` fails on ``a_range_window``
+   * - The 29 tests of ``dv/egress/tb_egress.f`` in the simulator
+     - all pass, ``egress_window`` included
    * - ``top_egress_pause``, ``top_preempt_toggle``, ``top_gate_flush``, ``top_gate_preempt_toggle``,
        ``top_gate_pfc`` and ``top_control_held`` in the simulator
      - all pass
-   * - The bound narrowed to 2 frames in a copy of the checker outside the repository, ``egress_flush_long``,
-       ``egress_flush_busy`` and ``egress_flush_behind``
-     - ``a_range_window`` fires in each (111, 236 and 1,760 times) and each run exits with status 1
+   * - ``make lint``, ``make elab`` and mutant M25, whose line moved
+     - both pass, and M25 is killed by ``egress_rate``
+   * - ``egress_window`` with a temporary assertion that the range is never cut
+     - it fires in 697 core cycles, so the limit is reached
+   * - ``egress_window`` with the limit set to zero in the channel and the checker
+     - ``a_discard_exact`` fires 1,067 times and the run exits with status 1
 
 Clock-domain crossings
 ======================

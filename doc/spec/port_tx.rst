@@ -136,9 +136,13 @@ A flush names the channel's oldest frames that were fetched and not launched. Th
 their way from ``alk_obuf``, and ``alk_obuf`` sends every beat of a flushed frame that it had started to
 read.
 
-Both sides number the frames of the channel in the order ``alk_obuf`` sends them, mod 16. The MAC side
+Both sides number the frames of the channel in the order ``alk_obuf`` sends them, mod 32. The MAC side
 counts every launch and every flushed frame, and keeps the number of the first flushed frame not yet
-passed by a launch. The two numbers cross to the core side through a bundle crossing whenever they change.
+passed by a launch, but never more than eight frames below the next number. A run of flushes with no launch
+between can be of any length, and the limit keeps the range within the numbers. The frames it leaves out
+have already passed the core side, because ``alk_obuf`` accepts a fetch only while no frame of the channel
+is being read, so at most one flushed frame can still be on its way. The two numbers cross to the core side
+through a bundle crossing whenever they change.
 There, the beats of a frame whose number lies in that range are taken from ``alk_obuf`` at one per core
 cycle without entering the FIFO, except the last one, which is written (its data is not used) so that every
 flushed frame still ends with one last beat in the FIFO. ``s_tx_ready`` is high while such beats are
@@ -198,8 +202,8 @@ and contiguous on it, and that nothing is offered in reset. It also checks that 
 launch carries the sideband's first flag, that no token is lost, that no commit, flush or record is
 overwritten before it leaves, that a flush crosses only after the commit of every launched frame of its
 channel, that no beat is dropped before the frame on the wire has left the FIFO, that nothing launches
-while flushed frames remain, and that the core side discards beats of flushed frames only and keeps their
-last beat. The flush is tested in ``egress_flush_express``, ``egress_flush_closed``,
+while flushed frames remain, and that the core side discards the beats of exactly the frames in the last
+range it received and keeps their last beat. The flush is tested in ``egress_flush_express``, ``egress_flush_closed``,
 ``egress_flush_nopreempt``, ``egress_flush_busy`` and ``egress_flush_long``, where the MAC model would
 report any beat of a flushed frame. In ``egress_flush_long`` the returned frame is long and mostly still in
 ``alk_obuf`` when it is flushed behind a preempted frame, and the class 0 frame behind it must be decided

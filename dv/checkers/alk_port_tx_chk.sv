@@ -27,13 +27,13 @@ module alk_port_tx_chan_chk (
     input logic        discard,
     input logic        last_pend_reg,
     input logic        data_wr_ready,
-    input logic [3:0]  write_frame_reg,
+    input logic [4:0]  write_frame_reg,
     input logic        range_send,
     input logic        range_load,
     input logic        range_sent_clear,
     input logic        range_clear,
-    input logic [3:0]  drop_low,
-    input logic [3:0]  drop_next
+    input logic [4:0]  drop_low,
+    input logic [4:0]  drop_next
 );
 
   // frame numbers the MAC side flushed; a number is cleared when a launch reuses it
@@ -56,7 +56,7 @@ module alk_port_tx_chan_chk (
   // the core side discards only beats of flushed frames, and keeps their last beat
   a_discard_flushed :
   assert property (@(posedge clk_core) disable iff (port_rst_core)
-      s_valid && s_ready && discard |-> flushed_frames[write_frame_reg])
+      s_valid && s_ready && discard |-> flushed_frames[write_frame_reg[3:0]])
   else $error("beat of a frame that was not flushed discarded at the core side");
 
   a_pend_blocks_intake :
@@ -75,31 +75,45 @@ module alk_port_tx_chan_chk (
 
   // Frame numbers without wrap: the MAC side's launched and flushed frames, the range as the bundle
   // holds it at each end, and the frames the core has taken. The copies load and clear on the
-  // bundle's own conditions, which are not its ports' resets.
+  // bundle's own conditions, which are not its ports' resets. low_count keeps the newest 8 frames
+  // of the range, as the channel does, and full_low_count the whole range.
+  localparam int FlushSpan = 8;
+
   logic [31:0] low_count;
+  logic [31:0] full_low_count;
   logic [31:0] next_count;
   logic [31:0] sent_low_count;
+  logic [31:0] sent_full_low_count;
   logic [31:0] sent_next_count;
   logic [31:0] core_low_count;
+  logic [31:0] core_full_low_count;
   logic [31:0] core_next_count;
   logic [31:0] write_count;
+  logic [31:0] flush_next_count;
+
+  assign flush_next_count = next_count + 32'(flush_frames);
 
   always_ff @(posedge mac_clk) begin
     if (port_rst_mac) begin
-      low_count  <= '0;
-      next_count <= '0;
+      low_count      <= '0;
+      full_low_count <= '0;
+      next_count     <= '0;
     end else if (launch) begin
-      low_count  <= next_count + 32'd1;
-      next_count <= next_count + 32'd1;
+      low_count      <= next_count + 32'd1;
+      full_low_count <= next_count + 32'd1;
+      next_count     <= next_count + 32'd1;
     end else if (flush) begin
-      next_count <= next_count + 32'(flush_frames);
+      if (flush_next_count - low_count > FlushSpan) low_count <= flush_next_count - FlushSpan;
+      next_count <= flush_next_count;
     end
     if (port_rst_mac && range_sent_clear) begin
-      sent_low_count  <= '0;
-      sent_next_count <= '0;
+      sent_low_count      <= '0;
+      sent_full_low_count <= '0;
+      sent_next_count     <= '0;
     end else if (range_send) begin
-      sent_low_count  <= low_count;
-      sent_next_count <= next_count;
+      sent_low_count      <= low_count;
+      sent_full_low_count <= full_low_count;
+      sent_next_count     <= next_count;
     end
   end
 
@@ -110,30 +124,44 @@ module alk_port_tx_chan_chk (
       write_count <= write_count + 32'd1;
     end
     if (port_rst_core && range_clear) begin
-      core_low_count  <= '0;
-      core_next_count <= '0;
+      core_low_count      <= '0;
+      core_full_low_count <= '0;
+      core_next_count     <= '0;
     end else if (!port_rst_core && range_load) begin
-      core_low_count  <= sent_low_count;
-      core_next_count <= sent_next_count;
+      core_low_count      <= sent_low_count;
+      core_full_low_count <= sent_full_low_count;
+      core_next_count     <= sent_next_count;
     end
   end
 
   a_range_numbers :
   assert property (@(posedge clk_core) disable iff (port_rst_core)
-      drop_low == core_low_count[3:0] && drop_next == core_next_count[3:0]
-      && write_frame_reg == write_count[3:0])
+      drop_low == core_low_count[4:0] && drop_next == core_next_count[4:0]
+      && write_frame_reg == write_count[4:0])
   else $error("frame numbers of the discard differ from their unwrapped count");
 
-  // The discard compares 4-bit frame numbers, which is exact only while the range holds fewer than
-  // 16 frames and the frame taken lies less than 16 frames after its start and at most 16 before
+  // The discard compares 5-bit frame numbers, which is exact only while the range holds fewer than
+  // 32 frames and the frame taken lies less than 32 frames after its start and at most 32 before
   // its end.
   a_range_window :
   assert property (@(posedge clk_core) disable iff (port_rst_core)
       core_next_count != core_low_count |->
-      int'(core_next_count - core_low_count) < 16
-      && int'(write_count - core_low_count) < 16
-      && int'(core_next_count - write_count) <= 16)
-  else $error("16 or more frames passed while a flushed range was in flight");
+      int'(core_next_count - core_low_count) < 32
+      && int'(write_count - core_low_count) < 32
+      && int'(core_next_count - write_count) <= 32)
+  else $error("32 or more frames passed while a flushed range was in flight");
+
+  // Every beat taken of a frame in the whole range is discarded, and no other. This holds only if
+  // the frames that the span cut off had passed the core side before the range arrived.
+  a_discard_exact :
+  assert property (@(posedge clk_core) disable iff (port_rst_core)
+      s_valid && s_ready |->
+      discard == (write_count >= core_full_low_count && write_count < core_next_count))
+  else $error("discard differs from the whole flushed range");
+
+  c_range_cut :
+  cover property (@(posedge clk_core) disable iff (port_rst_core)
+      core_low_count != core_full_low_count);
 
   c_range_discard :
   cover property (@(posedge clk_core) disable iff (port_rst_core)

@@ -37,7 +37,8 @@ module alk_port_tx_chan (
   localparam DATA_ADDR_W = 5;
   localparam TOKEN_ADDR_W = 3;
   localparam TOKEN_DELAY = 4;
-  localparam FRAME_W = 4;
+  localparam FRAME_W = 5;
+  localparam [FRAME_W-1:0] FLUSH_SPAN = 8;
 
   // core side: beats into the crossing, and a token once the frame cannot underrun
   wire                   data_wr_ready;
@@ -179,12 +180,21 @@ module alk_port_tx_chan (
   // to frame_next_reg. Their beats are mostly still on the way while a preempted frame is held, so
   // the range goes to the core side, which then discards them at the core rate. A stale range only
   // names frames that were flushed, so the discard is safe at any delay.
+  //
+  // A run of flushes with no launch between can be any length, so the range keeps only its newest
+  // FLUSH_SPAN frames and never wraps. obuf accepts a fetch only while no frame of the channel is
+  // being read, so every frame cut off has already passed the core side.
   reg  [FRAME_W-1:0] frame_low_reg;
   reg  [FRAME_W-1:0] frame_next_reg;
   reg  [FRAME_W-1:0] range_sent_low_reg;
   reg  [FRAME_W-1:0] range_sent_next_reg;
+  wire [FRAME_W-1:0] flush_next;
+  wire [FRAME_W-1:0] flush_span;
   wire               range_ready;
   wire               range_send;
+
+  assign flush_next = frame_next_reg + {{(FRAME_W - 2) {1'b0}}, flush_frames};
+  assign flush_span = flush_next - frame_low_reg;
 
   assign range_send = range_ready
       && ((range_sent_low_reg != frame_low_reg) || (range_sent_next_reg != frame_next_reg));
@@ -200,7 +210,10 @@ module alk_port_tx_chan (
         frame_low_reg  <= frame_next_reg + {{(FRAME_W - 1) {1'b0}}, 1'b1};
         frame_next_reg <= frame_next_reg + {{(FRAME_W - 1) {1'b0}}, 1'b1};
       end else if (flush) begin
-        frame_next_reg <= frame_next_reg + {{(FRAME_W - 2) {1'b0}}, flush_frames};
+        frame_next_reg <= flush_next;
+        if (flush_span > FLUSH_SPAN) begin
+          frame_low_reg <= flush_next - FLUSH_SPAN;
+        end
       end
       if (range_send) begin
         range_sent_low_reg  <= frame_low_reg;
