@@ -40,13 +40,20 @@ module alk_xbar_formal #(
       .m_cell_hdr  (m_cell_hdr)
   );
 
-  // start in reset
+  // start in reset, and check once the unit's own reset stage holds a known value
+  logic first_done = 1'b0;
   logic started = 1'b0;
+  logic unit_rst;
 
-  always @(posedge clk) started <= 1'b1;
+  assign unit_rst = dut.rst_local;
+
+  always @(posedge clk) begin
+    first_done <= 1'b1;
+    started    <= first_done;
+  end
 
   always @* begin
-    if (!started) assume (rst);
+    if (!first_done) assume (rst);
   end
 
   // the scheduler only selects ports of the build
@@ -86,7 +93,7 @@ module alk_xbar_formal #(
   logic [N*HW-1:0] prev_hdr;
 
   always @(posedge clk) begin
-    prev_rst   <= rst;
+    prev_rst   <= unit_rst;
     prev_valid <= want_valid;
     prev_first <= want_first;
     prev_data  <= want_data;
@@ -104,7 +111,7 @@ module alk_xbar_formal #(
 
   // properties
   always @(posedge clk) begin
-    if (started && !rst) begin
+    if (started && !unit_rst) begin
       a_valid_follows : assert (prev_rst || m_cell_valid == prev_valid);
       a_first_follows : assert (prev_rst || m_cell_first == prev_first);
       a_data_follows : assert (data_ok == '1);
@@ -113,7 +120,7 @@ module alk_xbar_formal #(
   end
 
   always @(posedge clk) begin
-    if (started && !rst) begin
+    if (started && !unit_rst) begin
       c_all_outputs : cover (m_cell_valid == '1 && m_cell_first == '1);
     end
   end

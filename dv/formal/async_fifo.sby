@@ -5,13 +5,13 @@ rx_cover rx
 
 [options]
 multiclock on
-timeout 300
+timeout 900
 rx_bmc: mode bmc
 tx_bmc: mode bmc
-rx_bmc: depth 60
-tx_bmc: depth 60
+rx_bmc: depth 70
+tx_bmc: depth 70
 rx_cover: mode cover
-rx_cover: depth 60
+rx_cover: depth 80
 
 [engines]
 rx_bmc: abc bmc3

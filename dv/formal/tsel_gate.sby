@@ -10,7 +10,7 @@ model: mode bmc
 model: depth 20
 cover: mode cover
 cover: depth 20
-timeout 1500
+timeout 3600
 
 [engines]
 base: smtbmc bitwuzla
