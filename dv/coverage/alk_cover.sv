@@ -38,15 +38,19 @@ module alk_switch_cover #(
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic mac_rst_last;
     logic others_quiet;
+    logic traffic_last;
 
-    always_ff @(posedge mac_clk[p]) mac_rst_last <= mac_rst[p];
+    // the outputs are held off from the reset input on, so traffic is taken from the cycle before
+    always_ff @(posedge mac_clk[p]) begin
+      mac_rst_last <= mac_rst[p];
+      traffic_last <= s_rx_tvalid[p] || m_txe_tvalid[p] || m_txp_tvalid[p];
+    end
 
     assign others_quiet = !rst_core && ((mac_rst & ~(NUM_PORTS'(1) << p)) == '0);
 
     c_mac_reset_in_traffic :
     cover property (@(posedge mac_clk[p])
-        mac_rst[p] && !mac_rst_last && others_quiet
-        && (s_rx_tvalid[p] || m_txe_tvalid[p] || m_txp_tvalid[p]));
+        mac_rst[p] && !mac_rst_last && others_quiet && traffic_last);
 
     c_mac_access_first_cycle :
     cover property (@(posedge mac_clk[p]) !mac_rst[p] && mac_rst_last && s_rx_tvalid[p]);

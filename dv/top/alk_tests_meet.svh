@@ -756,7 +756,7 @@ class alk_meet_tests extends alk_collide_tests;
     env.axil.write_ok(ALK_REG_IRQ_STATUS, (32'd1 << ALK_IRQ_STEP_APPLIED) | (32'd1 << ALK_IRQ_STEP_REFUSED));
 
     // a set taken by mistake has a lead of its own
-    wait_ptp(ptp_now() + SetLead + 2000);
+    env.wait_ptp(ptp_now() + SetLead + 2000);
   endtask
 
   // A step of 1,000 ns requested on the next free edge. Its time is read afterwards, unless a set is to
@@ -804,7 +804,7 @@ class alk_meet_tests extends alk_collide_tests;
       step_epoch = (step_epoch + 2) % 16;
       expect_status(0, what);
       anchor_set(value, written_at, what);
-      wait_ptp(real'(value + SetLead + 2000));
+      env.wait_ptp(real'(value + SetLead + 2000));
     end
     expect_irq(ALK_IRQ_STEP_APPLIED, "STEP_APPLIED");
   endtask
@@ -846,7 +846,7 @@ class alk_meet_tests extends alk_collide_tests;
       bit pending = 1;
       request_step(step_edge);
       note_step(step_at, apply_edge);
-      wait_ptp(real'(step_at) - 200.0);
+      env.wait_ptp(real'(step_at) - 200.0);
       while (pending) begin
         env.axil.read_at(ALK_REG_STEP_STATUS, 0, status, handshake);
         pending = status[StepStatusPending];
@@ -922,7 +922,7 @@ class alk_meet_tests extends alk_collide_tests;
       end
       anchor_set(value, written_at, "after sets that met a converting set");
       expect_status(1, "after sets that met a converting set");
-      wait_ptp(real'(value + SetLead / 2));
+      env.wait_ptp(real'(value + SetLead / 2));
       begin
         int write_edge;
         bit paired;
@@ -936,7 +936,7 @@ class alk_meet_tests extends alk_collide_tests;
           continue;
         end
       end
-      wait_ptp(real'(value + SetLead + 2000));
+      env.wait_ptp(real'(value + SetLead + 2000));
     end
 
     for (int shift = -3; shift <= 3; shift++) begin
@@ -983,7 +983,7 @@ class alk_meet_tests extends alk_collide_tests;
       end
       position.push_back(difference);
       outcome.push_back(!after_status[StepStatusSetRefused]);
-      wait_ptp(real'(value + SetLead + 2000));
+      env.wait_ptp(real'(value + SetLead + 2000));
     end
     check_crossing(position, outcome, "set against the end of an earlier set's lead", 1);
   endtask

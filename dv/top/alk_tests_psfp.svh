@@ -1062,8 +1062,8 @@ class alk_psfp_tests;
       if (ok && num_ports < 16) fail($sformatf("per-port counter of port %0d answered OKAY", num_ports));
       read_counter(4, 0, 0, value, ok);
       if (ok) fail("counter group 4 answered OKAY");
-      env.axil.read(env.counter_reg(0, 16'h28), data, resp);
-      if (resp != 2) fail($sformatf("per-port word 10 answered %0d", resp));
+      env.axil.read(env.counter_reg(0, 16'h2C), data, resp);
+      if (resp != 2) fail($sformatf("per-port word 11 answered %0d", resp));
     end
   endtask
 
