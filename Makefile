@@ -75,9 +75,11 @@ VLT_REFUSED :=
 VLT_REFUSED += dv/egress/tb_tsel.f@tb_tsel
 
 # These unit testbenches fail in their Verilator builds and pass in the simulator, causes not yet found:
-# the walker testbenches (tb_sched_walk does not build, tb_walker reports an event 50 ns off its change
-# point), the policer and ingress testbenches (the stream gate sweep assertion fires in the first cycles,
-# as from unknown initial values), and the ASAP7 RAM model testbench (a read returns a wrong top bit).
+# the gate list walker testbench (tb_walker reports an event 50 ns off its change point), the policer
+# and ingress testbenches (the stream gate sweep assertion fires in the first cycles, as from unknown
+# initial values), and the ASAP7 RAM model testbench (a read returns a wrong top bit). The reservation
+# walker testbench has not yet run in its Verilator build since its file list gained the shared
+# reservation map checker.
 VLT_REFUSED += dv/sched/tb_sched_walk.f@tb_sched_walk
 VLT_REFUSED += dv/walker/tb_walker.f@tb_walker
 VLT_REFUSED += dv/psfp/tb_psfp.f@tb_psfp

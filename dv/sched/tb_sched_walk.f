@@ -6,4 +6,5 @@ rtl/sched/alk_sched_walk_ctx.v
 rtl/sched/alk_sched_walk.v
 dv/sched/tb_sched_walk.sv
 dv/sched/tb_sched_walk4.sv
+dv/checkers/alk_resv_map_chk.sv
 dv/checkers/alk_sched_walk_chk.sv
