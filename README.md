@@ -85,8 +85,8 @@ Synthesis figures are at the ASAP7 slow corner.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores and 75 on 2, under 100 minutes of processor time | 39.3 minutes on 8 cores of a machine that was running other simulations at the same time, 219.8 minutes of processor time (test 8,596 s, formal 4,282 s, lint 157 s, mutants 135 s, coverage and elab 15 s), on 2026-12-21 on the tree before its last four test placement and test list commits (295 passed, 29 failed, each failure since moved, fixed or listed); two cores not measured | `.ci/run` |
-| Line and branch coverage of `rtl/`, 4-port build and unit testbenches in Verilator | 90% of lines and of branches, every test plan cover point | 97.9% of Verilator's line points and 96.3% of its branch points, every test plan cover point hit (same run) | `make coverage` in `make ci` |
+| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores and 75 on 2, under 100 minutes of processor time | 28.3 minutes on 8 cores, 205.5 minutes of processor time (test 8,032 s, formal 4,021 s, lint 143 s, mutants 113 s, coverage and elab 17 s), 323 passed, 0 failed, 1 known failure, on 2026-12-21 on this tree; two cores not measured | `.ci/run` |
+| Line and branch coverage of `rtl/`, 4-port build and unit testbenches in Verilator | 90% of lines and of branches, every test plan cover point | 97.9% of Verilator's line points and 96.3% of its branch points, every test plan cover point hit (run of the tree four commits earlier) | `make coverage` in `make ci` |
 | Egress utilization, 64 B frames at line rate, a random derangement of the outputs each round, 4 ports | at least 99%, no drops | 99.95% worst port, no drops (earlier revision, simulator) | `make test` (`top_line_rate`) |
 | The same, 16 ports | at least 99%, no drops | 99.80% worst port, 99.91% mean, no drops | `make test` (`top_line_rate16`) |
 | Hotspot: four outputs overloaded, lossless class, partners answering within the worst response, 16 ports | no lossless loss | none lost, 12 of 12 hot inputs raised PFC, hot outputs 99.70% worst and 99.73% mean | `make test` (`top_hotspot16`) |
@@ -126,7 +126,7 @@ figures of each layout.
 
 Not run, not set up, or missed:
 
-1. CI misses its time targets: 219.8 minutes of processor time against 100, and about 110 minutes on two
+1. CI misses its time targets: 205.5 minutes of processor time against 100, and about 105 minutes on two
    cores by that figure against 75. The largest parts are the 16-port tests in the simulator, the Verilator
    builds of the unit testbenches and the formal proofs (the gate proof's base case alone takes over 20
    minutes of one core). `make coverage` now runs inside `make ci` on the data of `make test`.
@@ -138,7 +138,7 @@ Not run, not set up, or missed:
    crossing and replica changes. Each failing path had one attempt.
 3. The whole 4-port build (about 954,000 cells and 787 macros) is not laid out, because it would need about
    28 GB. `make pnr` was not rerun on this revision, and the release is not made.
-4. `make formal` needs more than its share of processor time (4,282 s in the run above). The base case of
+4. `make formal` needs more than its share of processor time (4,021 s in the run above). The base case of
    the gate proof (`tsel_gate`) took 1,353 s of processor time and 2,331 s of wall time, so its limit is now
    one hour, and the walker proof (`resv_walk`) grew with the second walk context (base case 891 s of
    processor time, limit one hour). The second invariant is not proved (`ibuf_voq` is not in `make formal`), the proof of the
