@@ -539,6 +539,18 @@ cycles where the order matters.
        1,024)), and later only while its bank is saturated by lookups. A lookup that reads the set before the
        visit writes it back keeps the entry and its activity bit, also when it reads the set after the visit
        did.
+   * - A MAC table command (table 0) and an aging visit of the same set
+     - Carried out in turn, in the order in which they reach the bank, and the command goes first when both
+       wait for it. Each works on the set as the other left it. A DELETE of an entry that the visit removed
+       first answers NOTFOUND. A WRITE by index with ``ACTIVE`` set leaves its entry in either order, with
+       ``ACTIVE`` still set when the visit came first and cleared by the visit when the command came first.
+       ``CNT_AGE`` counts the removal only when the visit came first.
+   * - A write of ``AGE_PERIOD`` or ``CTRL.AGE_EN`` while aging runs
+     - The sweep keeps its position, and a visit already picked is completed. The interval running at a
+       write of ``AGE_PERIOD`` ends no earlier than the shorter and no later than the longer of the old and
+       the new I after it began, and every later interval is the new I. While ``AGE_EN`` is clear the
+       interval timer holds, so once it is set again every later visit comes as many cycles late as aging
+       was off.
    * - A table write racing a lookup of the same entry
      - The lookup sees either the old or the new entry, never a mix of the two. This holds for the MAC,
        VLAN, stream identification and stream filter tables, and each frame uses one whole entry.
@@ -554,6 +566,10 @@ cycles where the order matters.
    * - A commit while a schedule of any earlier commit is still pending
      - Refused (``COMMIT_STATUS.REFUSED``, ``IRQ_STATUS.COMMIT_REFUSED``). The pending change goes ahead
        unchanged.
+   * - A write of ``COMMIT_MASK`` after an accepted commit, while that commit is pending
+     - The commit keeps the mask of the cycle in which its own write took effect, also when the mask is
+       written again before the schedules have received the commit. The new mask reads back at once and
+       is used by the next commit.
    * - A table write to a schedule list (tables 4, 6 and 7) or to the stream gate parameters (table 8)
        while that schedule is pending, or to the stream gate list pool (table 4) while a step is pending
      - Refused with status REFUSED. The list that will become operational is not disturbed.
@@ -581,6 +597,13 @@ cycles where the order matters.
        software sets the clock after ``IRQ_STATUS.STEP_APPLIED``.
    * - A time set from an earlier taken set until the schedule time reaches that set time plus 32,768 ns
      - Refused (``STEP_STATUS.SET_REFUSED``). The earlier set applies unchanged.
+   * - The two words of the clock increment (``TIME_INCR_NS``, ``TIME_INCR_FRAC``) written one after the
+       other
+     - Each word is used alone, with the value that the other word holds. A read of ``TIME_NOW_NS`` whose
+       address handshake comes n cycles after the later handshake of a write (n at least 2) includes n - 2
+       adds of the new word. Between the two writes the clock therefore advances by a mixed increment.
+       Every increment from 1 to 2 ns, which covers any rate adjustment of the nominal 1.875 ns, has
+       ``TIME_INCR_NS`` at 1, so such a change is a write of ``TIME_INCR_FRAC`` alone.
    * - A commit from a ``TIME_CTRL.SET`` write until the schedule time reaches the set time plus 32,768 ns
      - Refused (``COMMIT_STATUS.REFUSED``, ``IRQ_STATUS.COMMIT_REFUSED``). The set applies unchanged.
    * - A step requested after a commit's lead, while a changed schedule waits for its change time
@@ -592,6 +615,11 @@ cycles where the order matters.
      - The sweep starts again. Every counter is cleared once more at a cycle after the second write, with
        the rule of the row above, and ``CLEARING`` stays set until the new sweep ends. The fdb counters are
        zeroed in the cycle after each write.
+   * - A write of ``CNT_SEL`` and a read of ``CNT_LO``
+     - The read takes the selection of its sampling cycle, by the rule of the first row. A write whose later
+       handshake is in the same cycle as the read's address handshake, or later, leaves the read on the
+       counter selected before, with that counter's value, latency and high word in ``CNT_HI``, and with
+       SLVERR only when that selection names no counter.
    * - A ``TS_POP`` read and a new record of the same FIFO
      - The read returns the oldest record held at the start of its sampling cycle. A record that enters the
        FIFO in that cycle is not returned, even by a read that finds the FIFO empty, and is kept for the
@@ -602,8 +630,22 @@ cycles where the order matters.
        the value in flight has been delivered. A value that is overwritten before it is sent is never seen
        there, but the MAC domain always ends with the last value written, and ``CFG_BUSY`` stays set until
        it has arrived.
-   * - A write of ``LOSSLESS_MASK``, ``CTRL.PAUSE_MODE`` or a class's flow control levels while ``pfc_req``
-       is asserted
+   * - A write of ``PORT_MAC_CFG`` while the port is in reset (``PORT_STATUS.IN_RESET``)
+     - Taken, and the register reads back the new value at once. The MAC domain gets the last value written
+       once the port has left reset, also for a write in the first cycle after the reset ends, and
+       ``CFG_BUSY`` stays set until it has arrived. Frames sent after that use the new value.
+   * - A write of ``PORT_VLAN``, ``PORT_MAX_LEN`` or ``PORT_PCP_MAP`` while a frame of the port is received
+     - Each frame is parsed, checked and forwarded with one value of each word, the old or the new, never a
+       mix of the two. A frame whose first beat is accepted after the write takes effect gets the new
+       value, and a frame whose last beat was accepted 200 ns or more before it gets the old one.
+   * - A write of ``CLASS_CELLS``, ``CLASS_DESCS`` or ``IBUF_SHARED`` while frames are admitted
+     - Each admission decision uses one value of each word. A frame whose last beat is accepted after the
+       write takes effect is admitted by the new limits, and a frame whose last beat was accepted 2 us or
+       more before it by the old ones. Cells and descriptors already admitted are kept, so a class above a
+       lowered maximum loses new frames until it has drained below it. The flow control levels follow the
+       next row.
+   * - A write of ``LOSSLESS_MASK``, ``CTRL.PAUSE_MODE`` or a class's flow control levels while frames are
+       admitted or ``pfc_req`` is asserted
      - Applied from the next flow control evaluation. A class that leaves the lossless mask, or whose counts
        are now at or below its new XON levels, is released, and the change waits for the 24-cycle hold like
        any other.
