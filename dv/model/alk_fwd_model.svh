@@ -69,6 +69,15 @@ class alk_fwd_model;
   // frames that the input buffer may drop whole, each drop then counted
   bit whole_drop_allowed[int unsigned];
 
+  // Writes of each port's maximum length and default VID with the time each took effect. A frame is
+  // parsed with the value in force at its first beat, or with one that took effect up to parse_margin
+  // after its last.
+  realtime max_len_at[16][$];
+  int max_len_value[16][$];
+  realtime default_vid_at[16][$];
+  int default_vid_value[16][$];
+  realtime parse_margin = 200.0;
+
   // learned and static MAC entries as a history per key
   alk_fdb_history fdb[bit [59:0]];
 
@@ -377,7 +386,63 @@ class alk_fwd_model;
     end
   endfunction
 
+  function void set_max_len(int port, int value, realtime t);
+    max_len_at[port].push_back(t);
+    max_len_value[port].push_back(value);
+    max_len[port] = value;
+  endfunction
+
+  function void set_default_vid(int port, int value, realtime t);
+    default_vid_at[port].push_back(t);
+    default_vid_value[port].push_back(value);
+    default_vid[port] = value;
+  endfunction
+
+  function void values_of(alk_frame f, realtime at[$], int value[$], int first, ref int values[$]);
+    values.delete();
+    foreach (at[i]) if (at[i] < f.start_time) first = value[i];
+    values.push_back(first);
+    foreach (at[i]) if (at[i] >= f.start_time && at[i] < f.end_time + parse_margin) values.push_back(value[i]);
+  endfunction
+
+  function void lengths_of(alk_frame f, ref int lengths[$]);
+    values_of(f, max_len_at[f.src], max_len_value[f.src], 2000, lengths);
+  endfunction
+
+  function void vids_of(alk_frame f, ref int vids[$]);
+    values_of(f, default_vid_at[f.src], default_vid_value[f.src], 1, vids);
+  endfunction
+
   function alk_expect predict(alk_frame f);
+    alk_expect x;
+    int saved_len;
+    int saved_vid;
+    int lengths[$];
+    int vids[$];
+    if (max_len_at[f.src].size() == 0 && default_vid_at[f.src].size() == 0) return predict_one(f);
+    lengths_of(f, lengths);
+    vids_of(f, vids);
+    saved_len = max_len[f.src];
+    saved_vid = default_vid[f.src];
+    foreach (lengths[i])
+      foreach (vids[k]) begin
+        alk_expect y;
+        max_len[f.src] = lengths[i];
+        default_vid[f.src] = vids[k];
+        y = predict_one(f);
+        if (x == null) x = y;
+        else
+          foreach (y.cand[j]) begin
+            x.cand.push_back(y.cand[j]);
+            x.reason.push_back(y.reason[j]);
+          end
+      end
+    max_len[f.src] = saved_len;
+    default_vid[f.src] = saved_vid;
+    return x;
+  endfunction
+
+  function alk_expect predict_one(alk_frame f);
     alk_expect x = new();
     int reason;
     int vid;

@@ -525,6 +525,66 @@ top_meet_age_hit_TOP   := tb_top
 top_meet_age_hit_SEED  := 152
 top_meet_age_hit_ARGS  := +test=meet_age_hit
 
+TESTS += top_meet2_cnt_sel
+top_meet2_cnt_sel_FILES := $(TOP_TB_FILES)
+top_meet2_cnt_sel_TOP   := tb_top
+top_meet2_cnt_sel_SEED  := 161
+top_meet2_cnt_sel_ARGS  := +test=meet2_cnt_sel
+
+TESTS += top_meet2_incr
+top_meet2_incr_FILES := $(TOP_TB_FILES)
+top_meet2_incr_TOP   := tb_top
+top_meet2_incr_SEED  := 162
+top_meet2_incr_ARGS  := +test=meet2_incr
+
+TESTS += top_meet2_commit_mask
+top_meet2_commit_mask_FILES := $(TOP_TB_FILES)
+top_meet2_commit_mask_TOP   := tb_top
+top_meet2_commit_mask_SEED  := 163
+top_meet2_commit_mask_ARGS  := +test=meet2_commit_mask
+
+TESTS += top_meet2_mac_cfg_reset
+top_meet2_mac_cfg_reset_FILES := $(TOP_TB_FILES)
+top_meet2_mac_cfg_reset_TOP   := tb_top
+top_meet2_mac_cfg_reset_SEED  := 164
+top_meet2_mac_cfg_reset_ARGS  := +test=meet2_mac_cfg_reset
+
+TESTS += top_meet2_age_write
+top_meet2_age_write_FILES := $(TOP_TB_FILES)
+top_meet2_age_write_TOP   := tb_top
+top_meet2_age_write_SEED  := 165
+top_meet2_age_write_ARGS  := +test=meet2_age_write
+
+TESTS += top_meet2_age_delete
+top_meet2_age_delete_FILES := $(TOP_TB_FILES)
+top_meet2_age_delete_TOP   := tb_top
+top_meet2_age_delete_SEED  := 166
+top_meet2_age_delete_ARGS  := +test=meet2_age_delete
+
+TESTS += top_meet2_age_period
+top_meet2_age_period_FILES := $(TOP_TB_FILES)
+top_meet2_age_period_TOP   := tb_top
+top_meet2_age_period_SEED  := 167
+top_meet2_age_period_ARGS  := +test=meet2_age_period
+
+TESTS += top_meet2_class_limits
+top_meet2_class_limits_FILES := $(TOP_TB_FILES)
+top_meet2_class_limits_TOP   := tb_top
+top_meet2_class_limits_SEED  := 168
+top_meet2_class_limits_ARGS  := +test=meet2_class_limits
+
+TESTS += top_meet2_max_len
+top_meet2_max_len_FILES := $(TOP_TB_FILES)
+top_meet2_max_len_TOP   := tb_top
+top_meet2_max_len_SEED  := 169
+top_meet2_max_len_ARGS  := +test=meet2_max_len
+
+TESTS += top_meet2_default_vid
+top_meet2_default_vid_FILES := $(TOP_TB_FILES)
+top_meet2_default_vid_TOP   := tb_top
+top_meet2_default_vid_SEED  := 170
+top_meet2_default_vid_ARGS  := +test=meet2_default_vid
+
 TESTS += top_flood15_lossless
 top_flood15_lossless_FILES := $(TOP_TB_FILES_16)
 top_flood15_lossless_TOP   := tb_top
