@@ -616,7 +616,7 @@ for the test's rule, and the failure seen without them.
 Requests that meet
 ------------------
 
-The ``top_meet_*`` tests place two requests, or a request and a frame, on chosen core clock edges and judge
+The ``top_meet_*`` and ``top_meet2_*`` tests place two requests, or a request and a frame, on chosen core clock edges and judge
 the outcome by the rule of the interface specification (Concurrent requests). The AXI4-Lite master numbers
 the core clock edges, offers a write, a read or both so that their handshakes can fall on given edges, and
 returns the edges on which they did fall. A write paired with a read of a status register on one edge reads
@@ -716,6 +716,69 @@ apart. Two writes in one cycle, or a write in the cycle after another, cannot be
        entry must be removed no earlier than 1,024 intervals after the hit.
      - Fails (known failure). A frame whose first beat is 33 to 38 cycles ahead of the observed removal is
        forwarded by the entry, which the visit then removes.
+   * - ``top_meet2_cnt_sel``
+     - Ports 0 and 1 have received one and five frames. ``CNT_SEL`` holds one selection and is written with
+       another from six cycles before the address handshake of a ``CNT_LO`` read to twelve cycles after it,
+       between the two counters, from a counter to a selection that names none (counter 12 of group 0) and
+       back. The read must return the counter of the old selection, or SLVERR for none, exactly when the
+       write came in the same cycle or later, and ``CNT_SEL`` must read back the written value.
+     - Passes.
+   * - ``top_meet2_incr``
+     - From 1.875 ns, ``TIME_INCR_NS`` is raised by one and ``TIME_INCR_FRAC`` by 2\ :sup:`-12` ns, in
+       either order, 3 to 8 cycles apart and once 40 apart, and ``TIME_NOW_NS`` is read from one cycle before
+       to three after the second write. The two steps differ in size, so the advance of the clock between two
+       reads gives the adds of each new word, which must be n - 2 for a read n cycles after its write.
+     - Passes. 62 trials, most of them with adds of a half-written increment.
+   * - ``top_meet2_commit_mask``
+     - The gate lists of ports 0 and 1 take turns. Each trial commits the mask held in ``COMMIT_MASK`` and
+       writes the other schedule's mask 4 or 3 cycles before the commit, 2 to 4 cycles after it (3 is the
+       first reachable) or 2,000 cycles after it. The schedule named by the earlier write must take the
+       commit alone, with the change time and operational words of the reference model, the other must keep
+       its own, and the mask must read back as written.
+     - Passes.
+   * - ``top_meet2_mac_cfg_reset``
+     - Port 2 is held in reset for 12 of its MAC cycles. ``PORT_MAC_CFG`` is written in the reset, and a
+       second value from 20 to 84 cycles after the MAC reset ends, by halving and then in each cycle around
+       the fall of ``IN_RESET``, each write paired with a ``PORT_STATUS`` read. Each value must read back at
+       once, ``CFG_BUSY`` must read set right after the write, and class 5 frames sent once it clears must
+       all leave port 2 on the channel of the second value.
+     - Passes. ``IN_RESET`` falls about 45 cycles after the MAC reset ends.
+   * - ``top_meet2_age_write``, ``top_meet2_age_delete``
+     - ``AGE_PERIOD`` 2,048. An inactive dynamic entry is written by index and its removal seen in
+       ``CNT_AGE``, which gives the visits of its set. It is written again, and a WRITE by index with
+       ``ACTIVE`` set and a new mask, or a DELETE of the key from its own set, is placed from 60 cycles before
+       the next visit to 20 after it, by halving and then in each cycle around the change. The WRITE must
+       leave the new entry, with ``ACTIVE`` set exactly when ``CNT_AGE`` counted the removal. The DELETE
+       must answer NOTFOUND exactly then, and the key must be absent afterwards.
+     - Passes. The order changes about 10 cycles ahead of the observed removal.
+   * - ``top_meet2_age_period``
+     - Inactive entries in four sets ahead of the sweep show its visits. With an interval I of 64 cycles,
+       ``AGE_PERIOD`` is written for 32 within four cycles of a visit, and likewise from 32 to 64, and
+       ``AGE_EN`` is cleared for 100 cycles near a visit. The interval running at the write must last 32 to
+       64 cycles and the later ones the new I, and the hold must add 100 cycles, each within 10 cycles for
+       the reads that see the removals.
+     - Fails (known failure). A write in the cycle of a tick or up to four cycles after it loses the tick,
+       and the next visit comes 97 or about 435 cycles after the one before.
+   * - ``top_meet2_class_limits``
+     - A 128-byte class 0 frame from port 0 to port 2 while ``CLASS_CELLS`` of class 0 is written between a
+       maximum of one cell and of 1,024 cells with no minimum, from 300 ns before the frame's last beat to
+       2.7 us after it, in each core cycle from 8 ns before to 8 ns after it, and in 1-ns steps around the
+       change. A frame whose last beat comes after the write must be admitted by the new value, one that
+       ended 2 us before it by the old, and ``CNT_IBUF_DROPS`` must count the drops.
+     - Passes. The new value also decides frames that ended up to 39 ns before the write.
+   * - ``top_meet2_max_len``
+     - A 1,500-byte frame from port 0 to port 2 while ``PORT_MAX_LEN`` of port 0 is written between 1,000 and
+       2,000, from 400 ns before its first beat to 1.8 us after it and in each core cycle from 8 ns before
+       to 8 ns after it. The frame must leave whole or be dropped as too long, by the lengths that the
+       reference model allows it (the one in force at its first beat, or one written up to 200 ns after its
+       last beat).
+     - Fails (known failure). Raised while the frame is received, the frame leaves without its bytes from
+       offset 1,000 to the write.
+   * - ``top_meet2_default_vid``
+     - An untagged 512-byte frame from port 0 to a station of port 2 learned in VLAN 1, while ``PORT_VLAN``
+       of port 0 is written between VID 1 and VID 100 (ports 0 and 3), placed as above. The frame must leave
+       on port 2 or on port 3 alone, by the VIDs that the reference model allows it.
+     - Passes. A frame that begins up to 8 ns before the write already takes the new VID.
 
 Cover points
 ------------
