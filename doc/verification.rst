@@ -772,8 +772,8 @@ apart. Two writes in one cycle, or a write in the cycle after another, cannot be
        to 8 ns after it. The frame must leave whole or be dropped as too long, by the lengths that the
        reference model allows it (the one in force at its first beat, or one written up to 200 ns after its
        last beat).
-     - Fails (known failure). Raised while the frame is received, the frame leaves without its bytes from
-       offset 1,000 to the write.
+     - Passes. The receive port takes the limit at a frame's first beat. Before that change the frame left
+       without its bytes from offset 1,000 to the write when the limit was raised while it was received.
    * - ``top_meet2_default_vid``
      - An untagged 512-byte frame from port 0 to a station of port 2 learned in VLAN 1, while ``PORT_VLAN``
        of port 0 is written between VID 1 and VID 100 (ports 0 and 3), placed as above. The frame must leave

@@ -109,8 +109,8 @@ Beat stream
 ===========
 
 A beat read from the FIFO reaches ``m_beat_*`` two core cycles later. Let ``offset`` be the number of bytes
-before the beat in its frame and ``L`` the frame length. The beat is forwarded when ``offset`` is below
-``cfg_max_len``. A later beat is dropped, except the MAC's last beat, which is replaced by a closing beat
+before the beat in its frame, ``L`` the frame length and M the value of ``cfg_max_len`` in the cycle in which
+the frame's first beat is taken. The beat is forwarded when ``offset`` is below M. A later beat is dropped, except the MAC's last beat, which is replaced by a closing beat
 with ``last`` and ``error`` set and its data and keep left undefined. Inside a frame every forwarded beat
 has a full keep.
 
@@ -118,10 +118,10 @@ has a full keep.
 
 * the MAC's error flag was set with ``tlast``,
 * ``L`` is below 64 bytes (runt),
-* ``L`` is above ``cfg_max_len`` (too long),
+* ``L`` is above M (too long),
 * the frame was cut by a port reset.
 
-``cfg_max_len`` must not change while frames are received, and it must be at most 2,000 so that a frame
+A change of ``cfg_max_len`` takes effect at the next frame. The limit must be at most 2,000 so that a frame
 fits in 32 cells.
 
 Header request

@@ -202,6 +202,8 @@ module alk_port_rx (
   wire                  forward;
   wire                  runt;
   wire                  too_long;
+  reg     [ `ALK_LEN_W-1:0] frame_max_len_reg;
+  wire    [ `ALK_LEN_W-1:0] frame_max_len;
   integer               k;
 
   always @(*) begin
@@ -214,9 +216,17 @@ module alk_port_rx (
   assign count_before = in_first_reg ? {COUNT_W{1'b0}} : count_reg;
   assign total_sum    = {1'b0, count_before} + {{(COUNT_W - 3) {1'b0}}, beat_bytes};
   assign total        = total_sum[COUNT_W] ? COUNT_MAX : total_sum[COUNT_W-1:0];
-  assign forward      = count_before < {1'b0, cfg_max_len};
+  // the limit of a frame is taken at its first beat, so a write of the limit never splits a frame
+  assign frame_max_len = in_first_reg ? cfg_max_len : frame_max_len_reg;
+  assign forward      = count_before < {1'b0, frame_max_len};
   assign runt         = total < MIN_FRAME;
-  assign too_long     = total > {1'b0, cfg_max_len};
+  assign too_long     = total > {1'b0, frame_max_len};
+
+  always @(posedge clk_core) begin
+    if (in_valid_reg && in_first_reg) begin
+      frame_max_len_reg <= cfg_max_len;
+    end
+  end
 
   always @(posedge clk_core) begin
     if (rst_core_local) begin

@@ -185,10 +185,8 @@ Weaknesses found by tests, proofs, review or reasoning:
 14. A receive time stamp record is not produced while the port's replica is not locked.
 15. An aging visit that waits longer than the aging interval, behind table commands for example, loses a
     sweep tick, so the sweep falls behind the interval the interface specification gives.
-16. Two outcomes that the interface specification states for requests that meet are not met, and their
-    tests stay in the suite as known failures. In `top_meet2_max_len`, a `PORT_MAX_LEN` raised while a
-    frame of the port is received lets that frame leave without its bytes from the old limit to the write.
-    This is data corruption and holds back a release. In `top_meet2_age_period`, an `AGE_PERIOD` write in
+16. One outcome that the interface specification states for requests that meet is not met, and its test
+    stays in the suite as a known failure. In `top_meet2_age_period`, an `AGE_PERIOD` write in
     the cycle of an aging tick, or up to four cycles after it, loses the tick and delays the next visit by
     up to about 370 cycles. The stated outcomes for `PORT_PCP_MAP`, `CLASS_DESCS`, `IBUF_SHARED` and the
     flow control levels while frames are admitted have no test of their own. These meetings have no stated
