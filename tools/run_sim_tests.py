@@ -23,6 +23,9 @@ TICKS = os.sysconf("SC_CLK_TCK")
 # than its longest row.
 CHAIN_SECONDS = 300.0
 
+# seconds between two readings of the CPU time of a chain's rows
+CPU_READ_SECONDS = 5.0
+
 # estimates where the table of expected seconds has no entry
 DEFAULT_RUN = 60.0
 DEFAULT_COMPILE = 10.0
@@ -265,9 +268,16 @@ class Chain(Job):
         start = time.time()
         limit = self.compile_timeout + self.timeout * len(self.tests) + 60
 
+        # Reading the CPU time of the rows scans every process of the machine. Done at every poll it cost the
+        # runner about 3% of the CPU time of make test, so it is done every few seconds, and a row's figure
+        # may miss its last seconds.
+        cpu_read = [0.0]
+
         def poll(root):
             self.note_starts(started)
-            self.note_cpu(root, cpu)
+            if time.time() - cpu_read[0] >= CPU_READ_SECONDS:
+                cpu_read[0] = time.time()
+                self.note_cpu(root, cpu)
 
         with open(self.dir + ".log", "w") as log:
             run_group(cmd, log, limit, poll=poll)
