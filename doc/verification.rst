@@ -929,6 +929,75 @@ met. Of the 130 MB of C++ of the 16-port build without inlining, 41 MB is initia
 without optimization, and the largest parts of the evaluation code are the logic outside the modules kept
 apart (14 MB), the gate control list engine (12 MB) and the matcher (7 MB).
 
+Most unit testbenches cost far more CPU time to build than to run. The build script therefore compiles the
+evaluation code of nine of them without optimization (``-O0`` in place of ``-Os``), which takes between a third
+and three quarters of the CPU time, while their runs grow three to seven times longer. The Verilator runtime
+stays at ``-Os`` and comes from the compiler cache. The tests of ``tb_egress``, ``tb_sched`` and ``tb_time``
+run too long for the trade, so those builds stay optimized. The figures are CPU seconds, and every test passed
+in both builds. The ``-Os`` column comes from a run of ``make ci`` and the ``-O0`` column from separate runs,
+both on an 8-core machine with a load average of 30 to 60, so each pair shows the scale of the saving rather
+than its exact size. The two builds of ``tb_egress`` were made side by side without the compiler cache, and
+only eight of its tests were run in each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit testbench
+     - Build, ``-Os``
+     - Runs, ``-Os``
+     - Build, ``-O0``
+     - Runs, ``-O0``
+   * - ``tb_csr`` (15 tests)
+     - 326
+     - 15
+     - 109
+     - 63
+   * - ``tb_fdb`` (7)
+     - 141
+     - 14
+     - 52
+     - 44
+   * - ``tb_ibuf`` (7)
+     - 140
+     - 10
+     - 45
+     - 53
+   * - ``tb_obuf`` (7)
+     - 84
+     - 5
+     - 31
+     - 26
+   * - ``tb_obuf4`` (1)
+     - 67
+     - 1
+     - 27
+     - 3
+   * - ``tb_model`` (1)
+     - 68
+     - 0
+     - 20
+     - 0
+   * - ``tb_sched4`` (6)
+     - 64
+     - 2
+     - 34
+     - 16
+   * - ``tb_sched_walk4`` (1)
+     - 54
+     - 0
+     - 26
+     - 0
+   * - ``tb_xbar`` (1)
+     - 34
+     - 0
+     - 24
+     - 0
+   * - ``tb_egress`` (8 of 34), for comparison
+     - 236
+     - 11
+     - 99
+     - 52
+
 Run time
 --------
 

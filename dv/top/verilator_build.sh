@@ -27,6 +27,18 @@ if command -v ccache >/dev/null 2>&1; then
   export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
 fi
 
+# Unit testbenches whose tests take only seconds in all are compiled without optimization, because the
+# build saves more CPU time than the runs lose. A testbench whose tests grow long goes back to -Os.
+optimize=()
+case "$mode ${3:-}@${4:-}" in
+  "unit dv/csr/tb_csr.f@tb_csr" | "unit dv/fdb/tb_fdb.f@tb_fdb" | "unit dv/ibuf/tb_ibuf.f@tb_ibuf" | \
+    "unit dv/obuf/tb_obuf.f@tb_obuf" | "unit dv/obuf/tb_obuf.f@tb_obuf4" | "unit dv/model/tb_model.f@tb_model" | \
+    "unit dv/sched/tb_sched.f@tb_sched4" | "unit dv/sched/tb_sched_walk.f@tb_sched_walk4" | \
+    "unit dv/sched/tb_xbar.f@tb_xbar")
+    optimize=(-MAKEFLAGS "OPT_FAST=-O0")
+    ;;
+esac
+
 # The sequential blocks of the whole switch become functions of over 10,000 statements, and the
 # compiler's optimizer is far worse than linear on those (five minutes for one of them). Splitting
 # them at 1,000 statements brings each file down to seconds at the default optimization.
@@ -36,7 +48,7 @@ verilator --cc --exe --build --timing --assert \
   --output-split 20000 --output-split-cfuncs 1000 \
   -j "$jobs" --prefix Vtb \
   "${sources[@]}" dv/top/tb_main.cpp \
-  -Mdir "$dir/obj" -o tb_top
+  -Mdir "$dir/obj" -o tb_top "${optimize[@]}"
 
 # a reader that waits for the executable never sees it half written
 cp "$dir/obj/tb_top" "$dir/tb_top.new"
