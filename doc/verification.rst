@@ -435,6 +435,35 @@ the model's gate states and earliest start. The policing tests run the policing 
      - Steps of +300 ns, -500 ns, +2,999 ns and +1 s landing inside open windows at plus and minus 200 ppm.
      - Review finding 5, windows follow the stepped time
      - Passes
+   * - ``top_step_full_resv_forward``, ``top_step_full_resv_back``
+     - A full reservation table of 1,024 windows (32 to 48 ns, then 63 windows of 32 ns before a last window of
+       96 ns) and two timed steps, forward (about +1.2 ms and +80 us) or backward (about -42 us each),
+       landing about 30 ns into window 1,023 and into window 0. Each step applies in a window that gives
+       output 1 another input than its landing window does. Class 5 frames of 1,518 B from inputs 0 and 2
+       to output 1 and from inputs 1 and 3 to output 0 end 230 ns before each step and 2 us after its
+       landing, so both inputs of each output hold cells across the step, and every slot around them is
+       checked against the window of its time. The first slot after the step must check both outputs, and
+       the landing window and the seven after it must each have checked slots.
+     - Use cases 2 and 4, steps at either end of a full table
+     - Passes. Steps of +1,266,556 ns and +80,271 ns forward, -41,621 ns and -41,709 ns backward. The first
+       slot after every step (5 to 7 ns after it) took the landing window with both outputs checked, the
+       landing window and the seven after it each had checked slots, and none of the 800 slots watched in
+       each run connected another input than its window. About 50 to 58 s of processor time each in the
+       Verilator build.
+   * - ``top_step_full_gates_forward``, ``top_step_full_gates_back``
+     - Full gate control lists of 256 entries on every port (cycle 39,648 ns), with a run of 63 entries of
+       128 ns before the last one, and two timed steps, forward or backward, each applied 12 us into the part
+       of the cycle where only classes 0 to 3 are open. The first lands in entry 255 and the second in entry
+       0. One frame of each class 4 to 7 per port waits across each step. The frame of the class open at the
+       landing must start after the step and fit in that entry, each of the others within 6.4 ns of its
+       first opening after the step. Best-effort frames of classes 0 to 3 load every port, no frame may be on
+       the line across a step unless its class is open at the landing, and every frame is checked against
+       its gate.
+     - Use cases 2 and 4, steps at either end of full gate lists
+     - Passes. Steps of +1,245,782 ns and +56,804 ns forward, -22,954 ns and -62,140 ns backward. The frame
+       of the class open at the landing started 76 to 95 ns after it on every port, and every frame waiting
+       for an opening after a step started within 6.4 ns of it (worst -3.55 ns forward, -2.69 ns
+       backward). About 62 s of processor time each in the Verilator build.
    * - ``top_sched_time``
      - Steps forward and backward under traffic at plus and minus 200 ppm, time stamps against the ideal
        clock.
@@ -728,7 +757,7 @@ Each corner case of the requirements is reached by at least one test.
    * - Cover point
      - Tests
    * - A time step that lands inside an open window
-     - ``top_resv_step``, ``top_commit_step``
+     - ``top_resv_step``, ``top_commit_step``, ``top_step_full_resv_forward``, ``top_step_full_resv_back``
    * - A 1518 B best-effort frame that would overlap a window
      - ``top_gate_guard``
    * - A scheduled frame that arrives one cell time before its window

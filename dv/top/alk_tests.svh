@@ -3,6 +3,7 @@
 `include "alk_tests_counters.svh"
 `include "alk_tests_tx.svh"
 `include "alk_tests_steps.svh"
+`include "alk_tests_step_full.svh"
 `include "alk_tests_resets.svh"
 `include "alk_tests_burst.svh"
 `include "alk_tests_collide.svh"
@@ -79,6 +80,9 @@ class alk_tests;
         end else if (alk_step_tests::known(name)) begin
           alk_step_tests steps = new(env);
           steps.run(name, frames);
+        end else if (alk_step_full_tests::known(name)) begin
+          alk_step_full_tests full = new(env);
+          full.run(name, frames);
         end else if (alk_reset_tests::known(name)) begin
           alk_reset_tests resets = new(env);
           resets.run(name, frames);

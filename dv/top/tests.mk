@@ -543,3 +543,27 @@ top_uc1_pfc_preempt_FILES := $(TOP_TB_FILES)
 top_uc1_pfc_preempt_TOP   := tb_top
 top_uc1_pfc_preempt_SEED  := 93
 top_uc1_pfc_preempt_ARGS  := +test=uc1_pfc_preempt +frames=400
+
+TESTS += top_step_full_resv_forward
+top_step_full_resv_forward_FILES := $(TOP_TB_FILES)
+top_step_full_resv_forward_TOP   := tb_top
+top_step_full_resv_forward_SEED  := 161
+top_step_full_resv_forward_ARGS  := +test=step_full_resv_forward
+
+TESTS += top_step_full_resv_back
+top_step_full_resv_back_FILES := $(TOP_TB_FILES)
+top_step_full_resv_back_TOP   := tb_top
+top_step_full_resv_back_SEED  := 162
+top_step_full_resv_back_ARGS  := +test=step_full_resv_back
+
+TESTS += top_step_full_gates_forward
+top_step_full_gates_forward_FILES := $(TOP_TB_FILES)
+top_step_full_gates_forward_TOP   := tb_top
+top_step_full_gates_forward_SEED  := 163
+top_step_full_gates_forward_ARGS  := +test=step_full_gates_forward
+
+TESTS += top_step_full_gates_back
+top_step_full_gates_back_FILES := $(TOP_TB_FILES)
+top_step_full_gates_back_TOP   := tb_top
+top_step_full_gates_back_SEED  := 164
+top_step_full_gates_back_ARGS  := +test=step_full_gates_back
