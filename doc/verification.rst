@@ -447,9 +447,9 @@ the model's gate states and earliest start. The policing tests run the policing 
      - Use cases 2 and 4, steps at either end of a full table
      - Passes. Steps of +1,266,556 ns and +80,271 ns forward, -41,621 ns and -41,709 ns backward. The first
        slot after every step (5 to 7 ns after it) took the landing window with both outputs checked, the
-       landing window and the seven after it each had checked slots, and none of the 800 slots watched in
-       each run connected another input than its window. About 50 to 58 s of processor time each in the
-       Verilator build.
+       landing window and the seven after it each had checked slots, and of the 800 slots watched in each
+       run none gave a reserved output with cells waiting to another input than its window. 41 s (forward)
+       and 48 s (backward) of processor time in the Verilator build.
    * - ``top_step_full_gates_forward``, ``top_step_full_gates_back``
      - Full gate control lists of 256 entries on every port (cycle 39,648 ns), with a run of 63 entries of
        128 ns before the last one, and two timed steps, forward or backward, each applied 12 us into the part
@@ -463,7 +463,7 @@ the model's gate states and earliest start. The policing tests run the policing 
      - Passes. Steps of +1,245,782 ns and +56,804 ns forward, -22,954 ns and -62,140 ns backward. The frame
        of the class open at the landing started 76 to 95 ns after it on every port, and every frame waiting
        for an opening after a step started within 6.4 ns of it (worst -3.55 ns forward, -2.69 ns
-       backward). About 62 s of processor time each in the Verilator build.
+       backward). 55 s (forward) and 51 s (backward) of processor time in the Verilator build.
    * - ``top_sched_time``
      - Steps forward and backward under traffic at plus and minus 200 ppm, time stamps against the ideal
        clock.
