@@ -272,8 +272,14 @@ not exist yet.
        that the walker has not yet sent is not seen, so a control frame can delay the frame there, and in
        guard band mode a 2,000-byte frame can be decided before its close is sent and overrun it.
      - major
-     - The walker is to send the time up to which it has sent every event, and the launcher is to treat
-       every class as closing and opening there.
+     - The walker is to send the time up to which it has sent every event (its horizon), and the launcher is
+       to treat every class as closing and opening there. A review of that plan found four faults that must
+       be closed first. The horizon stops during a step's lead when the next event lies past the step
+       instant, and after the admin state injected at a commit while no list runs, so the port starts
+       nothing for up to a cycle time. A cut taken while the list execution is idle is lost, so the horizon
+       passes a change and an express frame can overrun its new close. Under a dense legal list (two 128 ns
+       entries in a 160 ns cycle) the event ring never drains, so a horizon sent only on a drained ring
+       never arrives and the port hangs after a reset.
      - Not built. No test.
    * - R16
      - A MAC reset of port p alone while its input buffer is above XOFF. ``pfc_req`` went to 0 in reset, so
