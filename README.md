@@ -157,8 +157,14 @@ Failing tests kept in the suite (`dv/known_failures.txt`, with their reasons):
 
 6. `top_uc1_guard16`: one scheduled frame of 2,000 (frame 10859 on port 7) starts 6.84 ns after its gate
    opening, 0.44 ns over the requirement, since the pipelined reset trees. The run passed before them at
-   -3.76 ns. Reverting the replica and commit crossing changes of the same work did not remove it, and the
-   cause is not yet found.
+   -3.76 ns, and reverting the replica and commit crossing changes of the same work did not remove it. The
+   frame was due at its input 1,450 ns before its opening, but it enters the head status of its output
+   buffer only 99 ns before the opening. Transmission selection fetches it in the cycle in which the status
+   shows it, 7 MAC cycles ahead, and its first beats reach the channel one cycle after the opening cycle,
+   so it is decided one cycle late. The other 249 scheduled frames of the port are fetched 20 to 38 cycles
+   ahead, most at the 256 ns fetch-ahead limit. The best-effort frame before it ended 47 cycles before the
+   opening, and the gate event, the guard band and the fetch conditions of the launcher act as specified
+   for this frame. Why the frame reaches the output buffer late is not yet found.
 
 Weaknesses found by tests, proofs, review or reasoning:
 
