@@ -311,194 +311,51 @@ module alk_fdb_bank #(
     end
   end
 
-  // compare step fields
+  // compare step
   wire [              1:0] c_kind;
-  wire [`ALK_TBL_OP_W-1:0] c_op;
-  wire [              1:0] c_way;
-  wire [             47:0] c_mac;
-  wire [             11:0] c_vid;
-  wire [             15:0] c_mask;
-  wire                     c_static;
-  wire                     c_valid_in;
-  wire                     c_active_in;
+  wire                     cmp_mac_write;
+  wire [       WORD_W-1:0] cmp_word;
+  wire                     cmp_act_write;
+  wire [              3:0] cmp_act_bits;
+  wire [              3:0] cmp_act_mask;
+  wire                     cmp_learn;
+  wire                     cmp_drop;
+  wire [              3:0] cmp_remove;
+  wire [`ALK_TBL_ST_W-1:0] cmp_status;
+  wire [              1:0] cmp_way;
+  wire [        ENTRY_W:0] cmp_entry;
 
   assign c_kind = c_op_reg[OF_KIND+:2];
-  assign c_op = c_op_reg[OF_OP+:`ALK_TBL_OP_W];
-  assign c_way = c_op_reg[OF_WAY+:2];
-  assign c_mac = c_op_reg[OF_MAC+:48];
-  assign c_vid = c_op_reg[OF_VID+:12];
-  assign c_mask = c_op_reg[OF_MASK+:16];
-  assign c_static = c_op_reg[OF_STATIC];
-  assign c_valid_in = c_op_reg[OF_VALID];
-  assign c_active_in = c_op_reg[OF_ACTIVE];
 
-  // compare step
-  reg     [      ENTRY_W-1:0] way_entry     [0:3];
-  reg     [              3:0] way_valid;
-  reg     [              3:0] way_static;
-  reg     [              3:0] key_match;
-  reg     [              3:0] way_dynamic;
-  reg                         match_any;
-  reg     [              1:0] match_way;
-  reg                         free_any;
-  reg     [              1:0] free_way;
-  reg     [      ENTRY_W-1:0] match_entry;
-  reg     [      ENTRY_W-1:0] new_entry;
-  reg                         cmp_write_way;
-  reg     [              1:0] cmp_target;
-  reg     [              3:0] cmp_remove;
-  reg                         cmp_mac_write;
-  reg                         cmp_act_write;
-  reg     [              3:0] cmp_act_bits;
-  reg     [              3:0] cmp_act_mask;
-  reg                         cmp_learn;
-  reg                         cmp_drop;
-  reg     [`ALK_TBL_ST_W-1:0] cmp_status;
-  reg     [              1:0] cmp_way;
-  reg     [        ENTRY_W:0] cmp_entry;
-  reg     [       WORD_W-1:0] cmp_word;
-  integer                     w;
-
-  always @(*) begin
-    for (w = 0; w < 4; w = w + 1) begin
-      way_entry[w]   = word_reg[w*ENTRY_W+:ENTRY_W];
-      way_valid[w]   = way_entry[w][`ALK_MACE_VALID];
-      way_static[w]  = way_entry[w][`ALK_MACE_STATIC];
-      way_dynamic[w] = way_valid[w] && !way_static[w];
-      key_match[w]   = match_reg[w];
-    end
-
-    match_any = |key_match;
-    match_way = key_match[0] ? 2'd0 : (key_match[1] ? 2'd1 : (key_match[2] ? 2'd2 : 2'd3));
-    free_any = !(&way_valid);
-    free_way = !way_valid[0] ? 2'd0 : (!way_valid[1] ? 2'd1 : (!way_valid[2] ? 2'd2 : 2'd3));
-    match_entry = way_entry[match_way];
-
-    new_entry = {ENTRY_W{1'b0}};
-    new_entry[`ALK_MACE_MAC] = c_mac;
-    new_entry[`ALK_MACE_VID] = c_vid;
-    new_entry[`ALK_MACE_MASK] = c_mask;
-    new_entry[`ALK_MACE_STATIC] = c_static;
-    new_entry[`ALK_MACE_VALID] = 1'b1;
-
-    cmp_write_way = 1'b0;
-    cmp_target = match_way;
-    cmp_remove = 4'd0;
-    cmp_act_write = 1'b0;
-    cmp_act_bits = 4'd0;
-    cmp_act_mask = 4'd0;
-    cmp_learn = 1'b0;
-    cmp_drop = 1'b0;
-    cmp_status = `ALK_TBL_ST_OK;
-    cmp_way = c_way;
-    cmp_entry = {(ENTRY_W + 1) {1'b0}};
-
-    case (c_kind)
-      KIND_LEARN: begin
-        if (match_any) begin
-          if (!match_entry[`ALK_MACE_STATIC]) begin
-            cmp_act_write = 1'b1;
-            cmp_act_bits  = 4'hF;
-            cmp_act_mask  = 4'd1 << match_way;
-            if (match_entry[`ALK_MACE_MASK] != c_mask) begin
-              cmp_write_way = 1'b1;
-              cmp_learn = 1'b1;
-            end
-          end
-        end else if (free_any) begin
-          cmp_target = free_way;
-          cmp_write_way = 1'b1;
-          cmp_learn = 1'b1;
-          cmp_act_write = 1'b1;
-          cmp_act_bits = 4'hF;
-          cmp_act_mask = 4'd1 << free_way;
-        end else begin
-          cmp_drop = 1'b1;
-        end
-      end
-
-      KIND_SWEEP: begin
-        cmp_remove = way_dynamic & ~act_reg;
-        cmp_act_write = 1'b1;
-        cmp_act_bits = 4'd0;
-        cmp_act_mask = act_reg & way_dynamic;
-      end
-
-      default: begin
-        case (c_op)
-          `ALK_TBL_OP_READ: begin
-            cmp_entry = {act_reg[c_way], way_entry[c_way]};
-          end
-
-          `ALK_TBL_OP_WRITE: begin
-            // a write by index must not create a second copy of a key in its set
-            if (c_valid_in && |(key_match & ~(4'd1 << c_way))) begin
-              cmp_status = `ALK_TBL_ST_REFUSED;
-            end else begin
-              cmp_target = c_way;
-              cmp_write_way = 1'b1;
-              cmp_act_write = 1'b1;
-              cmp_act_bits = {4{c_active_in}};
-              cmp_act_mask = 4'd1 << c_way;
-              cmp_entry = {c_active_in, new_entry};
-              cmp_entry[`ALK_MACE_VALID] = c_valid_in;
-            end
-          end
-
-          `ALK_TBL_OP_LOOKUP: begin
-            if (match_any) begin
-              cmp_way   = match_way;
-              cmp_entry = {act_reg[match_way], match_entry};
-            end else begin
-              cmp_status = `ALK_TBL_ST_NOTFOUND;
-            end
-          end
-
-          `ALK_TBL_OP_INSERT: begin
-            if (match_any || free_any) begin
-              cmp_target = match_any ? match_way : free_way;
-              cmp_way = cmp_target;
-              cmp_write_way = 1'b1;
-              cmp_act_write = 1'b1;
-              cmp_act_bits = 4'hF;
-              cmp_act_mask = 4'd1 << cmp_target;
-              cmp_entry = {1'b1, new_entry};
-            end else begin
-              cmp_status = `ALK_TBL_ST_FULL;
-            end
-          end
-
-          // delete, the other ops are refused before they reach a bank
-          default: begin
-            if (match_any) begin
-              cmp_way = match_way;
-              cmp_remove = 4'd1 << match_way;
-              cmp_act_write = 1'b1;
-              cmp_act_bits = 4'd0;
-              cmp_act_mask = 4'd1 << match_way;
-              cmp_entry = {act_reg[match_way], match_entry};
-            end else begin
-              cmp_status = `ALK_TBL_ST_NOTFOUND;
-            end
-          end
-        endcase
-      end
-    endcase
-
-    cmp_mac_write = cmp_write_way || (|cmp_remove);
-    for (w = 0; w < 4; w = w + 1) begin
-      if (cmp_write_way && cmp_target == w[1:0]) begin
-        cmp_word[w*ENTRY_W+:ENTRY_W] = new_entry;
-        if (c_kind == KIND_CSR && c_op == `ALK_TBL_OP_WRITE) begin
-          cmp_word[w*ENTRY_W+`ALK_MACE_VALID] = c_valid_in;
-        end
-      end else if (cmp_remove[w] && c_kind != KIND_SWEEP) begin
-        cmp_word[w*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
-      end else begin
-        cmp_word[w*ENTRY_W+:ENTRY_W] = way_entry[w];
-      end
-    end
-  end
+  alk_fdb_decide #(
+      .KIND_LEARN(KIND_LEARN),
+      .KIND_SWEEP(KIND_SWEEP),
+      .KIND_CSR  (KIND_CSR)
+  ) u_decide (
+      .kind        (c_kind),
+      .op          (c_op_reg[OF_OP+:`ALK_TBL_OP_W]),
+      .way         (c_op_reg[OF_WAY+:2]),
+      .mac         (c_op_reg[OF_MAC+:48]),
+      .vid         (c_op_reg[OF_VID+:12]),
+      .mask        (c_op_reg[OF_MASK+:16]),
+      .entry_static(c_op_reg[OF_STATIC]),
+      .entry_valid (c_op_reg[OF_VALID]),
+      .entry_active(c_op_reg[OF_ACTIVE]),
+      .word        (word_reg),
+      .match       (match_reg),
+      .act         (act_reg),
+      .mac_write   (cmp_mac_write),
+      .write_word  (cmp_word),
+      .act_write   (cmp_act_write),
+      .act_bits    (cmp_act_bits),
+      .act_mask    (cmp_act_mask),
+      .learn_event (cmp_learn),
+      .drop_event  (cmp_drop),
+      .remove      (cmp_remove),
+      .status      (cmp_status),
+      .way_out     (cmp_way),
+      .entry_out   (cmp_entry)
+  );
 
   // op steps
   always @(posedge clk) begin

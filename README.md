@@ -192,7 +192,5 @@ Weaknesses found by tests, proofs, review or reasoning:
     `COMMIT_MASK` written while a commit is pending, and `PORT_MAC_CFG` written while the port is in reset.
 17. The Verilator build is slower than the simulator for the 16-port tests, so `make test` runs them in the
     simulator and `make test-long` runs them again in the 16-port Verilator build.
-18. `rtl/fdb/alk_fdb.v` (728 lines) and `rtl/fdb/alk_fdb_bank.v` (664 lines) are past the house guide of
-    about 600 lines of logic per file.
 
 The block is not yet released: the conditions above hold it back.
