@@ -99,9 +99,12 @@ Ports
 Channel FIFOs
 =============
 
-Each channel has an asynchronous FIFO of 32 beats that holds data, keep, last and the sideband.
-``s_tx_ready[ch]`` is high while the channel's FIFO has room or the beats of a flushed frame are discarded
-(see Flush), and it does not depend on ``s_tx_valid`` or ``s_tx_channel``.
+Each channel has an asynchronous FIFO of 32 beats that holds data, keep, last and the sideband. Beats from
+``alk_obuf`` first enter an intake queue of two registers, and ``s_tx_ready[ch]`` is high while it has a free
+register, so it comes from registers and does not depend on ``s_tx_valid``, ``s_tx_channel`` or the beat.
+The oldest beat of the intake queue moves on in the cycle in which the FIFO has room for it or it is
+discarded (see Flush), so beats pass at one per core cycle and reach the FIFO at the earliest one core
+cycle after they move on ``s_tx``.
 
 A frame may start only when it cannot underrun, which is the case once its last beat or at least eight of
 its beats are in the FIFO, because ``alk_obuf`` then delivers at least a cell every two slots to the
@@ -151,11 +154,12 @@ between can be of any length, and the limit keeps the range within the numbers. 
 have already passed the core side, because ``alk_obuf`` accepts a fetch only while no frame of the channel
 is being read, so at most one flushed frame can still be on its way. The two numbers cross to the core side
 through a bundle crossing whenever they change.
-There, the beats of a frame whose number lies in that range are taken from ``alk_obuf`` at one per core
-cycle without entering the FIFO, except the last one, which is written (its data is not used) so that every
-flushed frame still ends with one last beat in the FIFO. ``s_tx_ready`` is high while such beats are
-discarded, whatever the room in the FIFO, and low while the last one waits for room. A range that arrives
-late names only frames that were flushed, so the discard never takes a beat of a launched frame.
+There, the beats of a frame whose number lies in that range leave the intake queue at one per core cycle
+without entering the FIFO, except the last one, which is written (its data is not used) so that every
+flushed frame still ends with one last beat in the FIFO. Such beats move on whatever the room in the FIFO, and
+the intake queue holds while the last one waits for room. A range is used from the core cycle after it
+arrives, and it is compared with the frame of the oldest beat of the intake queue. A range that arrives late names only frames that were flushed, so the
+discard never takes a beat of a launched frame.
 
 The MAC side counts the frames and their tokens to drop, takes their beats from the FIFO until it has seen
 as many last beats, and takes as many tokens. ``chan_head_ready`` stays low until both counts are zero,
@@ -170,7 +174,7 @@ only its last beat. A flush therefore delays the next frame of the channel by on
 of the flushed frames written before the range arrived and one for each of their last beats, counted from
 the end of the frame on the wire when the flush came behind one (a preemptable frame preempted by an
 express frame, for example). While that frame is held, no more than the 32 beats the FIFO holds can be
-written.
+written, and two more wait in the intake queue.
 
 Egress time stamps
 ==================
@@ -206,12 +210,13 @@ takes the replica time at each first accepted beat to check the time stamp, the 
 sequence ID of every PTP frame (0x88F7 with and without a tag, IPv4 with options and UDP, with and without a
 tag). The bound checker asserts on each master that ``tvalid`` holds until ``tready``, that the payload
 is stable while it waits, that there is no gap inside a frame, that keep is full except on the last beat
-and contiguous on it, and that nothing is offered in reset. It also checks that the first beat after a
+and contiguous on it, and that nothing is offered in reset. On the core side it checks that ``s_tx_ready`` is
+low while both intake registers are full and that a held beat stays until it moves on. It also checks that the first beat after a
 launch carries the sideband's first flag, that no token is lost, that no commit, flush or record is
 overwritten before it leaves, that a flush crosses only after the commit of every launched frame of its
 channel, that no beat is dropped before the frame on the wire has left the FIFO, that nothing launches
-while flushed frames remain, and that the core side discards the beats of exactly the frames in the last
-range it received and keeps their last beat. The flush is tested in ``egress_flush_express``, ``egress_flush_closed``,
+while flushed frames remain, and that the core side discards the beats of exactly the frames in the range
+it uses and keeps their last beat. The flush is tested in ``egress_flush_express``, ``egress_flush_closed``,
 ``egress_flush_nopreempt``, ``egress_flush_busy`` and ``egress_flush_long``, where the MAC model would
 report any beat of a flushed frame. In ``egress_flush_long`` the returned frame is long and mostly still in
 ``alk_obuf`` when it is flushed behind a preempted frame, and the class 0 frame behind it must be decided

@@ -23,7 +23,10 @@ module alk_port_tx_chan_chk (
     input logic [2:0]  drop_tokens_reg,
     input logic [1:0]  flush_frames,
     input logic        s_valid,
-    input logic        s_last,
+    input logic        in_valid,
+    input logic        in_ready,
+    input logic        in_last,
+    input logic        intake_full,
     input logic        discard,
     input logic        last_pend_reg,
     input logic        data_wr_ready,
@@ -56,11 +59,11 @@ module alk_port_tx_chan_chk (
   // the core side discards only beats of flushed frames, and keeps their last beat
   a_discard_flushed :
   assert property (@(posedge clk_core) disable iff (port_rst_core !== 1'b0)
-      s_valid && s_ready && discard |-> flushed_frames[write_frame_reg[3:0]])
+      in_valid && in_ready && discard |-> flushed_frames[write_frame_reg[3:0]])
   else $error("beat of a frame that was not flushed discarded at the core side");
 
   a_pend_blocks_intake :
-  assert property (@(posedge clk_core) disable iff (port_rst_core !== 1'b0) last_pend_reg |-> !s_ready)
+  assert property (@(posedge clk_core) disable iff (port_rst_core !== 1'b0) last_pend_reg |-> !in_ready)
   else $error("beat taken while the last beat of a discarded frame waits");
 
   a_pend_pushed :
@@ -70,7 +73,7 @@ module alk_port_tx_chan_chk (
 
   a_discard_last_kept :
   assert property (@(posedge clk_core) disable iff (port_rst_core !== 1'b0)
-      s_valid && s_ready && discard && s_last |=> last_pend_reg)
+      in_valid && in_ready && discard && in_last |=> last_pend_reg)
   else $error("last beat of a discarded frame lost");
 
   // Frame numbers without wrap: the MAC side's launched and flushed frames, the range as the bundle
@@ -120,7 +123,7 @@ module alk_port_tx_chan_chk (
   always_ff @(posedge clk_core) begin
     if (port_rst_core) begin
       write_count <= '0;
-    end else if (s_valid && s_ready && s_last) begin
+    end else if (in_valid && in_ready && in_last) begin
       write_count <= write_count + 32'd1;
     end
     if (port_rst_core && range_clear) begin
@@ -132,6 +135,17 @@ module alk_port_tx_chan_chk (
       core_full_low_count <= sent_full_low_count;
       core_next_count     <= sent_next_count;
     end
+  end
+
+  // the discard uses the range a core cycle after it arrives
+  logic [31:0] used_low_count;
+  logic [31:0] used_full_low_count;
+  logic [31:0] used_next_count;
+
+  always_ff @(posedge clk_core) begin
+    used_low_count      <= core_low_count;
+    used_full_low_count <= core_full_low_count;
+    used_next_count     <= core_next_count;
   end
 
   a_range_numbers :
@@ -155,8 +169,8 @@ module alk_port_tx_chan_chk (
   // the frames that the span cut off had passed the core side before the range arrived.
   a_discard_exact :
   assert property (@(posedge clk_core) disable iff (port_rst_core !== 1'b0)
-      s_valid && s_ready |->
-      discard == (write_count >= core_full_low_count && write_count < core_next_count))
+      in_valid && in_ready |->
+      discard == (write_count >= used_full_low_count && write_count < used_next_count))
   else $error("discard differs from the whole flushed range");
 
   c_range_cut :
@@ -165,7 +179,7 @@ module alk_port_tx_chan_chk (
 
   c_range_discard :
   cover property (@(posedge clk_core) disable iff (port_rst_core !== 1'b0)
-      s_valid && s_ready && discard && core_next_count != core_low_count);
+      in_valid && in_ready && discard && used_next_count != used_low_count);
 
   logic in_frame;
 
@@ -235,6 +249,20 @@ module alk_port_tx_chan_chk (
   assert property (@(posedge mac_clk) disable iff (port_rst_mac !== 1'b0)
       launch |-> drop_frames_reg == 3'd0 && drop_tokens_reg == 3'd0)
   else $error("launch while flushed frames are still in the channel");
+
+  // intake queue of two registers: the port's ready is low while both are full, and a held beat
+  // stays until it moves on
+  a_intake_full_not_ready :
+  assert property (@(posedge clk_core) disable iff (port_rst_core !== 1'b0) intake_full |-> !s_ready)
+  else $error("beat offered room while both intake registers are full");
+
+  a_held_beat_stays :
+  assert property (@(posedge clk_core) disable iff (port_rst_core !== 1'b0)
+      in_valid && !in_ready |=> in_valid)
+  else $error("beat in the intake queue lost before it was taken");
+
+  c_intake_full :
+  cover property (@(posedge clk_core) disable iff (port_rst_core !== 1'b0) intake_full && s_valid);
 
   a_no_intake_in_reset :
   assert property (@(posedge clk_core) port_rst_core |-> !s_ready)
@@ -334,8 +362,11 @@ bind alk_port_tx_chan alk_port_tx_chan_chk u_chk (
     .drop_tokens_reg(drop_tokens_reg),
     .flush_frames  (flush_frames),
     .s_valid       (s_valid),
-    .s_last        (s_last),
-    .discard       (discard),
+    .in_valid      (in_valid),
+    .in_ready      (in_ready),
+    .in_last       (in_last),
+    .intake_full    (slot_count_reg == 2'd2),
+    .discard       (discard_reg),
     .last_pend_reg (last_pend_reg),
     .data_wr_ready (data_wr_ready),
     .write_frame_reg(write_frame_reg),

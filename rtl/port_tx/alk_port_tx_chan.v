@@ -40,9 +40,52 @@ module alk_port_tx_chan (
   localparam FRAME_W = 5;
   localparam [FRAME_W-1:0] FLUSH_SPAN = 8;
 
+  // Beats from obuf enter a queue of two registers, so s_ready comes from flops. obuf selects its
+  // beat from s_ready within the cycle, and the discard and the write of the crossing then start
+  // from registers. The slots load on the take alone, which keeps the late ready of the crossing
+  // off their enables.
+  reg  [BEAT_W-1:0] slot_reg       [0:1];
+  reg               slot_write_reg;
+  reg               slot_read_reg;
+  reg  [       1:0] slot_count_reg;
+  wire              take;
+  wire              in_valid;
+  wire [BEAT_W-1:0] in_beat;
+  wire              in_last;
+  wire              in_ready;
+  wire              in_take;
+
+  assign s_ready = !port_rst_core && (slot_count_reg != 2'd2);
+  assign take = s_valid && s_ready;
+  assign in_valid = slot_count_reg != 2'd0;
+  assign in_beat = slot_reg[slot_read_reg];
+  assign in_last = in_beat[DW+KW];
+  assign in_take = in_valid && in_ready;
+
+  always @(posedge clk_core) begin
+    if (port_rst_core) begin
+      slot_write_reg <= 1'b0;
+      slot_read_reg  <= 1'b0;
+      slot_count_reg <= 2'd0;
+    end else begin
+      if (take) begin
+        slot_write_reg <= !slot_write_reg;
+      end
+      if (in_take) begin
+        slot_read_reg <= !slot_read_reg;
+      end
+      slot_count_reg <= slot_count_reg + {1'b0, take} - {1'b0, in_take};
+    end
+  end
+
+  always @(posedge clk_core) begin
+    if (take) begin
+      slot_reg[slot_write_reg] <= {s_user, s_last, s_keep, s_data};
+    end
+  end
+
   // core side: beats into the crossing, and a token once the frame cannot underrun
   wire                   data_wr_ready;
-  wire                   take;
   wire                   push;
   wire                   push_last;
   wire [     BEAT_W-1:0] push_data;
@@ -56,32 +99,36 @@ module alk_port_tx_chan (
   wire [    FRAME_W-1:0] drop_low;
   wire [    FRAME_W-1:0] drop_next;
   reg  [    FRAME_W-1:0] write_frame_reg;
+  wire [    FRAME_W-1:0] write_frame_next;
   reg                    last_pend_reg;
-  wire                   discard;
+  reg                    discard_reg;
 
-  assign discard = (write_frame_reg - drop_low) < (drop_next - drop_low);
-  assign s_ready = !port_rst_core && !last_pend_reg && (discard || data_wr_ready);
-  assign take = s_valid && s_ready;
-  assign push = (take && !discard) || (last_pend_reg && data_wr_ready);
-  assign push_last = last_pend_reg || s_last;
-  assign push_data = last_pend_reg ? {{UW{1'b0}}, 1'b1, {(KW + DW) {1'b0}}}
-      : {s_user, s_last, s_keep, s_data};
+  // The range is used a core cycle after it arrives, and the discard flag is formed a cycle ahead
+  // from the next frame number, so it comes from a flop.
+  assign write_frame_next = port_rst_core ? {FRAME_W{1'b0}} :
+      write_frame_reg + {{(FRAME_W - 1) {1'b0}}, in_take && in_last};
+
+  always @(posedge clk_core) begin
+    discard_reg <= (write_frame_next - drop_low) < (drop_next - drop_low);
+  end
+
+  assign in_ready = !port_rst_core && !last_pend_reg && (discard_reg || data_wr_ready);
+  assign push = (in_take && !discard_reg) || (last_pend_reg && data_wr_ready);
+  assign push_last = last_pend_reg || in_last;
+  assign push_data = last_pend_reg ? {{UW{1'b0}}, 1'b1, {(KW + DW) {1'b0}}} : in_beat;
   assign token_now = push && !token_sent_reg && (push_last || (beat_count_reg == 3'd7));
 
   always @(posedge clk_core) begin
     if (port_rst_core) begin
-      write_frame_reg <= {FRAME_W{1'b0}};
-      last_pend_reg   <= 1'b0;
+      last_pend_reg <= 1'b0;
     end else begin
-      if (take && s_last) begin
-        write_frame_reg <= write_frame_reg + {{(FRAME_W - 1) {1'b0}}, 1'b1};
-      end
-      if (take && discard && s_last) begin
+      if (in_take && discard_reg && in_last) begin
         last_pend_reg <= 1'b1;
       end else if (data_wr_ready) begin
         last_pend_reg <= 1'b0;
       end
     end
+    write_frame_reg <= write_frame_next;
   end
 
   always @(posedge clk_core) begin
