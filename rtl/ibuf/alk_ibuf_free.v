@@ -160,6 +160,35 @@ module alk_ibuf_free #(
   assign count_add = append ? {{(CELL_W + 1 - CNT_W) {1'b0}}, req_cells} : {(CELL_W + 1) {1'b0}};
   assign used_add  = alloc_take ? {{CELL_W{1'b0}}, 1'b1} : {(CELL_W + 1) {1'b0}};
 
+  // The count has a copy of the done flag of its own, and its step leaves the flag out, because
+  // the count changes only once the sweep is done. The flag itself drives the link ports and
+  // the request queue, a load too wide for the count's add.
+  (* keep *)reg             count_done_reg;
+  wire            count_append;
+  wire            count_pop;
+  wire [CELL_W:0] count_step;
+
+  assign count_append = req_valid && !chain_we_reg;
+  assign count_pop = spare_ready && !pop_wait_reg &&
+      ((!count_append && (count_reg == {{CELL_W{1'b0}}, 1'b1})) ||
+       ((slot_phase != PHASE_NEXT) && (count_reg > {{CELL_W{1'b0}}, 1'b1})));
+  assign count_step = count_reg + (count_append ? {{(CELL_W + 1 - CNT_W) {1'b0}}, req_cells} :
+      {(CELL_W + 1) {1'b0}}) - {{CELL_W{1'b0}}, count_pop};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      count_done_reg <= 1'b0;
+      count_reg      <= {(CELL_W + 1) {1'b0}};
+    end else if (!count_done_reg) begin
+      if (sweep_addr_reg == LAST_CELL) begin
+        count_done_reg <= 1'b1;
+        count_reg      <= ALL_CELLS;
+      end
+    end else begin
+      count_reg <= count_step;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       sweep_reg      <= 1'b1;
@@ -167,7 +196,6 @@ module alk_ibuf_free #(
       sweep_addr_reg <= {CELL_W{1'b0}};
       head_reg       <= {CELL_W{1'b0}};
       tail_reg       <= {CELL_W{1'b0}};
-      count_reg      <= {(CELL_W + 1) {1'b0}};
       pop_wait_reg   <= 1'b0;
       used_reg       <= {(CELL_W + 1) {1'b0}};
     end else if (!done_reg) begin
@@ -177,11 +205,9 @@ module alk_ibuf_free #(
         done_reg  <= 1'b1;
         head_reg  <= {CELL_W{1'b0}};
         tail_reg  <= LAST_CELL;
-        count_reg <= ALL_CELLS;
       end
     end else begin
       pop_wait_reg <= pop_read;
-      count_reg    <= count_reg + count_add - {{CELL_W{1'b0}}, pop};
       used_reg     <= used_reg + used_add - count_add;
       if (append) begin
         tail_reg <= req_last;
