@@ -45,6 +45,11 @@ module alk_list_timer_status #(
   reg              high_eq_reg;
   reg              low_ge_reg;
   reg              epoch_eq_reg;
+  reg              took_swap_reg;
+  reg  [   TW-1:0] took_from_reg;
+  reg  [   EW-1:0] took_epoch_reg;
+  wire [   TW-1:0] swap_time;
+  wire [   EW-1:0] swap_epoch;
   wire             reached;
 
   assign pending    = pending_reg;
@@ -55,12 +60,27 @@ module alk_list_timer_status #(
   assign oper_valid = oper_valid_reg;
   assign bank_swap  = bank_swap_reg;
 
+  // The instant of a hand-over is written a cycle late, and the compares take it from the
+  // hand-over registers in that cycle. The hand-over comes late from the walker, and this keeps
+  // it off the enables of the instant's registers.
+  always @(posedge clk) begin
+    took_from_reg  <= took_from;
+    took_epoch_reg <= took_epoch;
+    if (took_swap_reg) begin
+      swap_time_reg  <= took_from_reg;
+      swap_epoch_reg <= took_epoch_reg;
+    end
+  end
+
+  assign swap_time  = took_swap_reg ? took_from_reg : swap_time_reg;
+  assign swap_epoch = took_swap_reg ? took_epoch_reg : swap_epoch_reg;
+
   // schedule time has reached the instant of the change
   always @(posedge clk) begin
-    high_gt_reg  <= sched_now[63:32] > swap_time_reg[63:32];
-    high_eq_reg  <= sched_now[63:32] == swap_time_reg[63:32];
-    low_ge_reg   <= sched_now[31:0] >= swap_time_reg[31:0];
-    epoch_eq_reg <= sched_epoch == swap_epoch_reg;
+    high_gt_reg  <= sched_now[63:32] > swap_time[63:32];
+    high_eq_reg  <= sched_now[63:32] == swap_time[63:32];
+    low_ge_reg   <= sched_now[31:0] >= swap_time[31:0];
+    epoch_eq_reg <= sched_epoch == swap_epoch;
   end
 
   // the compares lag the instant by two cycles, so they are ignored until they have settled
@@ -70,6 +90,7 @@ module alk_list_timer_status #(
     if (rst) begin
       swap_wait_reg   <= 1'b0;
       swap_settle_reg <= 2'b00;
+      took_swap_reg   <= 1'b0;
       pending_reg     <= 1'b0;
       oper_valid_reg  <= 1'b0;
       oper_base_reg   <= {TW{1'b0}};
@@ -80,6 +101,7 @@ module alk_list_timer_status #(
     end else begin
       bank_swap_reg   <= 1'b0;
       swap_settle_reg <= {swap_settle_reg[0], swap_wait_reg};
+      took_swap_reg   <= took_swap;
 
       if (reached) begin
         swap_wait_reg  <= 1'b0;
@@ -100,9 +122,7 @@ module alk_list_timer_status #(
       end
 
       if (took_swap) begin
-        swap_wait_reg  <= 1'b1;
-        swap_time_reg  <= took_from;
-        swap_epoch_reg <= took_epoch;
+        swap_wait_reg <= 1'b1;
       end
     end
   end
