@@ -47,26 +47,46 @@ module alk_obuf_space #(
                                                         {{(COUNT_W - 6) {1'b0}}, reserve_cells};
 
   // release takes back shared cells first, one cycle after the request to keep the counter paths short
+  wire [NC-1:0] one = {{(NC - 1) {1'b0}}, 1'b1};
   reg release_valid_reg;
   reg [CW-1:0] release_class_reg;
+  reg [NC-1:0] release_hot_reg;
   reg [COUNT_W-1:0] release_cells_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       release_valid_reg <= 1'b0;
       release_class_reg <= {CW{1'b0}};
+      release_hot_reg   <= {NC{1'b0}};
       release_cells_reg <= {COUNT_W{1'b0}};
     end else begin
       release_valid_reg <= release_valid;
       release_class_reg <= release_class;
+      release_hot_reg   <= release_valid ? one << release_class : {NC{1'b0}};
       release_cells_reg <= release_cells;
     end
   end
 
-  wire [COUNT_W-1:0] release_shared = shared_class_reg[release_class_reg];
-  wire release_all_shared = (release_cells_reg <= release_shared);
-  wire [COUNT_W-1:0] release_from_shared = release_all_shared ? release_cells_reg : release_shared;
-  wire [COUNT_W-1:0] release_from_guar = release_cells_reg - release_from_shared;
+  // Every class works out its own release in parallel, so no class select lies in front of the
+  // counters. Where the shared cells do not cover the release, the guaranteed count drops by the
+  // rest and the class keeps no shared cell.
+  reg [NC-1:0] release_all_shared;
+  reg [COUNT_W-1:0] release_shared_left[0:NC-1];
+  reg [COUNT_W-1:0] release_guar_left[0:NC-1];
+  reg [COUNT_W-1:0] release_from_shared_class[0:NC-1];
+
+  always @(*) begin
+    for (c = 0; c < NC; c = c + 1) begin
+      release_all_shared[c] = (release_cells_reg <= shared_class_reg[c]);
+      release_shared_left[c] = release_all_shared[c] ?
+          shared_class_reg[c] - release_cells_reg : {COUNT_W{1'b0}};
+      release_guar_left[c] = release_all_shared[c] ? guar_used_reg[c] :
+          guar_used_reg[c] + shared_class_reg[c] - release_cells_reg;
+      release_from_shared_class[c] = release_all_shared[c] ? release_cells_reg : shared_class_reg[c];
+    end
+  end
+
+  wire [COUNT_W-1:0] release_from_shared = release_from_shared_class[release_class_reg];
 
   wire [COUNT_W:0] shared_free = {1'b0, shared_size_reg} - {1'b0, shared_used_reg};
   wire [COUNT_W-1:0] shared_free_clip = shared_free[COUNT_W] ? {COUNT_W{1'b0}} :
@@ -98,9 +118,7 @@ module alk_obuf_space #(
     end
   end
 
-  wire [NC-1:0] one = {{(NC - 1) {1'b0}}, 1'b1};
   wire [NC-1:0] reserve_hot = reserve_valid ? one << reserve_class : {NC{1'b0}};
-  wire [NC-1:0] release_hot = release_valid_reg ? one << release_class_reg : {NC{1'b0}};
 
   // class counters, reserves and releases coming on different phases of the slot
   always @(posedge clk) begin
@@ -124,9 +142,9 @@ module alk_obuf_space #(
         if (reserve_hot[c]) begin
           guar_used_reg[c]    <= guar_used_reg[c] + reserve_to_guar;
           shared_class_reg[c] <= shared_class_reg[c] + reserve_to_shared;
-        end else if (release_hot[c]) begin
-          guar_used_reg[c]    <= guar_used_reg[c] - release_from_guar;
-          shared_class_reg[c] <= shared_class_reg[c] - release_from_shared;
+        end else if (release_hot_reg[c]) begin
+          guar_used_reg[c]    <= release_guar_left[c];
+          shared_class_reg[c] <= release_shared_left[c];
         end
       end
     end
