@@ -59,12 +59,14 @@ module alk_time_step (
   reg  [        REMAIN_W-1:0] remain_reg;
   reg                         negative_reg;
   reg  [              TW-1:0] magnitude_reg;
-  reg                         negate_carry_reg;
+  reg  [                31:0] negate_low_reg;
+  reg  [                31:0] negate_high_reg;
   reg  [                30:0] rem_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   // whole seconds of any 64-bit offset fit in the 48-bit field
   reg  [              TW-1:0] quotient_reg;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg  [              SW-1:0] minus_quotient_reg;
   reg  [                 6:0] count_reg;
   reg  [              SW-1:0] sec_reg;
   reg  [                29:0] ns_reg;
@@ -131,6 +133,14 @@ module alk_time_step (
     reach1_reg <= remain_less[REMAIN_W-1] || (remain_less[REMAIN_W-1:1] == {(REMAIN_W - 1) {1'b0}});
   end
 
+  // The halves of the negated offset are formed in every cycle from the magnitude, so no state
+  // decode lies in front of their increments. The high half takes the carry of the low one
+  // from a compare with zero.
+  always @(posedge clk) begin
+    negate_low_reg  <= ~magnitude_reg[31:0] + 32'd1;
+    negate_high_reg <= ~magnitude_reg[63:32] + {31'd0, magnitude_reg[31:0] == 32'd0};
+  end
+
   // offset as whole seconds and ns, the seconds rounded down, by shift and subtract
   assign shifted = {rem_reg, magnitude_reg[TW-1]};
   assign less = shifted - {1'b0, NS_PER_SEC};
@@ -167,14 +177,15 @@ module alk_time_step (
         end
         // a negative offset is negated in two halves after the request
         SP_START: begin
-          {negate_carry_reg, magnitude_reg[31:0]} <= negative_reg ?
-              ({1'b0, ~magnitude_reg[31:0]} + 33'd1) : {1'b0, magnitude_reg[31:0]};
           step_state_reg <= SP_NEGATE;
         end
         SP_NEGATE: begin
-          magnitude_reg[63:32] <= negative_reg ?
-              (~magnitude_reg[63:32] + {31'd0, negate_carry_reg}) : magnitude_reg[63:32];
+          if (negative_reg) begin
+            magnitude_reg <= {negate_high_reg, negate_low_reg};
+          end
           rem_reg <= 31'd0;
+          quotient_reg <= {TW{1'b0}};
+          minus_quotient_reg <= {SW{1'b0}};
           count_reg <= 7'd0;
           step_state_reg <= SP_DIVIDE;
         end
@@ -184,9 +195,12 @@ module alk_time_step (
           end else begin
             rem_reg <= shifted[30:0];
           end
-          quotient_reg  <= {quotient_reg[TW-2:0], !less[31]};
+          quotient_reg <= {quotient_reg[TW-2:0], !less[31]};
+          // minus the quotient kept beside it: -(2q + 1) is ~q shifted in over a one
+          minus_quotient_reg <= less[31] ? {minus_quotient_reg[SW-2:0], 1'b0} :
+              {~quotient_reg[SW-2:0], 1'b1};
           magnitude_reg <= {magnitude_reg[TW-2:0], 1'b0};
-          count_reg     <= count_reg + 7'd1;
+          count_reg <= count_reg + 7'd1;
           if (count_reg == 7'd63) begin
             step_state_reg <= SP_SIGN;
           end
@@ -197,7 +211,7 @@ module alk_time_step (
             sec_reg <= ~quotient_reg[SW-1:0];
             ns_reg  <= NS_PER_SEC[29:0] - rem_reg[29:0];
           end else if (negative_reg) begin
-            sec_reg <= ~quotient_reg[SW-1:0] + 1'b1;
+            sec_reg <= minus_quotient_reg;
             ns_reg  <= 30'd0;
           end else begin
             sec_reg <= quotient_reg[SW-1:0];
