@@ -40,9 +40,8 @@ module alk_psfp_meter_calc (
   end
 
   // stage 2, elapsed time clamped to 32 bits, and the first parts of the products
-  // The RAM data are registered first, and every product forms its own time since the last
-  // update below. The time is small when its upper half equals that of the last update, plus one
-  // when the lower half borrows.
+  // The time is small when its upper half equals that of the last update, plus one when the
+  // lower half borrows.
   wire [31:0] s2_last_lo = s2_word_reg[W_LAST+:32];
   wire [31:0] s2_last_hi = s2_word_reg[W_LAST+32+:32];
   wire s2_borrow = s2_now_reg[31:0] < s2_last_lo;
@@ -58,13 +57,20 @@ module alk_psfp_meter_calc (
   // over stages 2 and 3
   // The parts are taken from the unclamped difference, and stage 3 puts the product of a
   // clamped time, half * 0xffff, in their place, so the clamp costs no cycle. Every product
-  // has its own copy of the rate half, the time and the last update time, from which it forms its own
-  // time half, so no bit drives the rows of more than one product, and the keep attribute
-  // stops synthesis from joining the copies again. Each part is left as a sum and a carry
-  // word, which stage 3 adds.
+  // has its own copy of the rate half and of its time half, so no bit drives the rows of more
+  // than one product, and the keep attribute stops synthesis from joining the copies again.
+  // Each part is left as a sum and a carry word, which stage 3 adds.
   genvar q;
   wire [31:0] s1_cir = read_word[`ALK_MTE_CIR];
   wire [31:0] s1_eir = read_word[`ALK_MTE_EIR];
+
+  // The time halves are formed in the read cycle, the low half whole and the high half for both
+  // carries from the low one, so stage 2 only picks a high half before the products.
+  wire [31:0] s1_last = read_word[W_LAST+:32];
+  wire [40:0] s1_low = add_select({24'd0, read_now[15:0]}, {24'd0, ~s1_last[15:0]}, 1'b1);
+  wire [40:0] s1_high = add_select({24'd0, read_now[31:16]}, {24'd0, ~s1_last[31:16]}, 1'b0);
+  wire [40:0] s1_high_carry = add_select({24'd0, read_now[31:16]}, {24'd0, ~s1_last[31:16]}, 1'b1);
+  wire unused_s1 = &{1'b0, s1_low[40:17], s1_high[40:16], s1_high_carry[40:16]};
   wire [47:0] s3_cpart_lo[0:3];
   wire [47:0] s3_cpart_hi[0:3];
   wire [47:0] s3_epart_lo[0:3];
@@ -107,27 +113,47 @@ module alk_psfp_meter_calc (
 
   generate
     for (q = 0; q < 4; q = q + 1) begin : g_operand
-      (* keep *)reg [15:0] crate_reg;
-      (* keep *)reg [31:0] clast_reg;
-      (* keep *)reg [31:0] cnow_reg;
-      (* keep *)reg [15:0] erate_reg;
-      (* keep *)reg [31:0] elast_reg;
-      (* keep *)reg [31:0] enow_reg;
+      (* keep *)reg  [15:0] crate_reg;
+      (* keep *)reg  [15:0] erate_reg;
+      wire [15:0] ctime_part;
+      wire [15:0] etime_part;
 
       always @(posedge clk) begin
         crate_reg <= s1_cir[(q/2)*16+:16];
-        clast_reg <= read_word[W_LAST+:32];
-        cnow_reg  <= read_now[31:0];
         erate_reg <= s1_eir[(q/2)*16+:16];
-        elast_reg <= read_word[W_LAST+:32];
-        enow_reg  <= read_now[31:0];
       end
 
-      wire [40:0] cdiff = add_select({8'd0, cnow_reg}, {8'd0, ~clast_reg}, 1'b1);
-      wire [40:0] ediff = add_select({8'd0, enow_reg}, {8'd0, ~elast_reg}, 1'b1);
-      wire [15:0] ctime_part = cdiff[(q%2)*16+:16];
-      wire [15:0] etime_part = ediff[(q%2)*16+:16];
-      wire unused_diff = &{1'b0, cdiff, ediff};
+      if (q % 2 == 0) begin : g_low
+        (* keep *)reg [15:0] ctime_reg;
+        (* keep *)reg [15:0] etime_reg;
+
+        always @(posedge clk) begin
+          ctime_reg <= s1_low[15:0];
+          etime_reg <= s1_low[15:0];
+        end
+
+        assign ctime_part = ctime_reg;
+        assign etime_part = etime_reg;
+      end else begin : g_high
+        (* keep *)reg [15:0] ctime_reg;
+        (* keep *)reg [15:0] ctime_carry_reg;
+        (* keep *)reg        ccarry_reg;
+        (* keep *)reg [15:0] etime_reg;
+        (* keep *)reg [15:0] etime_carry_reg;
+        (* keep *)reg        ecarry_reg;
+
+        always @(posedge clk) begin
+          ctime_reg       <= s1_high[15:0];
+          ctime_carry_reg <= s1_high_carry[15:0];
+          ccarry_reg      <= s1_low[16];
+          etime_reg       <= s1_high[15:0];
+          etime_carry_reg <= s1_high_carry[15:0];
+          ecarry_reg      <= s1_low[16];
+        end
+
+        assign ctime_part = ccarry_reg ? ctime_carry_reg : ctime_reg;
+        assign etime_part = ecarry_reg ? etime_carry_reg : etime_reg;
+      end
 
       reg [47:0] cpart_lo_reg;
       reg [47:0] cpart_hi_reg;
