@@ -121,6 +121,10 @@ module alk_time_replica (
   wire                        jump_wrap;
   wire [              SW-1:0] jump_sec_next;
   wire [              SW-1:0] jump_sec_plus;
+  (* keep *)wire [              SW-1:0] jump_sec_one;
+  (* keep *)wire [              SW-1:0] jump_sec_two;
+  (* keep *)wire [              SW-1:0] jump_step_sec;
+  (* keep *)wire [              SW-1:0] jump_step_sec_one;
   wire [                31:0] jump_ns_next;
   wire [    `ALK_STIME_W-1:0] jump_flat_next;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -272,9 +276,16 @@ module alk_time_replica (
   assign jump_ns_wrapped = jump_ns_sum - {1'b0, `ALK_TM_NS_PER_SEC};
   assign jump_wrap = !jump_ns_wrapped[32];
   assign jump_ns_next = jump_wrap ? jump_ns_wrapped[31:0] : jump_ns_sum[31:0];
-  assign jump_sec_next = jump_wrap ? jump_sec_reg + 1'b1 : jump_sec_reg;
-  assign jump_sec_plus = jump_wrap ? jump_sec_reg + {{(SW - 2) {1'b0}}, 2'd2} : jump_sec_reg + 1'b1;
+  assign jump_sec_next = jump_wrap ? jump_sec_one : jump_sec_reg;
+  assign jump_sec_plus = jump_wrap ? jump_sec_two : jump_sec_one;
   assign jump_flat_next = jump_flat_reg + {{(`ALK_STIME_W - 9) {1'b0}}, advance};
+
+  // The sums of the seconds are kept whole, so that the late wrap only picks one of them.
+  // Without the keep, synthesis takes the wrap as the carry into a ripple of 48 bits.
+  assign jump_sec_one = jump_sec_reg + 1'b1;
+  assign jump_sec_two = jump_sec_reg + {{(SW - 2) {1'b0}}, 2'd2};
+  assign jump_step_sec = jump_sec_step_reg + {{(SW - 2) {1'b0}}, offset_wraps_reg};
+  assign jump_step_sec_one = jump_step_sec + 1'b1;
 
   // adding the offset can wrap the ns twice
   assign offset_sum0 = {2'b0, jump_ns_reg} + {25'b0, advance} + {4'b0, step_ns};
@@ -324,10 +335,8 @@ module alk_time_replica (
         jump_flat_reg     <= jump_flat_reg + {{(`ALK_STIME_W - 9) {1'b0}}, advance} + step_offset;
         offset_wraps_reg  <= offset_wraps;
       end else if (arm_reg == ARM_SEC) begin
-        jump_sec_reg <= jump_wrap ?
-            jump_sec_step_reg + {{(SW - 2) {1'b0}}, offset_wraps_reg} + {{(SW - 1) {1'b0}}, 1'b1} :
-            jump_sec_step_reg + {{(SW - 2) {1'b0}}, offset_wraps_reg};
-        jump_ns_reg <= jump_ns_next;
+        jump_sec_reg  <= jump_wrap ? jump_step_sec_one : jump_step_sec;
+        jump_ns_reg   <= jump_ns_next;
         jump_flat_reg <= jump_flat_next;
       end else begin
         jump_sec_reg  <= jump_sec_next;
