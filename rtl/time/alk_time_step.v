@@ -196,7 +196,7 @@ module alk_time_step (
             rem_reg <= shifted[30:0];
           end
           quotient_reg <= {quotient_reg[TW-2:0], !less[31]};
-          // minus the quotient kept beside it: -(2q + 1) is ~q shifted in over a one
+          // minus the quotient beside it, where -(2q + 1) is ~q shifted up over a one
           minus_quotient_reg <= less[31] ? {minus_quotient_reg[SW-2:0], 1'b0} :
               {~quotient_reg[SW-2:0], 1'b1};
           magnitude_reg <= {magnitude_reg[TW-2:0], 1'b0};
