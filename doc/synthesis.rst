@@ -54,13 +54,14 @@ decides whether a build meets its clock.
 Measured results
 ================
 
-Both builds were synthesized with the settings of ``make synth`` and two threads each, one build at a time,
-with ``make synth/ports-16`` and ``make synth/ports-4 SYN_PATHS=4000``. The second lists 4,000 endpoints of
-each clock so that every failing endpoint is listed. Other simulation and synthesis jobs of the team kept
-the eight cores of the machine at a load of about 30 throughout, so the wall times are several times those
-of a quiet machine and are a guide only. The 16-port build took the RTL with the reset trees, before the
-three path changes of the next section, which were made while it ran. The 4-port build took the RTL of
-this revision. Slacks are in ps.
+Both builds were synthesized with the settings of ``make synth``, one build at a time. The 4-port build was
+run on the RTL of this revision with ``make synth/ports-4 SYN_PATHS=4000`` and three threads, which lists
+4,000 endpoints of each clock so that every failing endpoint is listed. Other simulation and synthesis jobs
+kept the eight cores of the machine at a load average of about 35 to 50 throughout that run. The 16-port
+build was last run on the revision before, with ``make synth/ports-16`` and two threads at a load of about
+30, on the RTL with the reset trees, before the last three path changes of that revision and those of this
+one. It was not run again, because it takes about 90 minutes and 9.4 GiB. The wall times are several times those of a quiet
+machine and are a guide only. Slacks are in ps.
 
 .. list-table::
    :header-rows: 1
@@ -74,15 +75,15 @@ this revision. Slacks are in ps.
      - Layout estimate, core clock
      - Synthesis step, whole target, peak memory
    * - 4 ports
-     - 954,093, 231,326
-     - 459,625
+     - 988,627, 235,473
+     - 464,113
      - 787: 50 of 256x256, 26 of 256x32, 1 of 256x128, 12 of 256x64, 250 of 512x8, 448 register files
        128x64
-     - -164 (400)
-     - +192, none failing
-     - met, 4 ps to spare
-     - 1,090 s, 19 min 46 s, 2.8 GiB
-   * - 16 ports
+     - -164 (107)
+     - +516, none failing
+     - missed by 15 ps
+     - 1,738 s, 32 min 36 s, 2.9 GiB
+   * - 16 ports, revision before
      - 3,721,608, 872,300
      - 1,508,012
      - 1,901: 194 of 256x256, 26 of 256x32, 1 of 256x128, 4 of 256x64, 310 of 512x8, 1,366 register
@@ -92,13 +93,18 @@ this revision. Slacks are in ps.
      - met, 2 ps to spare
      - 4,220 s, 1 h 26 min, 9.4 GiB
 
+The 4-port run of the revision before had 954,093 cells, 231,326 registers, -164 ps on 400 endpoints of the
+core clock, +192 ps on the MAC clocks and 4 ps to spare by the layout estimate. The layout estimate of this
+run misses the core clock by 15 ps, on the scheduler walker path of the first row below. Its latest paths
+by module, each timed alone, meet with 4 to 15 ps to spare, in the read word of a small FIFO, the cell links
+of the reassembly, the done flag of the input buffer's descriptor pool and the read data of the scheduler
+walker.
+
 Every reset reaches the logic through its reset tree, a register at the top of the block and one in each
-unit or port slice (see Clocks and resets in the interface specification). The 313 registers
-of the reset trees of the 16-port build are all kept in the netlist. No failing endpoint of either build
-starts at ``rst_core``, at ``mac_rst`` or at a register of a reset tree, where the revision before had 501
-such endpoints in the 16-port build, and the input buffer's init flag, now registered with a copy for the
-receive stage, no longer drives the 795 endpoints of that stage. In the 16-port build this holds for the
-1,000 endpoints that were listed for the core clock, down to -54 ps, and the remaining 1,188 are not named.
+unit or port slice (see Clocks and resets in the interface specification). No failing endpoint of the
+4-port run starts at ``rst_core``, at ``mac_rst`` or at a register of a reset tree. The same held for the
+1,000 listed endpoints of the 16-port run, down to -54 ps, whose 313 reset tree registers are all kept in
+the netlist.
 
 The failing endpoints of the core clock in the 4-port build, all of which were listed:
 
@@ -109,64 +115,110 @@ The failing endpoints of the core clock in the 4-port build, all of which were l
      - Worst
      - Endpoints
      - Cause
-   * - ``alk_tsel_walker_exec`` state to the epoch of the list timer's status
+   * - ``alk_sched_walk_ctx`` state to the offset of the from time into the cycle
      - -164
-     - 87
-     - the decode of the walker state on the enables of the list timer's registers, -129 on 28 endpoints
-       in the revision before
-   * - ``alk_time_step`` state to the step offset magnitude
-     - -149
-     - 9
-     - the state decode in front of the select of the 64-bit magnitude
-   * - ``alk_psfp_meter_calc``, last update time to the products
-     - -106
-     - 43
-     - the time difference and the first carry-save levels, -92 in the revision before
-   * - ``alk_obuf_space`` released class to the guaranteed space counts
-     - -29
-     - 12
-     - class decode on the enables of eight counters, -34 in the revision before
-   * - ``alk_port_tx_chan``, range crossing to the words of the data crossing
-     - -20
-     - 249
-     - the write data and enables of the data crossing, which the 16-port build misses from the
-       pending last beat
+     - 17
+     - a 32-bit difference written in one state of the walk context, which did not fail in the run before
+       and was not changed
+   * - ``alk_tsel_walker_land`` running sum to the accumulated hit, and the walker's entry data to the
+       running sum
+     - -54
+     - 48
+     - the landing search of the gate list walker, which did not fail in the run before and was not
+       changed
+   * - ``alk_obuf_reasm`` first flag to the guaranteed space counts
+     - -48
+     - 18
+     - a reservation: the class select of the available count, the split between the guaranteed part and
+       the shared pool and the add into the count, behind the reassembly's first cell
+   * - ``alk_psfp_tail`` stream gate stage, and the gate walk to the tail's budget flags
+     - -47
+     - 19
+     - the gate flags and budgets of the tail, with one meter path (-6) and one step search path (-1)
+   * - ``alk_time`` increment to the carry of the master, the time set to the master's high half, and the
+       calculator remainder
+     - -41
+     - 5
+     - not examined
 
-The failing endpoints of the core clock in the 16-port build, from the 1,000 listed:
+The 16-port run of the revision before failed at the paths that the next section lists with their
+changes, and at the accumulated entry end of the gate list walker (-133 on 37 endpoints), which was changed
+later in that revision.
+
+Paths changed in this revision
+------------------------------
+
+Each path below had one attempt in the revision before, and this is the second. The figures before are
+those of the runs of the revision before, and the figures after are those of the 4-port run above or, where
+it says so, of a unit synthesized alone (see Units alone). No timing exception was added.
 
 .. list-table::
    :header-rows: 1
 
-   * - Start and end
-     - Worst
-     - Endpoints
+   * - Path
      - Cause
-   * - ``alk_tsel_walker_exec``, accumulated entry end to itself
-     - -133
-     - 37
-     - the saturation of the sum selects all 34 bits behind the carry of the add
-   * - ``alk_port_tx_chan``, pending last beat to the words of the data crossing
-     - -130
-     - 961
-     - the flag selects the write data of the crossing and, through ``s_ready``, the beat that the output
-       buffer offers back to the same write
-   * - ``alk_time_step``, quotient to the seconds of a step
-     - -84
-     - 1
-     - one path of the step arithmetic
-   * - ``alk_ibuf_free``, done flag to the free count
-     - -77
-     - 1
-     - the flag on the enable of the count
+     - Change
+     - Before
+     - After
+   * - ``alk_port_tx_chan`` pending last beat and range crossing to the words of the data crossing
+     - ``s_tx_ready`` selects the beat of the output buffer within the cycle, and that beat, the discard
+       compare and the crossing's full flag then drive the write data and enables of 32 words
+     - the beats enter a queue of two registers, so ``s_tx_ready`` comes from flops and the words are
+       written from registers, and the discard flag is formed a cycle ahead from the range of the cycle
+       before
+     - -130 (961) at 16 ports, -20 (249) at 4 ports
+     - not failing at 4 ports, 16 ports not rerun
+   * - ``alk_tsel_walker_exec`` state to the instant and epoch of the list timer status
+     - the walker's hand-over drives the enables of the 68 registers of the change instant, a net that
+       static timing leaves unbuffered in the whole build (991 ps to spare in the unit alone)
+     - the instant and epoch are written a cycle late from hand-over registers, and the compares take them
+       from those registers in the cycle between
+     - -164 (87) at 4 ports
+     - not failing at 4 ports
+   * - ``alk_time_step`` state to the step offset magnitude
+     - the two 32-bit increments of the negation behind the state decode
+     - the negated halves are formed in every cycle from the magnitude, and the state only selects them
+     - -149 (9) at 4 ports
+     - not failing at 4 ports, and 772 ps to spare in the unit, from its reset register
+   * - ``alk_time_step`` quotient to the seconds of a step
+     - a 48-bit increment of the inverted quotient behind the remainder test
+     - minus the quotient is shifted in beside the quotient during the division, so the seconds are only
+       selected
+     - -84 (1) at 16 ports
+     - 16 ports not rerun, and 838 ps to spare in the unit, from its reset register
+   * - ``alk_psfp_meter_calc`` last update time to the products
+     - the 32-bit time difference in front of the first carry-save levels
+     - the time halves are formed in the read cycle behind the meter RAM, the high half for both carries
+       of the low one, and stage 2 only picks a high half
+     - -106 (43) at 4 ports
+     - not failing at 4 ports, and 797 ps to spare at the products in the unit
+   * - ``alk_obuf_space`` released class to the guaranteed space counts
+     - class select of the shared count, a compare and two subtractions behind the class decode on the
+       enables of eight counters
+     - every class works out its own release, and the released class is registered one-hot
+     - -29 (12) at 4 ports
+     - release not failing at 4 ports, but the reservation into the same counts misses by 48 ps (see
+       above)
+   * - ``alk_ibuf_free`` done flag to the free count
+     - the done flag, which also drives the link ports and the request queue, on the enable and the add
+       of the count
+     - the count has a kept copy of the flag and a step that leaves the flag out
+     - -77 (1) at 16 ports
+     - not failing at 4 ports, as before, and 16 ports not rerun
+   * - ``alk_time_replica`` fraction of the count to the seconds of a step (MAC clock)
+     - synthesis took the late wrap of the count as the carry into a ripple add of 48 bits
+     - the sums of the seconds are kept whole with the keep attribute, and the wrap only picks one
+     - -100 (3) on port 5 and -46 (2) on port 13 at 16 ports
+     - 16 ports not rerun, and in the unit alone from +399 to +1,884 ps on the same endpoint, with the
+       unit's worst MAC path at +525 ps
 
-MAC clocks 5 and 13 missed in the time replica, from the fraction of the count to the seconds of a step
-(``jump_sec_reg``), as the two MAC clocks 5 and 12 of the revision before did. By the layout estimate the
-16-port build meets the core clock, where the revision before missed it by 25 ps. Its latest paths are the
-write pointer of the walker's event ring, the cell links of the reassembly of the output buffer and the read
-word of a small FIFO, each with 2 to 5 ps to spare.
+Paths changed in the revision before
+------------------------------------
 
-Paths changed in this revision
-------------------------------
+The figures before are those of the revision before it, and those after of the runs of the revision before
+(the 16-port run above and the 4-port run it was compared with). The 4-port run of this revision shows none
+of these paths.
+
 
 .. list-table::
    :header-rows: 1
@@ -175,26 +227,26 @@ Paths changed in this revision
      - Cause
      - Change
      - Before, 16 ports
-     - After
+     - After, runs of the revision before
    * - ``rst_core`` to the flops of every unit
      - one input net to about 870,000 registers
      - reset trees of kept registers, one at the top and one per unit or port slice
-     - -207 (501) from ``rst_core`` in the revision before
+     - -207 (501) from ``rst_core``
      - none failing in either build
    * - ``alk_ibuf_free`` init flag to the receive stage
      - one flag on the write enables of the stage's flops
      - flag registered, with a kept copy for the receive stage
-     - -61 (795) in the 4-port build of the revision before
+     - -61 (795) in the 4-port build
      - none failing in either build
    * - ``alk_tsel_walker_exec`` accumulated entry end
      - 34-bit add and saturation in one cycle, in three parts with carry select
      - overflow kept as a flag beside the end, saturated where the end is read
-     - -133 (37), and the layout estimate's latest path in the revision before
-     - not failing in the 4-port build, where the revision before had -138 (56)
+     - -133 (37), and the layout estimate's latest path
+     - not failing in the 4-port build, which had -138 (56)
    * - ``alk_port_tx`` commit crossing to the rewind records of the output buffer
      - pointer compare and word select of the crossing in the cycle of the records
      - read side of the crossing registered, commits and flushes a core cycle later
-     - -193 (110) in the revision before, not failing in the 16-port run above
+     - -193 (110), not failing in the 16-port run above
      - not failing in the 4-port build, as before
    * - ``alk_time_replica`` fraction to the seconds of a step (MAC clock)
      - fraction add, ns wrap, then a four-term 48-bit add with the wrap as carry
@@ -202,15 +254,14 @@ Paths changed in this revision
      - -100 (3) on port 5, -46 (2) on port 13
      - every MAC clock met in the 4-port build, as before
 
-The three changes in the lower rows were not yet in the RTL of the 16-port run, and that build was not
-run again with them. The time unit's loop from one port's phase offset to the error stage of the others,
-which the layout estimate of the revision before showed in the 16-port build, was not among the latest
-paths of the estimate above and was not changed.
+The three changes in the lower rows were not yet in the RTL of the 16-port run above. The time unit's
+loop from one port's phase offset to the error stage of the others, which an earlier layout estimate
+showed in the 16-port build, was not among the latest paths of that run's estimate and was not changed.
 
 Units alone
 -----------
 
-The figures of this section were measured on earlier revisions and were not run again on this one.
+The figures of this section were measured on earlier revisions, except those of its last paragraph.
 
 The scheduler, the register block and the time unit are also synthesized each as its own top with
 ``make synth-units`` (``syn/units.mk``), in the 16-port build with the macro RAMs and the libraries of
@@ -627,10 +678,24 @@ because a path that misses by far makes synthesis relax the whole clock, so ever
 in a run of the whole unit. The latest paths by the estimate run from the gate list pool into the
 interval sums and the walk's next event time.
 
+Three units were synthesized alone on this revision, with three threads each, one at a time, on the
+machine described under Measured results. Transmission selection, on the RTL before the list timer status
+change, meets the core clock with 113 ps of static slack and the MAC clock with 395 ps. Its path from the
+walker state to the instant of the list timer status, which misses in the 4-port build, has 991 ps to spare
+here, so that miss comes from the wide nets that static timing leaves unbuffered in the whole build. The
+time unit with the time step change meets the core clock with 10 ps. There the worst path into the step
+magnitude starts at the unit's reset register, with 772 ps to spare, and the worst into the seconds of the
+step likewise, with 838 ps. Its worst MAC path ran from the fraction of the count through a ripple add of
+48 bits into the seconds of a step, with 399 ps. With the replica change the same endpoint has 1,884 ps and
+the worst MAC path, 525 ps on port 5, ends at the replica's distance to the step instant. The core clock then
+has 4 ps. The policer with the meter change meets the core clock with 11 ps, at the meter's earned tokens,
+and its products have 797 ps. The time halves that the meter now forms behind its RAM are not among its
+1,000 latest endpoints, which end at +422 ps.
+
 Continuous integration
 ======================
 
-CI does not run ``make synth``. On two threads and a loaded machine the 4-port build took 20 minutes in
-2.8 GiB and the 16-port build 86 minutes in 9.4 GiB (see Measured results), so the target can join CI once
+CI does not run ``make synth``. On a loaded machine the 4-port build took 33 minutes in 2.9 GiB on three
+threads and the 16-port build 86 minutes in 9.4 GiB on two (see Measured results), so the target can join CI once
 the core clock is met, on a machine that has that memory free. Layout, the equivalence checks of routed netlists and the netlist simulation are run by
 ``make pnr`` and ``make gate-sim`` outside CI, as the Layout page describes.

@@ -114,8 +114,8 @@ Synthesis figures are at the ASAP7 slow corner.
 | MAC table lookups, DA and SA in one bank, 16 ports | 238 Mpps (one frame per 2.24 cycles) | one frame per 2.0 cycles (266 Mpps) | `make test` (`fdb_rate`) |
 | Lossless headroom of one class, 64 B frames flooded to 15 outputs, 100 m link | no loss at the reset levels | 25 descriptors and 473 cells to spare (calculation in the interface specification) | `make test` (`top_pfc` checks XOFF at 224 descriptors) |
 | Mutants killed or shown equivalent | 30 of 30, at most two waived | 26 killed, 4 proved equivalent, none waived | `make mutants`, `make formal` (`formal/mutant-*`) |
-| Worst static slack of units alone, core clock 1.875 ns | no negative slack | scheduler +14 ps, transmission selection +27 ps (MAC clock +419 ps); the other units were not rerun on this revision | `make synth-units` |
-| Whole builds, core clock 1.875 ns and MAC clocks 6.4 ns | no negative slack | 4 ports: static -164 ps on 400 endpoints, layout estimate +4 ps, MAC clocks met (954,093 cells, 787 macros, 20 min, 2.8 GiB); 16 ports, before the last walker, commit crossing and replica changes: static -133 ps on 2,188 endpoints, layout estimate +2 ps, MAC clocks 5 and 13 at -100 and -46 ps (3,721,608 cells, 1,901 macros, 86 min, 9.4 GiB). No failing path starts at a reset. Both runs on a machine at a load near 30 | `make synth` |
+| Worst static slack of units alone, core clock 1.875 ns | no negative slack | transmission selection +113 ps (MAC clock +395 ps, before the list timer status change), time unit +4 ps (MAC clocks +525 ps), policer +11 ps; the other units were not rerun on this revision | `make synth-units` |
+| Whole builds, core clock 1.875 ns and MAC clocks 6.4 ns | no negative slack | 4 ports: static -164 ps on 107 endpoints, layout estimate -15 ps, MAC clocks met with +516 ps (988,627 cells, 787 macros, 33 min, 2.9 GiB, load near 40); 16 ports, revision before, ahead of its last walker, commit crossing and replica changes: static -133 ps on 2,188 endpoints, layout estimate +2 ps, MAC clocks 5 and 13 at -100 and -46 ps (3,721,608 cells, 1,901 macros, 86 min, 9.4 GiB, load near 30). No failing path starts at a reset | `make synth` (`synth/ports-4`) |
 | 4-port netlist started from unknown values | every control output known after reset, frames forwarded | every control output known; 168 frames in, 161 forwarded and 7 dropped as the model predicts (earlier revision) | `make gate-sim` |
 | Units of the 4-port build laid out, sign-off at both corners | every net routed, no DRC violation, no negative slack | 10 of 11 units laid out on the RTL of 2026-12-20 (see `doc/layout.rst`); not rerun since | `make pnr` |
 
@@ -130,12 +130,14 @@ Not run, not set up, or missed:
    cores by that figure against 75. The largest parts are the 16-port tests in the simulator, the Verilator
    builds of the unit testbenches and the formal proofs (the gate proof's base case alone takes over 20
    minutes of one core). `make coverage` now runs inside `make ci` on the data of `make test`.
-2. `make synth` misses the core clock in static timing: -164 ps on 400 endpoints in the 4-port build (walker
-   state to the list timer status, the time step magnitude, the meter products, the output buffer's
-   guaranteed space counts, the transmit data crossing) and -133 ps on 2,188 endpoints in the 16-port build,
-   whose worst group is a path from the transmit crossing through the output buffer back into the crossing.
-   Both builds meet by the layout estimate. The 16-port build has not been rerun since the walker, commit
-   crossing and replica changes. Each failing path had one attempt.
+2. `make synth` misses the core clock in static timing: -164 ps on 107 endpoints in the 4-port build (the
+   scheduler walker context, the landing search of the gate list walker, the output buffer's reservation
+   into its guaranteed space counts, the policer's tail and the master clock) and, in the 16-port build of
+   the revision before, -133 ps on 2,188 endpoints. The 4-port build misses by 15 ps by the layout estimate.
+   The failing paths of the revision before had their second attempt in this one, and none of them fails in
+   the 4-port build but the output buffer's counts, now from the reservation side. The scheduler and landing
+   search paths did not fail in the run before and were not changed. The 16-port build has not been rerun
+   since the revision before, so its figures predate both attempts.
 3. The whole 4-port build (about 954,000 cells and 787 macros) is not laid out, because it would need about
    28 GB. `make pnr` was not rerun on this revision, and the release is not made.
 4. `make formal` needs more than its share of processor time (4,021 s in the run above). The base case of
