@@ -1249,10 +1249,16 @@ carries them.
      - The range holds fewer than 32 frames, and the frame being taken lies less than 32 frames past its
        start and at most 32 before its end.
    * - ``a_discard_exact``
-     - A beat taken at the core side is discarded exactly when its frame lies in the whole range last
-       received. It fails if a frame left out of the range had not passed the core side.
+     - A beat that leaves the intake queue at the core side is discarded exactly when its frame lies in
+       the whole range received up to the cycle before. It fails if a frame left out of the range had not
+       passed the core side.
    * - ``c_range_discard``, ``c_range_cut``
      - Cover a discard inside a range, and a range shorter than the whole range.
+   * - ``a_intake_full_not_ready``, ``a_held_beat_stays``
+     - ``s_tx_ready`` is low while both registers of the intake queue are full, and a beat that the
+       queue holds stays until it moves on.
+   * - ``c_intake_full``
+     - Covers a beat offered while the intake queue is full.
 
 In ``egress_window`` the preemptable channel flushes 16 frames with no launch between them. With 4-bit
 numbers and no limit, as the channel was first built, that range wrapped to an empty one at the core side,
