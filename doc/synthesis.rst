@@ -163,11 +163,13 @@ it says so, of a unit synthesized alone (see Units alone). No timing exception w
    * - ``alk_port_tx_chan`` pending last beat and range crossing to the words of the data crossing
      - ``s_tx_ready`` selects the beat of the output buffer within the cycle, and that beat, the discard
        compare and the crossing's full flag then drive the write data and enables of 32 words
-     - the beats enter a queue of two registers, so ``s_tx_ready`` comes from flops and the words are
-       written from registers, and the discard flag is formed a cycle ahead from the range of the cycle
-       before
+     - the beats pass a queue of two registers, so ``s_tx_ready`` comes from flops, and the discard flag is
+       formed a cycle ahead from the range of the cycle before
      - -130 (961) at 16 ports, -20 (249) at 4 ports
-     - not failing at 4 ports, 16 ports not rerun
+     - not failing at 4 ports, 16 ports not rerun. In the 4-port run every beat went through the queue,
+       which added a core cycle and made one frame of ``top_uc1_pfc_preempt`` start 8.70 ns after its
+       opening. A beat now goes straight on while the queue is empty, which keeps the latency of the
+       revision before, and that form was not synthesized
    * - ``alk_tsel_walker_exec`` state to the instant and epoch of the list timer status
      - the walker's hand-over drives the enables of the 68 registers of the change instant, a net that
        static timing leaves unbuffered in the whole build (991 ps to spare in the unit alone)

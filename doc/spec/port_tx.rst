@@ -100,11 +100,11 @@ Channel FIFOs
 =============
 
 Each channel has an asynchronous FIFO of 32 beats that holds data, keep, last and the sideband. Beats from
-``alk_obuf`` first enter an intake queue of two registers, and ``s_tx_ready[ch]`` is high while it has a free
+``alk_obuf`` pass an intake queue of two registers, and ``s_tx_ready[ch]`` is high while it has a free
 register, so it comes from registers and does not depend on ``s_tx_valid``, ``s_tx_channel`` or the beat.
-The oldest beat of the intake queue moves on in the cycle in which the FIFO has room for it or it is
-discarded (see Flush), so beats pass at one per core cycle and reach the FIFO at the earliest one core
-cycle after they move on ``s_tx``.
+The oldest beat moves on to the FIFO in the cycle in which the FIFO has room for it or it is discarded (see
+Flush). While the queue is empty a beat moves on in the cycle in which it moves on ``s_tx``, so the queue
+adds no latency, and beats wait in it only while the FIFO cannot take them.
 
 A frame may start only when it cannot underrun, which is the case once its last beat or at least eight of
 its beats are in the FIFO, because ``alk_obuf`` then delivers at least a cell every two slots to the

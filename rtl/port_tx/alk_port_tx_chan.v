@@ -40,10 +40,9 @@ module alk_port_tx_chan (
   localparam FRAME_W = 5;
   localparam [FRAME_W-1:0] FLUSH_SPAN = 8;
 
-  // Beats from obuf enter a queue of two registers, so s_ready comes from flops. obuf selects its
-  // beat from s_ready within the cycle, and the discard and the write of the crossing then start
-  // from registers. The slots load on the take alone, which keeps the late ready of the crossing
-  // off their enables.
+  // Beats from obuf pass a queue of two registers, so s_ready comes from flops, because obuf selects
+  // its beat from s_ready within the cycle. A beat goes straight on while the queue is empty, which
+  // keeps the latency of the channel, and waits in the queue while the crossing cannot take it.
   reg  [BEAT_W-1:0] slot_reg       [0:1];
   reg               slot_write_reg;
   reg               slot_read_reg;
@@ -54,13 +53,19 @@ module alk_port_tx_chan (
   wire              in_last;
   wire              in_ready;
   wire              in_take;
+  wire              queue_empty;
+  wire              enqueue;
+  wire              dequeue;
 
   assign s_ready = !port_rst_core && (slot_count_reg != 2'd2);
   assign take = s_valid && s_ready;
-  assign in_valid = slot_count_reg != 2'd0;
-  assign in_beat = slot_reg[slot_read_reg];
+  assign queue_empty = slot_count_reg == 2'd0;
+  assign in_valid = !queue_empty || take;
+  assign in_beat = queue_empty ? {s_user, s_last, s_keep, s_data} : slot_reg[slot_read_reg];
   assign in_last = in_beat[DW+KW];
   assign in_take = in_valid && in_ready;
+  assign enqueue = take && !(queue_empty && in_take);
+  assign dequeue = in_take && !queue_empty;
 
   always @(posedge clk_core) begin
     if (port_rst_core) begin
@@ -68,18 +73,18 @@ module alk_port_tx_chan (
       slot_read_reg  <= 1'b0;
       slot_count_reg <= 2'd0;
     end else begin
-      if (take) begin
+      if (enqueue) begin
         slot_write_reg <= !slot_write_reg;
       end
-      if (in_take) begin
+      if (dequeue) begin
         slot_read_reg <= !slot_read_reg;
       end
-      slot_count_reg <= slot_count_reg + {1'b0, take} - {1'b0, in_take};
+      slot_count_reg <= slot_count_reg + {1'b0, enqueue} - {1'b0, dequeue};
     end
   end
 
   always @(posedge clk_core) begin
-    if (take) begin
+    if (enqueue) begin
       slot_reg[slot_write_reg] <= {s_user, s_last, s_keep, s_data};
     end
   end
