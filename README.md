@@ -136,9 +136,11 @@ Not run, not set up, or missed:
    the revision before, -133 ps on 2,188 endpoints. The 4-port build misses by 15 ps by the layout estimate.
    The failing paths of the revision before had their second attempt in this one, and none of them fails in
    the 4-port build but the output buffer's counts, now from the reservation side. The scheduler and landing
-   search paths did not fail in the run before and were not changed. The 16-port build has not been rerun
-   since the revision before, so its figures predate both attempts.
-3. The whole 4-port build (about 954,000 cells and 787 macros) is not laid out, because it would need about
+   search paths did not fail in the run before and were not changed. The 4-port run had the transmit
+   channel's intake queue in the path of every beat, and the form in the RTL now, in which a beat passes
+   straight on while the queue is empty, was not synthesized. The 16-port build has not been rerun since
+   the revision before, so its figures predate both attempts.
+3. The whole 4-port build (about 989,000 cells and 787 macros) is not laid out, because it would need about
    28 GB. `make pnr` was not rerun on this revision, and the release is not made.
 4. `make formal` needs more than its share of processor time (4,021 s in the run above). The base case of
    the gate proof (`tsel_gate`) took 1,353 s of processor time and 2,331 s of wall time, so its limit is now
