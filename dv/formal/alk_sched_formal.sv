@@ -280,6 +280,157 @@ module alk_sched_formal #(
     end
   end
 
+  // lemmas that close the induction within two slots
+  localparam int LOCK_W = 4;
+
+  logic loaded = 1'b0;
+  logic sample_locked;
+  logic [LOCK_W-1:0] watch_lock;
+
+  always @(posedge clk) loaded <= started;
+
+  always_comb begin
+    watch_lock = '0;
+    for (int o = 0; o < N; o++) begin
+      if (watch_out == PW'(o)) watch_lock = dut.lock_reg[o*LOCK_W+:LOCK_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slot_phase == 3'd0) sample_locked <= watch_lock != '0;
+  end
+
+  logic match_bad;
+  logic grant_bad;
+  logic prev_bad;
+  logic stage_bad;
+  logic request_bad;
+  logic lock_bad;
+  logic resv_bad;
+
+  always_comb begin
+    match_bad = 1'b0;
+    grant_bad = 1'b0;
+    prev_bad = 1'b0;
+    stage_bad = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      if (dut.in_matched_reg[i] && dut.in_out_reg[i*PW+:PW] >= N) match_bad = 1'b1;
+      if (dut.out_matched_reg[i] && dut.out_in_reg[i*PW+:PW] >= N) match_bad = 1'b1;
+      for (int o = 0; o < N; o++) begin
+        if (dut.in_matched_reg[i] && dut.in_out_reg[i*PW+:PW] == PW'(o)) begin
+          if (!dut.out_matched_reg[o] || dut.out_in_reg[o*PW+:PW] != PW'(i) ||
+              dut.out_class_reg[o*CW+:CW] != dut.in_class_reg[i*CW+:CW])
+            match_bad = 1'b1;
+        end
+        if (dut.out_matched_reg[o] && dut.out_in_reg[o*PW+:PW] == PW'(i)) begin
+          if (!dut.in_matched_reg[i] || dut.in_out_reg[i*PW+:PW] != PW'(o)) match_bad = 1'b1;
+        end
+      end
+    end
+
+    // a registered grant names one free input that requested the free output
+    for (int o = 0; o < N; o++) begin
+      if (dut.grant_any_reg[o]) begin
+        if (slot_phase != 3'd2 && slot_phase != 3'd4 && slot_phase != 3'd6) grant_bad = 1'b1;
+        if (dut.out_matched_reg[o] || dut.grant_in_reg[o*PW+:PW] >= N) grant_bad = 1'b1;
+        for (int i = 0; i < N; i++) begin
+          if (dut.grant_oh_reg[o*N+i] != (dut.grant_in_reg[o*PW+:PW] == PW'(i))) grant_bad = 1'b1;
+          if (dut.grant_oh_reg[o*N+i] && (dut.in_matched_reg[i] ||
+              !dut.req_reg[(o*NC+32'(dut.grant_level_reg[o*CW+:CW]))*N+i]))
+            grant_bad = 1'b1;
+        end
+      end
+    end
+
+    // the last grant as the scheduler sees it at the sample
+    for (int i = 0; i < N; i++) begin
+      if (slot_phase == 3'd0 && prev_valid[i] != dut.in_matched_reg[i]) prev_bad = 1'b1;
+      if (slot_phase == 3'd0 && prev_valid[i] &&
+          (prev_out[i*PW+:PW] != dut.in_out_reg[i*PW+:PW] ||
+           prev_class[i*CW+:CW] != dut.in_class_reg[i*CW+:CW]))
+        prev_bad = 1'b1;
+      if (slot_phase == 3'd7 && grant_valid[i] != dut.in_matched_reg[i]) prev_bad = 1'b1;
+    end
+
+    // the select stage holds the grant map of the last slot
+    for (int o = 0; o < N; o++) begin
+      if (map_valid[o] && map_in[o*PW+:PW] >= N) stage_bad = 1'b1;
+      for (int p = o + 1; p < N; p++) begin
+        if (map_valid[o] && map_valid[p] && map_in[o*PW+:PW] == map_in[p*PW+:PW]) stage_bad = 1'b1;
+      end
+      if (slot_phase != 3'd7 && dut.stage_valid_reg[o] != map_valid[o]) stage_bad = 1'b1;
+      if (slot_phase != 3'd7 && map_valid[o] &&
+          dut.stage_in_reg[o*PW+:PW] != map_in[o*PW+:PW])
+        stage_bad = 1'b1;
+    end
+  end
+
+  // the samples of the watched output against the scheduler's own, and the lock since the last
+  // first cell
+  always_comb begin
+    request_bad = 1'b0;
+    lock_bad = 1'b0;
+    resv_bad = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      for (int c = 0; c < NC; c++) begin
+        for (int o = 0; o < N; o++) begin
+          if (watch_out == PW'(o)) begin
+            automatic int bit_index = (o * NC + c) * N + i;
+            if (loaded && dut.first_reg[bit_index] != snap_first[i*NC+c]) request_bad = 1'b1;
+            if (loaded && dut.req_reg[bit_index] && !snap_elig[i*NC+c]) request_bad = 1'b1;
+            if (loaded && dut.req_reg[bit_index] && dut.first_reg[bit_index] && sample_locked)
+              request_bad = 1'b1;
+          end
+        end
+      end
+      if (dut.in_matched_reg[i] && dut.in_out_reg[i*PW+:PW] == watch_out) begin
+        automatic int cls = dut.in_class_reg[i*CW+:CW];
+        if (!snap_elig[i*NC+cls]) request_bad = 1'b1;
+        if (loaded && slot_phase != 3'd0 && snap_first[i*NC+cls] && sample_locked &&
+            !(snap_window && snap_map[i] && snap_classes[cls]))
+          lock_bad = 1'b1;
+      end
+    end
+
+    case (watch_lock)
+      4'd0: begin
+        if (since_first < (slot_phase == 3'd0 ? 6'd17 : 6'(slot_phase) + 6'd9)) lock_bad = 1'b1;
+        if (loaded && slot_phase != 3'd0 && !sample_locked && since_first < 6'(slot_phase) + 6'd17)
+          lock_bad = 1'b1;
+      end
+      4'd1: begin
+        if (loaded && slot_phase != 3'd0 && !sample_locked) lock_bad = 1'b1;
+        if (since_first != (slot_phase == 3'd0 ? 6'd9 : 6'(slot_phase) + 6'd1)) lock_bad = 1'b1;
+      end
+      4'd2: begin
+        if (slot_phase != 3'd0 || since_first != 6'd1) lock_bad = 1'b1;
+      end
+      default: lock_bad = 1'b1;
+    endcase
+
+    if (loaded && snap_resv && snap_in >= N) resv_bad = 1'b1;
+    if (slot_phase != 3'd0 && snap_resv) begin
+      for (int i = 0; i < N; i++) begin
+        if (snap_in == PW'(i) && (!dut.in_matched_reg[i] || dut.in_out_reg[i*PW+:PW] != watch_out ||
+            dut.in_class_reg[i*CW+:CW] != snap_class))
+          resv_bad = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (started) begin
+      l_first : assert (loaded || (slot_phase == 3'd0 && prev_valid == '0 && dut.in_matched_reg == '0));
+      l_match : assert (!match_bad);
+      l_grant : assert (!grant_bad);
+      l_prev : assert (!prev_bad);
+      l_stage : assert (!stage_bad);
+      l_request : assert (!request_bad);
+      l_lock : assert (!lock_bad);
+      l_resv : assert (!resv_bad);
+    end
+  end
+
   // reachability
   always @(posedge clk) begin
     if (started && !rst) begin

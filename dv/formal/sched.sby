@@ -5,9 +5,9 @@ cover
 
 [options]
 base: mode bmc
-base: depth 27
+base: depth 4
 step: mode prove
-step: depth 27
+step: depth 4
 cover: mode cover
 cover: depth 12
 timeout 1800
