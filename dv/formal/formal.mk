@@ -27,7 +27,7 @@ MUTANT_CHECKS := $(addprefix formal/mutant-,$(FORMAL_MUTANTS))
 # Every task of every proof is a job of its own. The proofs with the longest tasks start first,
 # so that they do not end the run alone.
 FORMAL_JOBS  ?= $(shell nproc)
-FORMAL_FIRST := tsel_gate sched
+FORMAL_FIRST := tsel_gate resv_walk
 FORMAL_ORDER  = $(foreach proof,$(FORMAL_FIRST),$(filter $(proof),$(FORMAL_PROOFS))) $(filter-out $(FORMAL_FIRST),$(FORMAL_PROOFS))
 
 .PHONY: formal formal-long $(FORMAL_CHECKS) $(MUTANT_CHECKS)
