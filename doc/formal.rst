@@ -38,7 +38,7 @@ build and the bound checkers that assert it as concurrent SVA in every top-level
      - Simulation
    * - Every crossbar matching is one-to-one, and every reserved pair is connected throughout its window.
      - ``resv_walk``, ``sched``, ``xbar``, and ``resv_fabric`` with all of them together (outside
-       ``make formal``, its cover task not yet run)
+       ``make formal``, its cover statements not all reached, see Results)
      - ``alk_sched_walk_chk`` (window of every slot), ``alk_sched_chk`` (one-to-one grants and selects,
        reserved pairs connected, select follows grant), ``alk_xbar_chk``
    * - Every admitted frame leaves exactly once, in order within each input, output and class.
@@ -58,7 +58,8 @@ an eligible cell of the window's class set is granted in its slot, that grants a
 one-to-one, and that each output's select holds the granted input for the eight cycles of the slot.
 ``xbar`` shows that each output then carries the selected input. Every slot whose first beat falls in a
 window therefore connects that window's pairs, which is the invariant per slot as the scheduler
-specification states it.
+specification states it. ``sched`` and ``xbar`` are full proofs, so the chain is bounded only by
+``resv_walk``, at 66 cycles from reset.
 
 ``resv_fabric`` checks the same invariant on the table, walker, matcher and crossbar connected as in
 ``alk_sched``, with nothing assumed at the window registers. It takes the environment of ``resv_walk``
@@ -139,7 +140,8 @@ Proofs
        input has a corrected eligible cell in the window's class set is granted at the highest such class,
        the crossbar select of every output equals the grant of the previous slot and changes only at slot
        phase 7.
-     - Full proof. k-induction of length 26, base case checked to depth 27 by bounded model checking.
+     - Full proof. k-induction of length 4 with the lemmas below, base case checked to depth 4 by
+       bounded model checking.
    * - ``resv_walk``
      - ``alk_sched_table`` and ``alk_sched_walk``, 4 ports, 2 windows, 2 records
      - At every sample the window registers (``resv_valid``, ``resv_classes``, ``resv_map``) equal the
@@ -204,6 +206,47 @@ Proofs
        of the event in force by the launcher's rule, the last event whose time T has R + 16 >= T.
      - Bounded, 26 cycles from reset for the invariant, 20 for the gate states.
 
+Lemmas of the scheduler proof
+-----------------------------
+
+The induction of ``sched`` closes at length 4 because the wrapper asserts the lemmas below in every
+cycle after the first. Each ties the wrapper's own record of a slot to the matcher's registers, so that a
+state reached only after many slots is still seen to be consistent within one. The base case checks
+them from reset like every property, so they hold in every reachable state. Without them the induction
+needed a length of 27.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Lemma
+     - Statement
+   * - ``l_first``
+     - In the first cycle after the start, the slot phase is 0 and no input is matched.
+   * - ``l_match``
+     - A matched input names a port of the build whose output is matched back to it at the same class,
+       and a matched output names a port of the build whose input is matched to it.
+   * - ``l_grant``
+     - A registered grant is seen only at phases 2, 4 and 6, comes from an unmatched output, is one-hot
+       at its index, and names an unmatched input whose request at the granted class was sampled.
+   * - ``l_prev``
+     - At phase 0 the last grant recorded by the wrapper equals the match registers, and at phase 7 the
+       grants equal the matched inputs.
+   * - ``l_stage``
+     - The grant map recorded at phase 7 is one-to-one and names ports of the build, and the select stage
+       holds it in every other phase.
+   * - ``l_request``
+     - The sampled first flags of the watched output equal the matcher's, every sampled request of it is a
+       corrected request, no first cell requests while the output was locked at the sample, and every
+       input matched to it had a corrected request at its class.
+   * - ``l_lock``
+     - The watched output's lock counter and the cycles since its last first cell agree with the slot
+       phase (lock 2 only at phase 0 one cycle after the grant, lock 1 for the next eight cycles, lock 0
+       at least 17 cycles after it at phase 0), and an input matched to it with a first cell outside the
+       reservation was sampled unlocked.
+   * - ``l_resv``
+     - A reserved pair that must be granted is matched from phase 1 on, at its class.
+
 Equivalent mutants
 ------------------
 
@@ -224,63 +267,57 @@ Each task writes its processor time, the user and system time of SymbiYosys and 
 waited for, to ``build/formal/<proof>_<task>.cpu``, and the summary line of the proof shows it after the
 wall time. A task stopped at its time limit records too little, because its solver is not waited for.
 
-The table gives the processor time of each task alone, from two measurements on machines shared with
-other jobs. The first was taken under ``/usr/bin/time`` with a load average near 18 on 8 cores. The second
-was taken on this revision with the ``.cpu`` files, with a load average from other jobs between 13 and 28,
-for the tasks listed in it. Processor time itself grows with the load, by about a factor of two between the
-two machines for the same task.
+The aim is about 900 s of processor time for the whole of ``make formal``, and no task longer than
+15 minutes of wall time, so that CI stays within its share of 6,000 s and finishes in 30 minutes on 8
+cores. The last CI run of ``make formal`` used 4,021 s, so the target is not met.
+
+The table gives the processor time of each task from the ``.cpu`` files, all taken on machines shared
+with other jobs. Processor time grows with the load, by about a factor of two between a load average
+of 18 and one of 28 on 8 cores for the same task. The first column is from the last CI run and from
+runs with a load average between 13 and 28, except where noted. The second column was taken with a load average between 36 and
+67, with each task held to one core, and only for the tasks that changed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 41 41
+   :widths: 16 42 42
 
    * - Proof
-     - First measurement
-     - This revision
+     - Before
+     - After
    * - ``tsel_gate``
-     - ``base`` 621 s, ``model`` 21 s, ``cover`` 38 s
-     - ``model`` 70 s, ``cover`` 83 s, ``base`` not measured (see below)
+     - ``base`` 1,353 s (2,331 s of wall time), ``model`` 70 s, ``cover`` 83 s
+     - unchanged, not run again
    * - ``resv_walk``
-     - ``base`` 330 s (90 s of it system time), ``cover`` 181 s
-     - ``base`` 516 s, ``cover`` 371 s
+     - ``base`` 891 s, ``cover`` 371 s
+     - unchanged, not run again
    * - ``sched``
-     - ``base`` 127 s, ``step`` 144 s, ``cover`` 22 s
      - ``base`` 299 s, ``step`` 277 s, ``cover`` 40 s
-   * - ``async_fifo``
-     - ``rx_bmc`` 40 s, ``tx_bmc`` 17 s, ``rx_cover`` 25 s
-     - ``rx_bmc`` 78 s, ``tx_bmc`` 22 s, ``rx_cover`` 45 s
+     - ``base`` 22 s, ``step`` 29 s, ``cover`` 50 s (induction of length 4)
    * - ``port_reset``
-     - ``prove`` 3 s, ``cover`` 59 s
-     - ``prove`` 17 s, ``cover`` 630 s (wall times at a load near 30), after the settle of the core half grew
-       to 11 cycles, which moved the cover of a MAC reset alone to step 115 of its depth of 140
+     - ``prove`` 17 s, ``cover`` 630 s of wall time at a load near 30
+     - unchanged
+   * - ``async_fifo``
+     - ``rx_bmc`` 78 s, ``tx_bmc`` 22 s, ``rx_cover`` 45 s
+     - unchanged
    * - ``obuf_space``
-     - ``base`` 30 s, ``cover`` 8 s
-     - ``cover`` 14 s, ``base`` stopped at its limit of 420 s of wall time
-   * - ``xbar``
-     - ``prove`` 4 s, ``cover`` 1 s
-     - ``prove`` 9 s, ``cover`` 1 s
-   * - ``fifo``
-     - ``prove`` 1 s, ``cover`` 1 s
-     - ``prove`` 2 s, ``cover`` 1 s
+     - ``base`` 30 s at a load near 18, once stopped at its limit of 420 s of wall time, ``cover`` 14 s
+     - unchanged, ``base`` run again in 61 s (371 s of wall time, near its limit)
+   * - ``xbar``, ``fifo``
+     - ``prove`` 9 s and 2 s, ``cover`` 1 s each
+     - unchanged
    * - ``mutant-M07`` to ``mutant-M32``
-     - M07 145 s, M12 64 s, M15 3 s, M32 5 s
-     - not measured
+     - M07 145 s, M12 64 s, M15 3 s, M32 5 s at a load near 18
+     - unchanged
 
-By the first measurement all tasks together need about 31 minutes of processor time, 28 of them for the
-proofs and 4 for the equivalent mutants, and ``tsel_gate`` ``base`` alone took 1,461 s in another
-measurement. That is over the aim of 15 minutes. The tasks measured on this revision add up to 1,940 s
-without ``tsel_gate`` ``base``, ``obuf_space`` ``base`` and the equivalent mutants, so on a machine as
-loaded as that one ``make formal`` is over the aim even without its longest task.
+The scheduler's three tasks now take about 100 s where they took 616 s. The other tasks took about
+3,400 s of the last CI run, and ``tsel_gate`` ``base`` with the two tasks of ``resv_walk`` make up about
+2,600 s of it. These three tasks unroll the design from reset, to 26 cycles for the gate and to 60 and
+66 for the walker, and the solver time of each step grows with the event window and the walker's 64-bit
+times. ``make formal`` therefore stays over its aim until these two proofs are restructured, for
+example with an induction on the gate window and the walker contexts, or with the launcher proved
+against a separately proved contract of the gate window.
 
-The cover tasks of ``tsel_gate`` and ``sched`` run Yices, which took 38 s and 22 s where Bitwuzla took about
-16 minutes and Boolector 93 s. Other engines were tried on the long tasks and were slower: Yices and
-Boolector on ``tsel_gate`` ``base`` (see Assumptions), Yices on the cover task of ``resv_walk`` (step 50
-undecided after 5 minutes, Bitwuzla passes in 181 s), Boolector on ``resv_walk`` ``base`` (step 50 after 10
-minutes), and property directed reachability in place of the two tasks of ``sched`` (frame 17 after 5
-minutes). The induction of ``sched`` needs its full length of 27 steps,
-so its depth cannot be cut.
-
-Three more attempts on ``tsel_gate`` ``base`` did not bring it down, and the task is unchanged:
+Other engines and options were tried on the long tasks and were no faster:
 
 .. list-table::
    :header-rows: 1
@@ -288,28 +325,47 @@ Three more attempts on ``tsel_gate`` ``base`` did not bring it down, and the tas
 
    * - Attempt
      - Outcome
-   * - Property directed reachability (``abc pdr``) in place of the bounded check, for a proof without
-       bound.
+   * - Yices and Boolector on ``tsel_gate`` ``base``
+     - Yices had not finished step 18 after 5 minutes and Boolector step 16 after 10.
+   * - Property directed reachability (``abc pdr``) in place of ``tsel_gate`` ``base``, for a proof
+       without bound.
      - No property proved. After 356 s of processor time every assertion had timed out in its pass at
        least once and the deepest frame was 13, when it was stopped.
-   * - The word-level model checker ``btormc`` (engine ``btor btormc``).
+   * - The word-level model checker ``btormc`` (engine ``btor btormc``) on ``tsel_gate`` ``base``.
      - Bound 17 reached in 178 s of processor time, about as fast as Bitwuzla, when it was stopped.
    * - The epoch, the first-event flag and the high 38 time bits of the events driven by the wrapper
-       instead of assumed, which gives the solver constants for the same event stream.
-     - Step 19 reached after 1,500 s of wall time with a load average near 28, when the task reached its
-       time limit. No gain could be shown, so the change was not kept.
+       instead of assumed in ``tsel_gate``.
+     - Step 19 reached after 1,500 s of wall time with a load average near 28. No gain could be shown.
+   * - ``tsel_gate`` ``base`` and ``resv_walk`` ``base`` without the check that the assumptions can be
+       met at each step (``smtbmc --nopresat``).
+     - No gain could be shown at a load average near 58 (step 20 of ``tsel_gate`` after 18 minutes of
+       wall time, step 43 of ``resv_walk`` after 10), and the check guards against an empty proof, so
+       it was kept.
+   * - ``abc bmc3`` and Yices on ``resv_walk`` ``base``, Boolector on the same task.
+     - ``abc bmc3`` passed frame 49 in 136 s and had not finished frame 50, the first after a window
+       sample, 4 minutes later. Yices was at step 36 after 10 minutes of wall time where Bitwuzla had
+       passed step 37 after 3 at the same load. Boolector reached step 50 after 10 minutes.
+   * - Yices on the cover task of ``resv_walk``.
+     - Step 50 undecided after 5 minutes, where Bitwuzla passes in 181 s at a load near 18.
+   * - Yices and ``btormc`` on the cover task of ``port_reset``, with the two clocks free and with both
+       toggled at every step.
+     - None was shown to be faster than Boolector. With a load average near 45, Yices with free clocks
+       was at step 79 after 4 minutes of wall time, ``btormc`` at bound 67 after 3, and Yices with fixed
+       clocks reached the limit of 900 s at step 103.
+   * - Property directed reachability in place of the two tasks of ``sched``.
+     - Frame 17 after 5 minutes. The lemmas above closed the induction instead.
 
-``tsel_gate`` ``base`` alone therefore still sets the shortest possible time of ``make formal`` on any
-number of cores, about 10 minutes, and ``make formal`` remains over the aim of 15 minutes of processor
-time.
+The cover tasks of ``tsel_gate`` and ``sched`` run Yices, which took 38 s and 22 s where Bitwuzla took about
+16 minutes and Boolector 93 s.
 
-The time limits of the tasks are wall time. In a ``make ci`` on 8 cores of a machine whose load average
-from other jobs stayed near 55, every task of ``sched`` reached its limit of 540 s and ``tsel_gate``
-``cover`` its limit of 1,500 s, while the other proofs passed (``async_fifo`` ``rx_bmc`` took 160 s of wall
-time, ``obuf_space`` ``base`` 188 s). On such a machine these two proofs fail on time alone. The limits of
-``sched`` and ``resv_walk`` were therefore raised to 1,800 s and 3,600 s, after the induction of ``sched``
-took 1,263 s of wall time for 277 s of processor time with a load average near 28. ``tsel_gate`` keeps its
-limit of 1,500 s, which its task ``base`` can still reach on such a machine.
+The time limits of the tasks are wall time, so on a loaded machine a task can fail on time alone. In a
+``make ci`` on 8 cores of a machine whose load average from other jobs stayed near 55, every task of
+``sched`` reached its limit of 540 s and ``tsel_gate`` ``cover`` its limit of 1,500 s, both since raised,
+while the other proofs passed (``async_fifo`` ``rx_bmc`` took 160 s of wall
+time, ``obuf_space`` ``base`` 188 s). The limits are 3,600 s for ``tsel_gate`` and ``resv_walk``, 1,800 s
+for ``sched``, 900 s for ``async_fifo``, ``port_reset`` and ``ibuf_voq``, 420 s for ``obuf_space`` and 120 s
+for ``xbar`` and ``fifo``. The two limits of an hour exceed the 15 minutes allowed to one task, which
+``tsel_gate`` ``base`` needs on a loaded machine.
 
 Assumptions
 ===========
@@ -479,7 +535,9 @@ Results
      - proved
      - Every property fails on a copy of the RTL with one deliberate change: correction dropped, lock of
        one slot, matched inputs or outputs offered again to later iterations, grants at phase 6, a wrong
-       grant index, the select loaded in the wrong phase.
+       grant index, the select loaded in the wrong phase. These faults were placed before the lemmas
+       were added. Of them, the lock of one slot was run again against the induction of length 4, which
+       fails at ``l_lock``.
    * - ``xbar``
      - proved
      - Fails with the select ignored, data taken from input 0, first taken without valid, or valid left
@@ -490,6 +548,9 @@ Results
        allows two or three reservations after the earliest one (cycle 7). Free class minimums make a
        reservation that exactly fills the room reachable at cycle 9. Fails with every release taken from the
        shared pool, or with ready raised at 16 free cells.
+       An induction of length 4 with lemmas on the held counts, the available registers and the pool
+       size passed its base case, but its step was undecided after 7 minutes of wall time with Yices, 19
+       with Bitwuzla and 7 with property directed reachability, at a load average near 45.
    * - ``fifo``
      - proved
      - Fails with the read pointer replaced by the write pointer, ``wr_ready`` tied high, ``rd_valid``
@@ -513,10 +574,15 @@ Results
      - bounded, 72 cycles
      - The first slot with a window is sampled at cycle 49 at the earliest (see ``resv_walk``), granted at
        cycle 56, selected at cycles 63 to 70 and carried at cycles 64 to 71, so the bound of 72 follows that
-       slot through the crossbar. Task ``base`` passed in 1,307 s of
-       processor time with a load average near 25. Task ``cover`` has not been run, so the cover statements
-       (a reserved cell carried through the crossbar, a window whose pairs are all lent) are not yet shown
-       reachable within the bound.
+       slot through the crossbar. Task ``base`` passed in 1,307 s of processor time with a load average
+       near 25, before the crossbar took its own reset stage. The proof now reads that stage as well, and
+       ``base`` has not been run again since. Task ``cover`` was run with a load average near 45. It
+       reached the refused table write at step 5 and a window whose pairs are all lent (``c_lent``) at
+       step 50, and had not reached a reserved cell carried through the crossbar (``c_resv_carried``)
+       after 99 minutes of wall time and 19 minutes of solver time, when it was stopped. No slot can be
+       carried before step 64, so a second run skipped the cover checks of steps 0 to 61. It reached the
+       refused table write at step 62 and had not reached the others when it was stopped. The cover
+       statements of the fabric are therefore not yet shown reachable.
    * - ``tsel_gate``
      - bounded, 26 and 20 cycles
      - After a reset the port is ready at cycle 12 at the earliest (the state in force, then eight quiet
