@@ -280,7 +280,7 @@ module alk_sched_formal #(
     end
   end
 
-  // lemmas that close the induction within two slots
+  // lemmas that close the induction at length 4
   localparam int LOCK_W = 4;
 
   logic loaded = 1'b0;
