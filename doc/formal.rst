@@ -581,7 +581,7 @@ Results
        step 50, and had not reached a reserved cell carried through the crossbar (``c_resv_carried``)
        after 99 minutes of wall time and 19 minutes of solver time, when it was stopped. No slot can be
        carried before step 64, so two more runs skipped the cover checks of steps 0 to 61. With Bitwuzla
-       the refused table write was reached at step 62 and nothing else after 48 minutes of wall time and
+       the refused table write was reached at step 62 and nothing else after 46 minutes of wall time and
        16 of solver time, and with Yices nothing after 35 minutes and 13 of solver time. The cover
        statements of the fabric are therefore not yet shown reachable.
    * - ``tsel_gate``
