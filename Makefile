@@ -70,18 +70,12 @@ elab:
 # set to sim keeps one test in the simulator.
 VLT_REFUSED :=
 
-# The gate list walker testbench fails in Verilator at its first comparison of the launcher's gate
-# states with the list (ff against 75) and passes in the simulator. The cause is not yet found.
-VLT_REFUSED += dv/egress/tb_tsel.f@tb_tsel
-
 # These unit testbenches fail in their Verilator builds and pass in the simulator, causes not yet found:
-# the gate list walker testbench (tb_walker reports an event 50 ns off its change point), the policer
-# and ingress testbenches (the stream gate sweep assertion fires in the first cycles, as from unknown
-# initial values), and the ASAP7 RAM model testbench (a read returns a wrong top bit). The reservation
-# walker testbench has not yet run in its Verilator build since its file list gained the shared
-# reservation map checker.
+# the policer and ingress testbenches (the stream gate sweep assertion fires in the first cycles, as
+# from unknown initial values), and the ASAP7 RAM model testbench (a read returns a wrong top bit). The
+# reservation walker testbench has not yet run in its Verilator build since its file list gained the
+# shared reservation map checker.
 VLT_REFUSED += dv/sched/tb_sched_walk.f@tb_sched_walk
-VLT_REFUSED += dv/walker/tb_walker.f@tb_walker
 VLT_REFUSED += dv/psfp/tb_psfp.f@tb_psfp
 VLT_REFUSED += dv/ingress/tb_ingress.f@tb_ingress
 VLT_REFUSED += dv/lib/tb_lib_ram_asap7.f@tb_lib_ram

@@ -267,12 +267,18 @@ module alk_tsel_walker #(
     end
   end
 
+  // Clear the compares on a commit. For one cycle they would still compare the previous commit time
+  // with the previous change time, which can be equal (both zero after a reset), and drop the new
+  // injection.
   always @(posedge clk) begin
     if (commit_taken) begin
-      inject_time_reg <= commit_time;
+      inject_time_reg    <= commit_time;
+      inject_high_eq_reg <= 1'b0;
+      inject_low_eq_reg  <= 1'b0;
+    end else begin
+      inject_high_eq_reg <= sch_change_time[`ALK_STIME_W-1:32] == inject_time_reg[`ALK_STIME_W-1:32];
+      inject_low_eq_reg  <= sch_change_time[31:0] == inject_time_reg[31:0];
     end
-    inject_high_eq_reg <= sch_change_time[`ALK_STIME_W-1:32] == inject_time_reg[`ALK_STIME_W-1:32];
-    inject_low_eq_reg  <= sch_change_time[31:0] == inject_time_reg[31:0];
   end
 
   // the landing search reads only in cycles that the list execute and the table leave free
