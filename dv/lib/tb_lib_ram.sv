@@ -38,10 +38,12 @@ module tb_lib_ram_sp_case #(
       .rdata(rdata)
   );
 
+  // Fill whole 32-bit lanes and cut the word from them. A part select that runs past the top of
+  // the word leaves bits above WIDTH set in Verilator, which then show up in the expected data.
   function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    for (int k = 0; k < WIDTH; k += 32) word[k+:32] = $urandom;
-    return word;
+    logic [(WIDTH+31)/32*32-1:0] lanes;
+    for (int k = 0; k < WIDTH; k += 32) lanes[k+:32] = $urandom;
+    return lanes[WIDTH-1:0];
   endfunction
 
   // the model sees the request when the array does, a cycle later behind the input register
@@ -142,9 +144,9 @@ module tb_lib_ram_1r1w_case #(
   );
 
   function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    for (int k = 0; k < WIDTH; k += 32) word[k+:32] = $urandom;
-    return word;
+    logic [(WIDTH+31)/32*32-1:0] lanes;
+    for (int k = 0; k < WIDTH; k += 32) lanes[k+:32] = $urandom;
+    return lanes[WIDTH-1:0];
   endfunction
 
   logic              ren_seen;
