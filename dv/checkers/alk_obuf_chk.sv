@@ -6,6 +6,7 @@ module alk_obuf_chk #(
     input logic                        clk,
     input logic                        rst,
     input logic                        port_rst,
+    input logic                        port_rst_in,
     input logic [                 2:0] slot_phase,
     input logic [                 2:0] cell_phase,
     input logic [                 2:0] k,
@@ -176,8 +177,12 @@ NUM_PORTS*NC
   assert property (@(posedge clk) disable iff (rst !== 1'b0) discard_sum != 0 |-> evt_discard);
 
   // fetch and commit
+
+  // The requester may drop a fetch once the port reset is at the unit's input. The local copy of the
+  // reset rises in the very step that samples the drop, in time only where disable iff is evaluated
+  // on current values, so the input is watched as well.
   a_fetch_held :
-  assert property (@(posedge clk) disable iff (rst !== 1'b0 || port_rst !== 1'b0)
+  assert property (@(posedge clk) disable iff (rst !== 1'b0 || port_rst !== 1'b0 || port_rst_in !== 1'b0)
       s_fetch_valid && !s_fetch_ready |=> s_fetch_valid && $stable(
       s_fetch_class
   ) && $stable(
@@ -227,6 +232,7 @@ bind alk_obuf alk_obuf_chk #(
     .clk                  (clk),
     .rst                  (rst_local),
     .port_rst             (port_rst_local),
+    .port_rst_in          (port_rst),
     .slot_phase           (slot_phase),
     .cell_phase           (CELL_PHASE),
     .k                    (k),

@@ -19,8 +19,6 @@ obuf_limits_ARGS  := +test=limits
 TESTS += obuf_reset
 obuf_reset_FILES := dv/obuf/tb_obuf.f
 obuf_reset_TOP   := tb_obuf
-# in the Verilator build its short reset finds fewer than six classes queued, so it stays in the simulator
-obuf_reset_BUILD := sim
 obuf_reset_SEED  := 34
 obuf_reset_ARGS  := +test=reset
 
@@ -61,8 +59,6 @@ obuf_reset_full_FILES := dv/obuf/tb_obuf.f
 obuf_reset_full_TOP   := tb_obuf
 obuf_reset_full_SEED  := 40
 obuf_reset_full_ARGS  := +test=reset_full
-# the fetch hold assertion fires in the Verilator build only, cause not yet found
-obuf_reset_full_BUILD := sim
 
 TESTS += obuf_flush
 obuf_flush_FILES := dv/obuf/tb_obuf.f
