@@ -72,9 +72,7 @@ VLT_REFUSED :=
 
 # These unit testbenches fail in their Verilator builds and pass in the simulator, causes not yet found:
 # the policer and ingress testbenches (the stream gate sweep assertion fires in the first cycles, as
-# from unknown initial values). The reservation walker testbench has not yet run in its Verilator build
-# since its file list gained the shared reservation map checker.
-VLT_REFUSED += dv/sched/tb_sched_walk.f@tb_sched_walk
+# from unknown initial values).
 VLT_REFUSED += dv/psfp/tb_psfp.f@tb_psfp
 VLT_REFUSED += dv/ingress/tb_ingress.f@tb_ingress
 
