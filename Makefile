@@ -70,12 +70,6 @@ elab:
 # set to sim keeps one test in the simulator.
 VLT_REFUSED :=
 
-# These unit testbenches fail in their Verilator builds and pass in the simulator, causes not yet found:
-# the policer and ingress testbenches (the stream gate sweep assertion fires in the first cycles, as
-# from unknown initial values).
-VLT_REFUSED += dv/psfp/tb_psfp.f@tb_psfp
-VLT_REFUSED += dv/ingress/tb_ingress.f@tb_ingress
-
 ci_build = $(strip \
   $(if $($(1)_BUILD),$(filter-out sim,$($(1)_BUILD)), \
   $(if $($(1)_RANDOM_INIT)$(filter -%,$($(1)_ARGS)),, \

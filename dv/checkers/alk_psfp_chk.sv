@@ -60,8 +60,16 @@ module alk_psfp_chk #(
       m_learn_data
   ));
 
+  // The unit's reset is a registered copy, which starts at 0 rather than X in a two-state build, so
+  // the sweep check waits for the first reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   a_gate_sweep_copy :
-  assert property (@(posedge clk) disable iff (rst !== 1'b0) gate_sweep == !init_done);
+  assert property (@(posedge clk) disable iff (rst !== 1'b0 || !reset_seen) gate_sweep == !init_done);
 
   a_no_result_in_init :
   assert property (@(posedge clk) disable iff (rst !== 1'b0) !init_done |-> !s_res_valid);
