@@ -18,6 +18,10 @@ class alk_collide_tests extends alk_sched_tests;
   // a received frame's verdict, which counts it, follows its last beat by at most this much here
   localparam real VerdictMax = 3000.0;
 
+  // Stops the traffic loops of a test. It is a class member because a forked process gets its own
+  // copy of the task's locals in Verilator, where a local flag would never stop the loops.
+  bit sending;
+
   // core cycles counted by the bus monitor, the cycle of each write handshake by address, and irq
   int cycle;
   int write_cycle[bit [15:0]];
@@ -189,9 +193,9 @@ class alk_collide_tests extends alk_sched_tests;
   // and every other frame on the mask in force.
   task write_lookup(int writes);
     bit [47:0] mac = {8'h02, 8'h00, 8'hB0, 8'h00, 8'h01, 8'h00};
-    bit sending = 1;
     env.teach(1);
     env.mac_insert(mac, 1, 16'h0002);
+    sending = 1;
     fork
       while (sending) begin
         if (env.rx[0].pending.size() < 2)
@@ -365,11 +369,11 @@ class alk_collide_tests extends alk_sched_tests;
   // sweep meets counter updates. Each port's frame and octet counters are read after each sweep and
   // once the traffic has drained.
   task counter_clear(int clears);
-    bit sending = 1;
     realtime write_at;
     realtime swept_at;
     env.teach(2);
     env.check_counters = 0;
+    sending = 1;
     foreach (env.rx[p]) begin
       automatic int q = p;
       fork

@@ -23,9 +23,6 @@ class alk_meet_tests extends alk_collide_tests;
   int visit_period;
   longint aged_count;
 
-  // random unicast on every port while set
-  bit sending;
-
   function new(alk_env env);
     super.new(env);
     far_station = {8'h02, 8'h00, 8'hD0, 8'h00, 8'h01, 8'h07};

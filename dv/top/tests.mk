@@ -405,9 +405,6 @@ top_collide_write_lookup_FILES := $(TOP_TB_FILES)
 top_collide_write_lookup_TOP   := tb_top
 top_collide_write_lookup_SEED  := 103
 top_collide_write_lookup_ARGS  := +test=collide_write_lookup
-# In the 4-port Verilator build two frames per port stay queued in the MAC models at the end and
-# the drain check fails, while the simulator passes; cause not yet found
-top_collide_write_lookup_BUILD := sim
 
 TESTS += top_collide_irq_clear
 top_collide_irq_clear_FILES := $(TOP_TB_FILES)
@@ -420,9 +417,6 @@ top_collide_counter_clear_FILES := $(TOP_TB_FILES)
 top_collide_counter_clear_TOP   := tb_top
 top_collide_counter_clear_SEED  := 105
 top_collide_counter_clear_ARGS  := +test=collide_counter_clear
-# In the 4-port Verilator build two frames per port stay queued in the MAC models at the end and
-# the drain check fails, while the simulator passes; cause not yet found
-top_collide_counter_clear_BUILD := sim
 
 TESTS += top_collide_table_busy
 top_collide_table_busy_FILES := $(TOP_TB_FILES)
