@@ -392,7 +392,8 @@ fixed in ``dv/top/tests.mk``. The status is that of the RTL at the time of writi
        traffic is sent again. Every frame must leave on its programmed channel in both rounds and the
        register must read back unchanged.
      - Review case R4, configuration resent after a MAC reset
-     - Passes
+     - Passes on its seed (42) in the simulator. Seed 1 fails in both simulators, with no frame at the
+       port in the second round (see the Verilator builds).
 
 The schedule tests check every crossbar slot against the model's window and every transmitted frame against
 the model's gate states and earliest start. The policing tests run the policing model of
@@ -836,11 +837,41 @@ the simulator. ``top_psfp_uc5`` stalls in the 4-port Verilator build (see the co
 ``TESTS_LONG`` (``top_counter_latency16``, ``top_psfp_gate_edges16``, ``top_psfp_line_rate16``,
 ``top_psfp_irq_learn16`` and ``top_learn_storm16``) each have a 4-port test of the same code in ``make test``.
 A test can be kept in the simulator by setting ``NAME_BUILD`` to ``sim`` in its ``tests.mk``, and a unit
-testbench by listing it in ``VLT_REFUSED`` in the Makefile. The gate list walker testbench (``tb_tsel``, the
-two ``egress_walker`` tests) is listed there, because in the Verilator build it fails at its first
-comparison of the launcher's gate states with the list (``ff`` against ``75``), while it passes in the
-simulator. The cause is not yet found. ``obuf_reset`` is kept in the simulator (``NAME_BUILD`` is ``sim``),
-because in the Verilator build its short reset finds fewer than six classes queued and the test fails.
+testbench by listing it in ``VLT_REFUSED`` in the Makefile, which lists none at present.
+``top_reset_keeps_config`` is kept in the simulator, because in the 4-port Verilator build its second round
+sees no frame at the port after the MAC reset. The failure follows the seed rather than the simulator (seed
+1 fails in both), and the test's own seed passes in the simulator only. The cause is not yet found.
+
+A test must not depend on the differences between the two simulators listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Construct
+     - Event simulator
+     - Verilator
+     - Rule for the testbench
+   * - A register before its first reset (such as a reset stage)
+     - unknown
+     - 0
+     - A check that is disabled while the reset is not 0 also waits until the reset has been seen.
+   * - A design register compared before it is first written
+     - unknown, so a condition on it is not taken
+     - 0, so equal compares can hold
+     - The design clears or qualifies the register (the gate list walker clears its injection compares on
+       a commit).
+   * - ``disable iff`` on a signal that changes in the step of the sample
+     - current value
+     - sampled value
+     - The disable condition covers the cycle before the unit's own reset copy rises.
+   * - A task's local variable used by a process of ``fork ... join_none``
+     - shared with the task
+     - copied when the process starts
+     - A flag that stops forked processes is a class member.
+   * - A part select written past the top of a variable
+     - bits dropped
+     - bits kept above the width
+     - Random words are drawn in a vector of whole 32-bit lanes and cut to their width.
 
 The executable has its own main loop (``dv/top/tb_main.cpp``). An error or a failed assertion ends the run
 at the end of its time step, and the run then writes its coverage data and exits with status 1, so a failing

@@ -48,7 +48,7 @@ clock, following the port's 802.1Qbv gate control list.
 | Command | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the 16-port and 4-port builds, and the clock-domain crossing check on the 4-port build (`make lint/cdc-16` checks the 16-port build) |
-| `make test` | every unit and top-level test on fixed seeds with assertions on. The 4-port top-level tests and the unit tests run in Verilator builds, which also write coverage data. The 16-port tests, the tests from a random start state, tests with their own parameters, `tb_tsel` and `obuf_reset` run in the simulator |
+| `make test` | every unit and top-level test on fixed seeds with assertions on. The 4-port top-level tests and the unit tests run in Verilator builds, which also write coverage data. The 16-port tests, the tests from a random start state, tests with their own parameters and the tests of known issue 5 run in the simulator |
 | `make test-long` | every Verilator test of `make test` again in the simulator, the 16-port tests of `make test` in the 16-port Verilator build, and `top_counter_latency16`, `top_psfp_gate_edges16`, `top_psfp_line_rate16`, `top_psfp_irq_learn16` and `top_learn_storm16` in both |
 | `make elab` | structural check of the whole design for latches, loops, undriven and multiply driven nets |
 | `make mutants` | the mutant table against its tests (`dv/mutants/README.rst`) |
@@ -144,14 +144,10 @@ Not run, not set up, or missed:
    processor time, limit one hour). The second invariant is not proved (`ibuf_voq` is not in `make formal`), the proof of the
    scheduler with its walker and the crossbar (`resv_fabric`) is bounded at 72 cycles and runs only in `make
    formal-long` with its cover task not yet run, and the gate proof with steps (`tsel_step`) does not finish.
-5. Some tests fail only in their Verilator builds and run in the simulator, where they pass, so their lines
-   count in no coverage figure: `tb_tsel` (first gate-state comparison), `tb_walker` (an event 50 ns off its
-   change point), `tb_psfp` and `tb_ingress` (the stream gate sweep assertion fires in the first cycles),
-   `tb_lib_ram` on the ASAP7 models (a wrong top bit), `obuf_reset` and `obuf_reset_full`,
-   `top_reset_keeps_config` (no frame seen after the MAC reset) and `top_collide_write_lookup` and
-   `top_collide_counter_clear` (two frames per port left queued). Causes not found. `tb_sched_walk` has not
-   yet run in its Verilator build. Tests from a random start state and tests with their own parameters also
-   stay in the simulator.
+5. `top_reset_keeps_config` runs in the simulator, so its lines count in no coverage figure. Its second
+   round sees no frame at the port after the MAC reset on most seeds in either simulator (seed 1 fails in
+   both), and its own seed passes only in the simulator. The cause is not found. Tests from a random start
+   state and tests with their own parameters also stay in the simulator.
 
 Failing tests kept in the suite (`dv/known_failures.txt`, with their reasons):
 
