@@ -1182,7 +1182,9 @@ class alk_tests;
             env.rx[p].send(f);
             sent[f.id] = f;
           end
-      env.drain();
+
+      // after the MAC reset the port sends again only once its replica has locked
+      env.drain(round == 1 ? 40000.0 : 5000.0);
       for (int k = start; k < env.tx[dst].frames.size(); k++) begin
         alk_capture c = env.tx[dst].frames[k];
         int unsigned id = alk_frame::tag_of(c.data);

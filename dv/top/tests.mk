@@ -157,9 +157,6 @@ top_reset_keeps_config_FILES := $(TOP_TB_FILES)
 top_reset_keeps_config_TOP   := tb_top
 top_reset_keeps_config_SEED  := 42
 top_reset_keeps_config_ARGS  := +test=reset_keeps_config
-# In the 4-port Verilator build the second round sees no frame after the MAC reset. Seed 1 fails the
-# same way in both simulators, so the fault follows the stimulus; cause not yet found
-top_reset_keeps_config_BUILD := sim
 
 TESTS += top_sched_time
 top_sched_time_FILES := $(TOP_TB_FILES)
