@@ -392,8 +392,7 @@ fixed in ``dv/top/tests.mk``. The status is that of the RTL at the time of writi
        traffic is sent again. Every frame must leave on its programmed channel in both rounds and the
        register must read back unchanged.
      - Review case R4, configuration resent after a MAC reset
-     - Passes on its seed (42) in the simulator. Seed 1 fails in both simulators, with no frame at the
-       port in the second round (see the Verilator builds).
+     - Passes
 
 The schedule tests check every crossbar slot against the model's window and every transmitted frame against
 the model's gate states and earliest start. The policing tests run the policing model of
@@ -838,9 +837,6 @@ the simulator. ``top_psfp_uc5`` stalls in the 4-port Verilator build (see the co
 ``top_psfp_irq_learn16`` and ``top_learn_storm16``) each have a 4-port test of the same code in ``make test``.
 A test can be kept in the simulator by setting ``NAME_BUILD`` to ``sim`` in its ``tests.mk``, and a unit
 testbench by listing it in ``VLT_REFUSED`` in the Makefile, which lists none at present.
-``top_reset_keeps_config`` is kept in the simulator, because in the 4-port Verilator build its second round
-sees no frame at the port after the MAC reset. The failure follows the seed rather than the simulator (seed
-1 fails in both), and the test's own seed passes in the simulator only. The cause is not yet found.
 
 A test must not depend on the differences between the two simulators listed below.
 

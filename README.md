@@ -48,7 +48,7 @@ clock, following the port's 802.1Qbv gate control list.
 | Command | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the 16-port and 4-port builds, and the clock-domain crossing check on the 4-port build (`make lint/cdc-16` checks the 16-port build) |
-| `make test` | every unit and top-level test on fixed seeds with assertions on. The 4-port top-level tests and the unit tests run in Verilator builds, which also write coverage data. The 16-port tests, the tests from a random start state, tests with their own parameters and the tests of known issue 5 run in the simulator |
+| `make test` | every unit and top-level test on fixed seeds with assertions on. The 4-port top-level tests and the unit tests run in Verilator builds, which also write coverage data. The 16-port tests, the tests from a random start state, tests with their own parameters and `top_psfp_uc5` run in the simulator |
 | `make test-long` | every Verilator test of `make test` again in the simulator, the 16-port tests of `make test` in the 16-port Verilator build, and `top_counter_latency16`, `top_psfp_gate_edges16`, `top_psfp_line_rate16`, `top_psfp_irq_learn16` and `top_learn_storm16` in both |
 | `make elab` | structural check of the whole design for latches, loops, undriven and multiply driven nets |
 | `make mutants` | the mutant table against its tests (`dv/mutants/README.rst`) |
@@ -144,10 +144,8 @@ Not run, not set up, or missed:
    processor time, limit one hour). The second invariant is not proved (`ibuf_voq` is not in `make formal`), the proof of the
    scheduler with its walker and the crossbar (`resv_fabric`) is bounded at 72 cycles and runs only in `make
    formal-long` with its cover task not yet run, and the gate proof with steps (`tsel_step`) does not finish.
-5. `top_reset_keeps_config` runs in the simulator, so its lines count in no coverage figure. Its second
-   round sees no frame at the port after the MAC reset on most seeds in either simulator (seed 1 fails in
-   both), and its own seed passes only in the simulator. The cause is not found. Tests from a random start
-   state and tests with their own parameters also stay in the simulator.
+5. Tests from a random start state and tests with their own parameters run in the simulator only, so
+   their lines count in no coverage figure.
 
 Failing tests kept in the suite (`dv/known_failures.txt`, with their reasons):
 
