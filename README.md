@@ -142,12 +142,14 @@ Not run, not set up, or missed:
    the revision before, so its figures predate both attempts.
 3. The whole 4-port build (about 989,000 cells and 787 macros) is not laid out, because it would need about
    28 GB. `make pnr` was not rerun on this revision, and the release is not made.
-4. `make formal` needs more than its share of processor time (4,021 s in the run above). The base case of
-   the gate proof (`tsel_gate`) took 1,353 s of processor time and 2,331 s of wall time, so its limit is now
-   one hour, and the walker proof (`resv_walk`) grew with the second walk context (base case 891 s of
-   processor time, limit one hour). The second invariant is not proved (`ibuf_voq` is not in `make formal`), the proof of the
-   scheduler with its walker and the crossbar (`resv_fabric`) is bounded at 72 cycles and runs only in `make
-   formal-long` with its cover task not yet run, and the gate proof with steps (`tsel_step`) does not finish.
+4. `make formal` needs more than its share of processor time. The base case of the gate proof (`tsel_gate`)
+   took 1,353 s of processor time and 2,331 s of wall time, so its limit is one hour, and the walker proof
+   (`resv_walk`) grew with the second walk context (base case 891 s of processor time, limit one hour). The
+   scheduler proof now closes by induction of length 4 (about 100 s in all, from about 600). The second
+   invariant is not proved (`ibuf_voq` is not in `make formal`), the proof of the scheduler with its walker
+   and the crossbar (`resv_fabric`) is bounded at 72 cycles and runs only in `make formal-long`, and its
+   cover task reached two of its three cover statements (a reserved cell carried through the crossbar was
+   not reached in 99 minutes). The gate proof with steps (`tsel_step`) does not finish.
 5. Tests from a random start state and tests with their own parameters run in the simulator only, so
    their lines count in no coverage figure.
 
@@ -175,7 +177,9 @@ Weaknesses found by tests, proofs, review or reasoning:
 8. The launcher's opening test and guard band see only the events in its window, which the gate walker
    fills about 1.4 us ahead after a list change with extension. A frame of up to 2,000 bytes whose close is
    not yet in the window can be decided and overrun its close, and a control frame can delay a frame at an
-   opening not yet seen (design review case R15, not built).
+   opening not yet seen (design review case R15, not built). The proposed fix, a horizon sent by the walker
+   below which every event has been sent, was reviewed and stalls or hangs a port in four cases that the
+   design review lists, so it is not built until they are closed.
 9. The block never refreshes a pause. A lossless class held in XOFF longer than the partner's pause time
    (65,535 quanta, 3.355 ms at 10 Gb/s) is resumed by the partner and can lose frames.
 10. A reserved class is protected from the per-output first-cell lock by its own guaranteed output buffer
