@@ -486,9 +486,12 @@ the model's gate states and earliest start. The policing tests run the policing 
      - All 16 ports at 100% best-effort load of 64 to 1,518 B frames and 2,000 scheduled frames on eight
        streams, once with the guard band and once with preemption; start error and loss printed.
      - Use case 1, review finding 6
-     - Run in the 16-port Verilator build. Both pass: 2,000 scheduled frames each, worst start error
-       -3.71 ns with the guard band and -3.73 ns with preemption, none late or lost. The guard band run
-       failed before the launcher kept a cycle in hand behind a backlog (``egress_fetch_margin``)
+     - Run in the simulator under ``make test`` and in the 16-port Verilator build under ``make test-long``.
+       The preemption run passes (worst start error -3.73 ns, none late or lost). The guard band run is a
+       known failure since the pipelined reset trees: one frame of 2,000 starts 6.84 ns after its opening
+       because it reaches its output buffer only 99 ns before it. It passed before them at -3.71 ns, and it
+       failed earlier still, before the launcher kept a cycle in hand behind a backlog
+       (``egress_fetch_margin``)
    * - ``top_uc1_pfc_guard``, ``top_uc1_pfc_preempt``
      - Use case 1 on the 4-port build with 400 scheduled frames on two streams, once with the guard band and
        once with preemption. Class 3 of the best-effort load is lossless with XOFF at 8 cells and XON at 4,
