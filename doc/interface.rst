@@ -538,7 +538,10 @@ cycles where the order matters.
        1,024·I and 2,048·I core cycles after its last learn or hit, with I = max(1, floor(``AGE_PERIOD`` /
        1,024)), and later only while its bank is saturated by lookups. A lookup that reads the set before the
        visit writes it back keeps the entry and its activity bit, also when it reads the set after the visit
-       did.
+       did. A visit that waits for its bank keeps the ticks that arrive meanwhile as owed visits, up to
+       seven, and a tick that comes while seven are owed is lost. Owed visits start as soon as both banks
+       have taken the one before, at most one every two core cycles, so with I of three cycles or more the
+       sweep regains its position after the wait.
    * - A MAC table command (table 0) and an aging visit of the same set
      - Carried out in turn, in the order in which they reach the bank, and the command goes first when both
        wait for it. Each works on the set as the other left it. A DELETE of an entry that the visit removed

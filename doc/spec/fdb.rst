@@ -295,8 +295,9 @@ Aging
 The sweep visits set ``k`` of both banks at its ``k``-th tick, counting ``k`` from 0 to 1023 and then
 wrapping. Ticks come every ``I = max(1, floor(cfg_age_period / 1024))`` cycles while ``cfg_age_enable`` is
 high, so a full sweep takes ``1024 * I`` cycles. The timer holds while aging is disabled. A visit waits
-for its bank, and the next tick waits until both banks have taken the current visit, so the sweep runs
-slower while a bank is saturated.
+for its bank, and the next one starts once both banks have taken it. Ticks that arrive meanwhile are
+counted as owed visits (``visits_owed_reg``), a count that saturates at seven, so the sweep catches up after a
+wait of up to seven intervals and falls behind only while a bank stays saturated for longer.
 
 A visit removes every valid dynamic entry of the set whose activity bit is clear, pulsing ``evt_age`` once
 for each, and clears the activity bits it found set. An entry learned or last hit at time ``t`` is
@@ -401,6 +402,8 @@ Measured results
        learned from later frames, no key stored twice
    * - 238 Mpps, a new station in every frame, keys in both banks, 600 stations
      - No learn dropped, on the test's seed and on seeds 2 to 7
+   * - Aging every 16 cycles, four bursts of lookups in bank 0 that each hold the sweep for 80 cycles
+     - At most four visits owed, all 208 planted entries removed, the last 9 cycles after its tick
 
 The last case loads each bank to about 90 percent, so bursts could overflow a learn queue. A station whose
 learn is dropped is learned from its next frame.

@@ -21,7 +21,10 @@ module alk_fdb_chk #(
     input logic                            evt_learn_drop,
     input logic                            tbl_cmd_valid,
     input logic [       `ALK_TBL_ID_W-1:0] tbl_cmd_table,
-    input logic                            tbl_done
+    input logic                            tbl_done,
+    input logic                            age_tick,
+    input logic                            visit_start,
+    input logic [                     2:0] visits_owed
 );
 
   localparam int DEPTH = 16;
@@ -132,6 +135,14 @@ module alk_fdb_chk #(
   assert property (@(posedge clk) disable iff (rst !== 1'b0) tbl_done |-> cmd_open);
   a_no_overlap :
   assert property (@(posedge clk) disable iff (rst !== 1'b0) tbl_cmd_valid && cmd_open |-> 0);
+
+  // owed aging visits, a tick is lost only with seven owed
+  a_visit_owed :
+  assert property (@(posedge clk) disable iff (rst !== 1'b0) visit_start |-> visits_owed != 3'd0);
+  a_tick_kept :
+  assert property (@(posedge clk) disable iff (rst !== 1'b0)
+      !(age_tick && !visit_start && visits_owed == 3'd7) |=>
+      int'(visits_owed) == int'($past(visits_owed)) + int'($past(age_tick)) - int'($past(visit_start)));
 
 endmodule
 
@@ -330,7 +341,10 @@ bind alk_fdb alk_fdb_chk #(
     .evt_learn_drop(evt_learn_drop),
     .tbl_cmd_valid (tbl_cmd_valid),
     .tbl_cmd_table (tbl_cmd_table),
-    .tbl_done      (tbl_done)
+    .tbl_done      (tbl_done),
+    .age_tick      (age_tick),
+    .visit_start   (visit_start),
+    .visits_owed   (visits_owed_reg)
 );
 
 bind alk_fdb_bank alk_fdb_bank_chk #(

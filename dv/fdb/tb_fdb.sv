@@ -1170,6 +1170,66 @@ module tb_fdb;
     end
   endtask
 
+  // Aging while bursts of lookups with DA and SA in bank 0 take every cycle of that bank, each
+  // for several ticks. Way 2 of both banks holds an inactive entry in every set that the sweep
+  // reaches, so each visit counts two removals. Counted by the ticks since aging started, the
+  // removals never run ahead of the sweep, and the visits held by a burst are caught up after it.
+  task automatic test_age_held();
+    localparam int Interval = 16;
+    localparam int Bursts = 4;
+    localparam int HeldTicks = 5;
+    localparam int BurstSpacing = 25;
+    localparam int Sets = Bursts * BurstSpacing + 4;
+    localparam int Latency = 16;
+    bit [1:0] st;
+    bit [15:0] idx;
+    bit [127:0] rd;
+    bit [10:0] h;
+    bit [47:0] da;
+    bit [47:0] sa;
+    longint start;
+    longint t;
+    int ticks;
+    bit ahead = 1'b0;
+
+    for (int s = 0; s < Sets; s++) begin
+      for (int b = 0; b < 2; b++) begin
+        tbl_access(`ALK_TBL_MAC, `ALK_TBL_OP_WRITE, 16'((b << 12) | (s << 2) | 2),
+                   mac_entry({8'h02, 8'hA9, 8'(b), 8'h00, 16'(s)}, 12'd1, 16'h0001, 1'b0, 1'b1, 1'b0),
+                   st, idx, rd);
+        check(st == `ALK_TBL_ST_OK, $sformatf("write of bank %0d set %0d refused", b, s));
+      end
+    end
+    check(n_age == 0, "removals before aging started");
+
+    cfg_age_period <= Interval * 1024;
+    repeat (4) @(posedge clk);
+    cfg_age_enable <= 1'b1;
+    start = cycle + 1;
+
+    // two lookups per header in bank 0, one header every two cycles
+    for (int burst = 0; burst < Bursts; burst++) begin
+      t = start + (burst * BurstSpacing + 3) * Interval;
+      for (int i = 0; i < HeldTicks * Interval / 2; i++) begin
+        h = {1'b0, 10'($urandom)};
+        da = mac_at(h, 12'd1);
+        sa = mac_at({1'b0, 10'(h[9:0] + 1 + $urandom % 1000)}, 12'd1);
+        send(i % N, da, sa, 12'd1, t);
+      end
+    end
+
+    while (cycle < start + Sets * Interval + Latency) begin
+      @(posedge clk);
+      ticks = int'((cycle - start) / Interval);
+      if (n_age > 2 * ticks && !ahead) begin
+        fail($sformatf("%0d removals after %0d ticks", n_age, ticks));
+        ahead = 1'b1;
+      end
+    end
+    check(n_age == 2 * Sets, $sformatf("%0d of %0d entries aged out %0d cycles after aging started",
+                                       n_age, 2 * Sets, cycle - start));
+  endtask
+
   // core reset in mid-traffic, then a lookup and a table command in the first cycle after it
   task automatic test_reset();
     bit [1:0] st;
@@ -1256,6 +1316,7 @@ module tb_fdb;
       "rate": test_rate();
       "balanced": test_balanced();
       "reset": test_reset();
+      "age_held": test_age_held();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -62,3 +62,9 @@ fdb_learn_known_FILES := $(FDB_TB_FILES)
 fdb_learn_known_TOP   := tb_fdb
 fdb_learn_known_SEED  := 30
 fdb_learn_known_ARGS  := +test=learn_known
+
+TESTS += fdb_age_held
+fdb_age_held_FILES := $(FDB_TB_FILES)
+fdb_age_held_TOP   := tb_fdb
+fdb_age_held_SEED  := 31
+fdb_age_held_ARGS  := +test=age_held

@@ -488,9 +488,11 @@ module alk_fdb #(
   assign queue_drop = lin_valid_reg && !learn_space[lin_bank];
 
   // aging sweep
+  localparam [2:0] VISITS_OWED_MAX = 3'd7;
+
   reg  [     21:0] age_limit_reg;
   reg  [     21:0] age_timer_reg;
-  reg              tick_due_reg;
+  reg  [      2:0] visits_owed_reg;
   reg  [      1:0] visit_pending_reg;
   reg  [SET_W-1:0] visit_set_reg;
   reg  [SET_W-1:0] next_set_reg;
@@ -499,13 +501,13 @@ module alk_fdb #(
   wire [      1:0] sweep_ready;
 
   assign age_tick = init_done && cfg_age_enable && (age_timer_reg >= age_limit_reg);
-  assign visit_start = tick_due_reg && (visit_pending_reg == 2'd0);
+  assign visit_start = (visits_owed_reg != 3'd0) && (visit_pending_reg == 2'd0);
 
   always @(posedge clk) begin
     if (rst_local) begin
       age_limit_reg <= 22'd0;
       age_timer_reg <= 22'd0;
-      tick_due_reg <= 1'b0;
+      visits_owed_reg <= 3'd0;
       visit_pending_reg <= 2'd0;
       visit_set_reg <= {SET_W{1'b0}};
       next_set_reg <= {SET_W{1'b0}};
@@ -514,7 +516,15 @@ module alk_fdb #(
       if (init_done && cfg_age_enable) begin
         age_timer_reg <= age_tick ? 22'd0 : age_timer_reg + 22'd1;
       end
-      tick_due_reg <= (tick_due_reg && !visit_start) || age_tick;
+
+      // Ticks that arrive while a visit waits for a busy bank are owed, so the sweep catches up
+      // afterwards. Past seven owed visits a tick is lost.
+      if (age_tick && !visit_start && visits_owed_reg != VISITS_OWED_MAX) begin
+        visits_owed_reg <= visits_owed_reg + 3'd1;
+      end else if (visit_start && !age_tick) begin
+        visits_owed_reg <= visits_owed_reg - 3'd1;
+      end
+
       if (visit_start) begin
         visit_pending_reg <= 2'b11;
         visit_set_reg <= next_set_reg;

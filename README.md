@@ -109,7 +109,7 @@ Synthesis figures are at the ASAP7 slow corner.
 | Policed 64 B frames at line rate on every port, all metered | no frame lost | none lost | `make test` (`top_psfp_line_rate`), `make test-long` (`top_psfp_line_rate16`) |
 | Counter read latency with a statistics record in every cycle | bounded | port and class 11 cycles, stream and meter 10 | `make test` (`csr_counter_latency`) |
 | Stream and meter counter reads with policing at line rate on every port | bounded | 10 cycles in each of 117 reads (4 ports) | `make test` (`top_counter_latency`), `make test-long` (`top_counter_latency16`) |
-| Requests that meet on one register, table entry or FIFO, in the same and neighbouring cycles | the outcome of the interface specification | every outcome as stated in 20 of 22 tests, two failing (known issue 16) | `make test` (`top_meet_*`, `top_meet2_*`) |
+| Requests that meet on one register, table entry or FIFO, in the same and neighbouring cycles | the outcome of the interface specification | every outcome as stated in 20 of 22 tests, two failing (known issue 15) | `make test` (`top_meet_*`, `top_meet2_*`) |
 | Matched pairs per slot, every VOQ full, 16 ports | close to 16 | 15.95 | `make test` (`sched_full`) |
 | MAC table lookups, DA and SA in one bank, 16 ports | 238 Mpps (one frame per 2.24 cycles) | one frame per 2.0 cycles (266 Mpps) | `make test` (`fdb_rate`) |
 | Lossless headroom of one class, 64 B frames flooded to 15 outputs, 100 m link | no loss at the reset levels | 25 descriptors and 473 cells to spare (calculation in the interface specification) | `make test` (`top_pfc` checks XOFF at 224 descriptors) |
@@ -183,9 +183,7 @@ Weaknesses found by tests, proofs, review or reasoning:
 13. After a port reset, first cells that arrive at the output buffer within 32 cycles of the release are
     discarded and counted, because they may have been granted while the port was held.
 14. A receive time stamp record is not produced while the port's replica is not locked.
-15. An aging visit that waits longer than the aging interval, behind table commands for example, loses a
-    sweep tick, so the sweep falls behind the interval the interface specification gives.
-16. Two outcomes that the interface specification states for requests that meet are not met, and their
+15. Two outcomes that the interface specification states for requests that meet are not met, and their
     tests stay in the suite as known failures. In `top_meet2_max_len`, a `PORT_MAX_LEN` raised while a
     frame of the port is received lets that frame leave without its bytes from the old limit to the write.
     This is data corruption and holds back a release. In `top_meet2_age_period`, an `AGE_PERIOD` write in
@@ -196,7 +194,7 @@ Weaknesses found by tests, proofs, review or reasoning:
     selection words written while the port transmits, `OBUF_MIN` written while the output buffer reserves
     space for a frame, `MGMT_MASK` written while a link-local frame is received, and a `PORT_MAC_CFG` value
     that reaches the MAC domain while a frame of the port is transmitted.
-17. The Verilator build is slower than the simulator for the 16-port tests, so `make test` runs them in the
+16. The Verilator build is slower than the simulator for the 16-port tests, so `make test` runs them in the
     simulator and `make test-long` runs them again in the 16-port Verilator build.
 18. `rtl/fdb/alk_fdb.v` (728 lines) and `rtl/fdb/alk_fdb_bank.v` (664 lines) are past the house guide of
     about 600 lines of logic per file.
