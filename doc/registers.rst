@@ -628,7 +628,7 @@ reads of a counter during the sweep can return its value from before the clear. 
 sweep, and the AXI4-Lite slave accepts its first request once the sweep has ended and ``init_done`` is high.
 
 Port p has a window of 32 words at 0x1000 + 0x80·p, word k holding the low word of per-port counter k. Words
-10 to 15 answer SLVERR. The fdb counters at 0x1800 are 32-bit registers that wrap, and ``CLEAR`` zeroes them
+11 to 15 answer SLVERR. The fdb counters at 0x1800 are 32-bit registers that wrap, and ``CLEAR`` zeroes them
 at once.
 
 .. list-table::
@@ -761,7 +761,7 @@ Every counter is also reached through a window. ``CNT_SEL`` names a group, an in
      - Counters
    * - 0, per port
      - port, 0 to ``NUM_PORTS``-1
-     - 0 to 9 and 16 to 31, as in the per-port window above.
+     - 0 to 10 and 16 to 31, as in the per-port window above.
    * - 1, per port and class
      - 8·port + class
      - 0 transmitted frames (``commit_class``), 1 ibuf drops (``ibuf_evt_class``), 2 obuf discards

@@ -228,7 +228,7 @@ Counters are 64-bit values in four groups, each in one RAM behind ``alk_ram_1r1w
      - Updated by
    * - per port
      - 32·``NUM_PORTS`` x 64
-     - 32 slots per port, 26 used
+     - 32 slots per port, 27 used
      - walk over pending-increment registers
    * - per port and class
      - 32·``NUM_PORTS`` x 64
