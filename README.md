@@ -183,12 +183,14 @@ Weaknesses found by tests, proofs, review or reasoning:
 13. After a port reset, first cells that arrive at the output buffer within 32 cycles of the release are
     discarded and counted, because they may have been granted while the port was held.
 14. A receive time stamp record is not produced while the port's replica is not locked.
-15. Two outcomes that the interface specification states for requests that meet are not met, and their
-    tests stay in the suite as known failures. In `top_meet2_max_len`, a `PORT_MAX_LEN` raised while a
+15. Two tests of requests that meet stay in the suite as known failures. In `top_meet2_max_len`, a `PORT_MAX_LEN` raised while a
     frame of the port is received lets that frame leave without its bytes from the old limit to the write.
-    This is data corruption and holds back a release. In `top_meet2_age_period`, an `AGE_PERIOD` write in
-    the cycle of an aging tick, or up to four cycles after it, loses the tick and delays the next visit by
-    up to about 370 cycles. The stated outcomes for `PORT_PCP_MAP`, `CLASS_DESCS`, `IBUF_SHARED` and the
+    This is data corruption and holds back a release. `top_meet2_age_period` is itself wrong against the
+    specification. It counts every increase of `CNT_AGE` as a removal of an entry it planted, but the
+    stations it learns first are aged out by the second pass of the sweep (on seed 167 the station of
+    port 3 in set 148 and that of port 2 in set 404). Such a removal is taken for the first planted set,
+    and the intervals measured from it are off by up to a few hundred cycles, while the visits themselves
+    keep the stated intervals. The stated outcomes for `PORT_PCP_MAP`, `CLASS_DESCS`, `IBUF_SHARED` and the
     flow control levels while frames are admitted have no test of their own. These meetings have no stated
     outcome yet: the time set words written while a set converts or is in its lead, the transmission
     selection words written while the port transmits, `OBUF_MIN` written while the output buffer reserves
