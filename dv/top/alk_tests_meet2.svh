@@ -595,7 +595,7 @@ class alk_meet2_tests extends alk_meet_tests;
     int sweep_set = 0;
     int sweep_edge;
     int unsigned key = 0;
-    env.teach(1);
+    // no station is learned, so that every removal counted is one of the planted entries
     env.axil.write_ok(ALK_REG_AGE_PERIOD, 1024 * 64);
     env.model.set_age_period(1024 * 64, 1, $realtime);
     begin
