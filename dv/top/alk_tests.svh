@@ -10,6 +10,7 @@
 `include "alk_tests_timeset.svh"
 `include "alk_tests_meet.svh"
 `include "alk_tests_meet2.svh"
+`include "alk_tests_review.svh"
 
 class alk_tests;
   alk_env env;
@@ -111,6 +112,12 @@ class alk_tests;
         end else if (alk_meet2_tests::known(name)) begin
           alk_meet2_tests meet = new(env);
           meet.run(name, frames);
+        end else if (alk_review_tests::known(name)) begin
+          alk_review_tests review = new(env);
+          review.run(name, frames);
+        end else if (alk_review_psfp_tests::known(name)) begin
+          alk_review_psfp_tests review = new(env);
+          review.run(name, frames);
         end else begin
           $error("unknown test %s", name);
           errors++;

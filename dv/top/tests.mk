@@ -627,3 +627,22 @@ top_step_full_gates_back_FILES := $(TOP_TB_FILES)
 top_step_full_gates_back_TOP   := tb_top
 top_step_full_gates_back_SEED  := 164
 top_step_full_gates_back_ARGS  := +test=step_full_gates_back
+
+TESTS += top_review_age_flood16
+top_review_age_flood16_FILES := $(TOP_TB_FILES_16)
+top_review_age_flood16_TOP   := tb_top
+top_review_age_flood16_SEED  := 181
+top_review_age_flood16_ARGS  := +test=review_age_flood
+top_review_age_flood16_TIMEOUT := 1800
+
+TESTS += top_review_mac_reset_xoff
+top_review_mac_reset_xoff_FILES := $(TOP_TB_FILES)
+top_review_mac_reset_xoff_TOP   := tb_top
+top_review_mac_reset_xoff_SEED  := 182
+top_review_mac_reset_xoff_ARGS  := +test=review_mac_reset_xoff
+
+TESTS += top_review_meter_writes
+top_review_meter_writes_FILES := $(TOP_TB_FILES)
+top_review_meter_writes_TOP   := tb_top
+top_review_meter_writes_SEED  := 183
+top_review_meter_writes_ARGS  := +test=review_meter_writes
