@@ -1,4 +1,4 @@
-// Top-level cases of the design review whose fix had no test of its exact case.
+// Design review cases at full load
 class alk_review_tests;
   alk_env env;
   int num_ports;
@@ -111,9 +111,9 @@ class alk_review_tests;
 
   // Ports 1 to 15 send 64-byte frames at line rate to the station of port 0, whose entry stays
   // dynamic and is kept alive by the hits alone. Two other keys of its set are learned from port 5
-  // just before the flood: one is deleted while the flood runs, the other is left to age. Class 0 is
-  // limited to 8 cells per input, so the input buffers drop most frames and drain quickly, and every
-  // frame may be dropped there but may leave only on port 0.
+  // just before the flood. One is deleted while the flood runs and the other is left to age. Class 0
+  // is limited to 8 cells per input, so that the input buffers drop most frames and drain quickly.
+  // Every frame may be dropped there but may leave only on port 0.
   task age_flood(int frames);
     bit [47:0] hot = env.station(0, 0);
     bit [47:0] deleted = hot ^ ((48'd1 << 33) | (48'd1 << 44));
@@ -194,6 +194,19 @@ class alk_review_tests;
     captured = env.tx[0].frames.size() - captured_before;
     $display("age flood: %0d frames offered, %0d reached port 0 by the end of the flood, %0d aged in it", frames *
              (num_ports - 1), captured, aged_after - aged_before);
+
+    // where the key outlived the flood, the time of its removal tells a slow sweep from a held one
+    if (aged_after == aged_before) begin
+      realtime quiet = $realtime;
+      bit gone = 0;
+      while (!gone && $realtime < quiet + 20000.0) begin
+        mac_command(OpLookup, aged, code, index, entry, cycles, timed_out);
+        gone = (code == CodeNotFound);
+        if (!gone) env.core_cycles(256);
+      end
+      $display("age flood: untouched key %s %.0f ns after its learn, %.0f ns after the last flood frame",
+               gone ? "removed" : "still present", $realtime - learner.end_time, $realtime - quiet);
+    end
     env.drain();
   endtask
 
@@ -201,7 +214,7 @@ class alk_review_tests;
 
   // Port 0 sends class 3 frames at line rate to port 2, whose MAC is stopped, until the partner is
   // paused with the class between its XOFF level and the end of its headroom. Port 0's MAC alone is
-  // then reset. The reset is not reported to the model, because no frame may be lost: the input buffer
+  // then reset. The reset is not reported to the model, because no frame may be lost. The input buffer
   // keeps its frames and no frame is on either wire of port 0.
   task mac_reset_xoff(int frames);
     localparam int Out = 2;
