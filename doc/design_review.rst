@@ -281,8 +281,9 @@ not exist yet.
      - minor
      - ``pfc_req`` and the input buffer's request are all ones while the port is held in reset, and while
        the launcher is not ready a pending change is released at once.
-     - ``egress_control_reset`` (a change pending and one in its hold at the reset). The top-level case with
-       the buffer between XOFF and its headroom is not written.
+     - ``egress_control_reset`` (a change pending and one in its hold at the reset) and
+       ``top_review_mac_reset_xoff`` (a MAC reset of a port whose lossless class lies between XOFF and the
+       end of its headroom, with the partner paused and no frame lost).
    * - R17
      - The 15-way 64-byte lossless flood needs more descriptors than the pool holds with a forced release
        age of 320 cycles.
@@ -330,12 +331,14 @@ not exist yet.
      - major
      - The visit does not wait. It compares the lookups of its set in flight with the ways it read and keeps
        the ways they hit.
-     - ``top_meet_age_hit`` and ``top_meet_age_learn``, and the bound checker of the aging visit in every test
-       with a MAC table. The flood of one hot station with a delete in its set is not written.
+     - ``top_meet_age_hit`` and ``top_meet_age_learn``, the bound checker of the aging visit in every test
+       with a MAC table, and ``top_review_age_flood16`` (fifteen ports flood one dynamic station while a key
+       of its set is deleted and another ages out). That test fails and is listed in the known issues,
+       because the key that should age out stays until the flood ends.
    * - R23
      - A meter table write waits for the write-back of its meter and holds off every metered frame meanwhile,
        so a stream of such writes makes the metered backlog grow.
      - minor
      - While the write waits only the frames of that meter are held off.
-     - ``top_meet_meter`` and the bound checker of the meter wait. A stream of meter writes at line rate is not
-       written.
+     - ``top_meet_meter``, the bound checker of the meter wait, and ``top_review_meter_writes`` (back-to-back
+       writes of one meter while every port sends 64-byte metered frames at line rate).

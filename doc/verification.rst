@@ -809,6 +809,49 @@ apart. Two writes in one cycle, or a write in the cycle after another, cannot be
        on port 2 or on port 3 alone, by the VIDs that the reference model allows it.
      - Passes. A frame that begins up to 8 ns before the write already takes the new VID.
 
+Design review cases
+-------------------
+
+These tests run a case of the design review at full load, where the unit tests and the tests of requests
+that meet cover only its edges.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+     - Status
+   * - ``top_review_age_flood16``
+     - Ports 1 to 15 send 250 frames of 64 bytes each at line rate to the station of port 0, whose entry is
+       dynamic and kept only by the hits. ``AGE_PERIOD`` is 2,048 and class 0 is limited to 8 cells per
+       input. Two other keys of the station's set are learned from port 5 just before the flood. The first
+       is deleted 2 us into it, and the DELETE must answer OK with the key's index, well inside the 4,095
+       cycles of the time-out. The second must be present after the DELETE and absent at the model's latest
+       aging time, still inside the flood, with ``CNT_AGE`` counting exactly one removal and the hot station
+       present on port 0. A frame may be dropped by the input buffer but may leave only on port 0.
+     - Fails (known failure). The DELETE answered OK after 15 cycles, and every frame that left did so on
+       port 0. The untouched key stayed in the table for the whole flood and was removed 17.5 us after its
+       learn, 0.7 us after the last frame of the flood, where 2,048 intervals are 7.7 us.
+   * - ``top_review_mac_reset_xoff``
+     - Port 0 sends lossless class 3 frames of 64 bytes to port 2, whose MAC takes nothing, until the
+       partner is paused. The output buffer takes 257 frames, XOFF comes at 224 descriptors and the
+       headroom allows 119 more frames, so the partner must stop after 477 to 600 frames. The MAC of port 0
+       alone is then reset for 24 cycles. ``pfc_req`` must read all ones from the fourth cycle of the reset
+       to its end, change to 08 within 21 MAC cycles after it (16 to leave reset, 4 through the
+       synchronizer and 1 for the register) and keep class 3 requested. The partner must stay paused, and
+       every frame must leave once port 2 takes frames again.
+     - Passes. The partner stopped after 486 frames, and the first request came 14 cycles after the reset.
+   * - ``top_review_meter_writes``
+     - Every port sends 300 frames of 64 bytes at line rate. A quarter of them belong to a stream of meter
+       200, one per port, and the rest to streams of 26 meters with random rates that are never written.
+       Meter 200 is written back to back while the frames run, all green and all yellow in turns of 32
+       writes. The other meters must color every frame as the model does, with the join window widened by
+       the one grant slot that a write may take, and every counter must match. Meter 200 must count each of
+       its frames once and none red, and its green count must lie within the range that the times of the
+       color changes allow.
+     - Passes. 741 writes ran during the frames. Meter 200 counted 150 of its 289 frames green and 139
+       yellow, where the times of the color changes allow 131 to 174 green.
+
 Cover points
 ------------
 
