@@ -611,6 +611,9 @@ class alk_meet2_tests extends alk_meet_tests;
     for (int offset = -6; offset <= 6; offset += 3) period_trial(64, 64, 100, offset, sweep_set, sweep_edge, key);
     env.axil.write_ok(ALK_REG_AGE_PERIOD, 32'h04A81800);
     env.model.set_age_period(32'h04A81800, 1, $realtime);
+
+    // stations are learned only now, so that their aging never counts as a planted entry's removal
+    env.teach(1);
   endtask
 
   // 7. Class limits during admission

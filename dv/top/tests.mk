@@ -281,7 +281,6 @@ top_psfp_uc5_FILES := $(TOP_TB_FILES)
 top_psfp_uc5_TOP   := tb_top
 top_psfp_uc5_SEED  := 71
 top_psfp_uc5_ARGS  := +test=psfp_uc5
-top_psfp_uc5_BUILD := sim
 
 TESTS += top_psfp_gate_edges
 top_psfp_gate_edges_FILES := $(TOP_TB_FILES)
