@@ -1061,6 +1061,76 @@ only eight of its tests were run in each.
      - 99
      - 52
 
+Checkers in the 16-port runs
+----------------------------
+
+The 16-port tests run in the simulator. Its bound checkers were timed by leaving groups of the files of
+``dv/checkers.f`` out of a private copy of the file list, for the measurement only. A run with the
+simulator's profile output was stopped unfinished after 466 s of CPU time, four times the plain run.
+
+Every run below is ``top_line_rate16`` with its seed of 31, and each printed the same lines: the utilization
+of every port, ``2576 frames in, 2576 forwarded, 0 dropped, 2800 copies out, 0 errors``, the counter
+comparison and ``TEST PASSED``. The runs were made on the shared 8-core machine in three sets, at load
+averages of about 25, 8 and 5, and runs were started two at a time. The CPU time includes the compilation
+and every thread of the simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checkers
+     - First set
+     - Second set
+     - Third set
+   * - All
+     - 322.7 s
+     - 294.8 s
+     - 264.7 s
+   * - None
+     - 154.6 s
+     - not run
+     - 123.5 s
+   * - Unit checkers only
+     - not run
+     - not run
+     - 86.3 s
+   * - Library checkers and the proved properties only
+     - not run
+     - not run
+     - 116.5 s
+   * - All, input buffer checker rewritten
+     - not run
+     - 289.4 s
+     - not run
+   * - All, crossbar checker rewritten
+     - not run
+     - 283.8 s
+     - not run
+   * - All, both rewritten
+     - 270.3 s
+     - 298.0 s
+     - 277.9 s
+
+The checkers take about half of a 16-port run, in the first and the third set alike. How that half divides
+between the unit checkers and the library checkers is not settled by these runs, because the run with the
+unit checkers only took less CPU time than the run with none. Runs of one file list spread by 10% or more
+on this machine.
+
+Two rewrites that give the same verdicts in the same cycles were tried. The input buffer checker copies its
+1,024-bit map of held cells in every core cycle and counts its ones, and the rewrite copied it only in a
+cycle that allocates or frees a cell and kept the count in a counter. The crossbar checker compares the
+select of each output with every input at each change of the cell data, and the rewrite indexed the input by
+the select. Neither saved more than the spread, so both checkers are kept as they were.
+
+The 4-port Verilator build was not profiled again. A build for ``gprof`` (``--prof-cfuncs`` with ``-pg``)
+compiled too slowly on the loaded machine to be run, and ``perf`` has no access to the hardware counters
+there, so the profile in the section on where a run spends its time stands.
+
+The 4-port testbench leaves its power-up wait in the first core cycle in which ``s_rx_tready`` rises, 7.7 us
+after time zero (``top_registers`` in the simulator), so it waits no longer than the initialization of the
+design. A test that ends with the scoreboard check then waits until the outputs have been quiet for 40 us,
+which is 40 of the 62 us that ``top_registers`` simulates. That wait is the window in which a late or
+repeated frame would be seen, and it is kept.
+
 Run time
 --------
 
