@@ -74,9 +74,10 @@ The master time counts from zero from the first core cycle in which the core log
 ``rst_core`` is released. From the first cycle in which a reset is high until its logic runs again, the
 outputs of that domain that carry a transfer or a request are held low, so that no port accepts or offers a
 transfer while the reset is still on its way to the logic: ``s_rx_tready``, ``m_txe_tvalid``,
-``m_txp_tvalid``, ``tx_hold`` and ``pfc_req`` of port p for ``mac_rst[p]`` and the port reset, and
+``m_txp_tvalid`` and ``tx_hold`` of port p for ``mac_rst[p]`` and the port reset, and
 ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``, ``s_axil_arready``, ``s_axil_rvalid``, ``irq`` and
-``pps`` for ``rst_core``.
+``pps`` for ``rst_core``. Over the same span ``pfc_req`` of port p is held at all ones, so the partner stays
+paused.
 
 Receive channels
 ================
