@@ -228,9 +228,6 @@ is printed only after the accounting.
 Tests
 =====
 
-All tests run on the 4-port build except those whose names end in 16. Seeds are fixed in
-``dv/top/tests.mk``. The status is that of the RTL at the time of writing, run with the bound checkers of
-
 All tests run on the 4-port build except those whose names end in 16 and ``top_flood15_lossless``. Seeds are
 fixed in ``dv/top/tests.mk``. The status is that of the RTL at the time of writing, run with the bound checkers of
 ``dv/checkers.f``.
