@@ -597,14 +597,10 @@ for the test's rule, and the failure seen without them.
        input 0 pauses its own partner while it holds a class 7 frame, so that partner answers within 64 MAC
        cycles. With responses drawn up to the worst, three class 7 frames missed their windows.
      - Control frames against gates, transmit pacing
-     - Passes (87 class 7 frames, worst start error 98.3 ns, none late by the interface's allowance)
-   * - ``top_counter_latency``, ``top_counter_latency16``
-     - 64 B frames at line rate on all 4 or 16 ports, each on a metered stream of its own, while stream and meter
-
      - Passes (87 class 7 frames, worst start error -3.63 ns, none late, 2 forced releases, no channel
        flush, no control frame ahead of a frame decided before its release, 52 rounds checked for XON)
-   * - ``top_counter_latency16``
-     - 64 B frames at line rate on all 16 ports, each on a metered stream of its own, while stream and meter
+   * - ``top_counter_latency``, ``top_counter_latency16``
+     - 64 B frames at line rate on all 4 or 16 ports, each on a metered stream of its own, while stream and meter
        counters are read at random through the counter window. Every low-word read is timed from the address
        handshake to the first edge with ``rvalid`` high and must take the 10 cycles of the interface. Every
        value must lie between the model's count of frames whose statistics record reached the counter, by the
@@ -1568,28 +1564,6 @@ checks passing.
 
 .. list-table::
    :header-rows: 1
-
-   * - Target
-     - Wall
-     - CPU
-   * - ``lint``
-     - 463 s
-     - 131 s
-   * - ``elab``
-     - 59 s
-     - 8 s
-   * - ``mutants``
-     - 395 s
-     - 143 s
-   * - ``test`` (stopped)
-     - 69 min
-     - 5,859 s
-   * - ``formal`` (stopped)
-     - 69 min
-     - 1,261 s
-   * - ``coverage``
-     - not run
-     - not run
 
    * - Run
      - Result
