@@ -952,18 +952,15 @@ The Makefile decides where each test of ``make test`` runs:
    * - Tests that set a parameter at elaboration (``-G NUM_PORTS=16`` in five register block tests)
      - simulator
      - not run
-   * - ``top_psfp_uc5``
-     - simulator
-     - not run
    * - ``TESTS_LONG`` (five 16-port tests)
      - not run
      - simulator, and the 16-port build as ``NAME_vlt``
 
-Every test therefore runs in both simulators before a release, except the random start states, the tests
-with elaboration options and ``top_psfp_uc5``. A Verilator build fixes its parameters when it is built, and
+Every test therefore runs in both simulators before a release, except the random start states and the tests
+with elaboration options. A Verilator build fixes its parameters when it is built, and
 no second build of the register block testbench was added for 16 ports. Verilator can draw the initial value of every variable of the model (``+verilator+rand+reset+2``)
 but not of the named design modules alone, which is what a random start state test asks for, so these stay in
-the simulator. ``top_psfp_uc5`` stalls in the 4-port Verilator build (see the coverage results). The tests of
+the simulator. The tests of
 ``TESTS_LONG`` (``top_counter_latency16``, ``top_psfp_gate_edges16``, ``top_psfp_line_rate16``,
 ``top_psfp_irq_learn16`` and ``top_learn_storm16``) each have a 4-port test of the same code in ``make test``.
 A test can be kept in the simulator by setting ``NAME_BUILD`` to ``sim`` in its ``tests.mk``, and a unit
@@ -1340,11 +1337,9 @@ error, before a failing run wrote its data, and ``top_psfp_uc5``, which passes i
 testbench watchdog in the Verilator build. The table was measured before the register block and time unit
 testbenches joined the runs. The MAC table's branches are the only unit figure below 90%.
 
-``top_psfp_uc5`` in the 4-port Verilator build commits its stream gates at 79.8 us and then offers no further
-frame up to the watchdog (1,200 us in the run that showed it). At that point every receive model is idle
-and only the learning and meter calibration frames were sent, so the test waits between the commit and its
-first conforming frame (``wait_gates`` and ``clear_counters``), either for the last change time of its
-model or for a register access that does not complete. The cause is not yet found.
+``top_psfp_uc5`` stalled in the 4-port Verilator build after committing its stream gates, because one
+wait of the testbench resumed on the rising core edge and started a register access in the same time step.
+The wait now resumes on the falling edge, and the test runs in the Verilator build.
 
 .. list-table::
    :header-rows: 1

@@ -48,7 +48,7 @@ clock, following the port's 802.1Qbv gate control list.
 | Command | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the 16-port and 4-port builds, and the clock-domain crossing check on the 4-port build (`make lint/cdc-16` checks the 16-port build) |
-| `make test` | every unit and top-level test on fixed seeds with assertions on. The 4-port top-level tests and the unit tests run in Verilator builds, which also write coverage data. The 16-port tests, the tests from a random start state, tests with their own parameters and `top_psfp_uc5` run in the simulator |
+| `make test` | every unit and top-level test on fixed seeds with assertions on. The 4-port top-level tests and the unit tests run in Verilator builds, which also write coverage data. The 16-port tests, the tests from a random start state and tests with their own parameters run in the simulator |
 | `make test-long` | every Verilator test of `make test` again in the simulator, the 16-port tests of `make test` in the 16-port Verilator build, and `top_counter_latency16`, `top_psfp_gate_edges16`, `top_psfp_line_rate16`, `top_psfp_irq_learn16` and `top_learn_storm16` in both |
 | `make elab` | structural check of the whole design for latches, loops, undriven and multiply driven nets |
 | `make mutants` | the mutant table against its tests (`dv/mutants/README.rst`) |
