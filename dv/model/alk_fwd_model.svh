@@ -76,6 +76,10 @@ class alk_fwd_model;
   int max_len_value[16][$];
   realtime default_vid_at[16][$];
   int default_vid_value[16][$];
+  realtime pcp_map_at[16][$];
+  int pcp_map_value[16][$];
+  realtime mgmt_mask_at[$];
+  int mgmt_mask_value[$];
   realtime parse_margin = 200.0;
 
   // learned and static MAC entries as a history per key
@@ -398,6 +402,22 @@ class alk_fwd_model;
     default_vid[port] = value;
   endfunction
 
+  function void set_pcp_map(int port, bit [23:0] value, realtime t);
+    pcp_map_at[port].push_back(t);
+    pcp_map_value[port].push_back(value);
+    for (int k = 0; k < 8; k++) pcp_map[port][k] = value[3*k+:3];
+  endfunction
+
+  function void set_mgmt_mask(bit [15:0] value, realtime t);
+    if (mgmt_mask_at.size() == 0) begin
+      mgmt_mask_at.push_back(0.0);
+      mgmt_mask_value.push_back(mgmt_mask);
+    end
+    mgmt_mask_at.push_back(t);
+    mgmt_mask_value.push_back(value);
+    mgmt_mask = value;
+  endfunction
+
   function void values_of(alk_frame f, realtime at[$], int value[$], int first, ref int values[$]);
     values.delete();
     foreach (at[i]) if (at[i] < f.start_time) first = value[i];
@@ -413,32 +433,54 @@ class alk_fwd_model;
     values_of(f, default_vid_at[f.src], default_vid_value[f.src], 1, vids);
   endfunction
 
+  function void mgmt_masks_of(alk_frame f, ref int masks[$]);
+    values_of(f, mgmt_mask_at, mgmt_mask_value, mgmt_mask, masks);
+  endfunction
+
+  // classes that a frame may take from the PCP maps in force while it is parsed
+  function void classes_of(alk_frame f, ref int classes[$]);
+    int words[$];
+    int pcp = frame_pcp(f);
+    values_of(f, pcp_map_at[f.src], pcp_map_value[f.src], 24'hFAC688, words);
+    classes.delete();
+    foreach (words[i]) classes.push_back((words[i] >> (3 * pcp)) & 7);
+  endfunction
+
   function alk_expect predict(alk_frame f);
     alk_expect x;
     int saved_len;
     int saved_vid;
+    bit [15:0] saved_mgmt;
     int lengths[$];
     int vids[$];
-    if (max_len_at[f.src].size() == 0 && default_vid_at[f.src].size() == 0) return predict_one(f);
+    int mgmt_masks[$];
+    if (max_len_at[f.src].size() == 0 && default_vid_at[f.src].size() == 0 && mgmt_mask_at.size() == 0)
+      return predict_one(f);
     lengths_of(f, lengths);
     vids_of(f, vids);
+    if (mgmt_mask_at.size() > 0) mgmt_masks_of(f, mgmt_masks);
+    else mgmt_masks.push_back(mgmt_mask);
     saved_len = max_len[f.src];
     saved_vid = default_vid[f.src];
+    saved_mgmt = mgmt_mask;
     foreach (lengths[i])
-      foreach (vids[k]) begin
-        alk_expect y;
-        max_len[f.src] = lengths[i];
-        default_vid[f.src] = vids[k];
-        y = predict_one(f);
-        if (x == null) x = y;
-        else
-          foreach (y.cand[j]) begin
-            x.cand.push_back(y.cand[j]);
-            x.reason.push_back(y.reason[j]);
-          end
-      end
+      foreach (vids[k])
+        foreach (mgmt_masks[m]) begin
+          alk_expect y;
+          max_len[f.src] = lengths[i];
+          default_vid[f.src] = vids[k];
+          mgmt_mask = 16'(mgmt_masks[m]);
+          y = predict_one(f);
+          if (x == null) x = y;
+          else
+            foreach (y.cand[j]) begin
+              x.cand.push_back(y.cand[j]);
+              x.reason.push_back(y.reason[j]);
+            end
+        end
     max_len[f.src] = saved_len;
     default_vid[f.src] = saved_vid;
+    mgmt_mask = saved_mgmt;
     return x;
   endfunction
 
