@@ -10,6 +10,7 @@
 `include "alk_tests_timeset.svh"
 `include "alk_tests_meet.svh"
 `include "alk_tests_meet2.svh"
+`include "alk_tests_meet3.svh"
 
 class alk_tests;
   alk_env env;
@@ -110,6 +111,9 @@ class alk_tests;
           meet.run(name, frames);
         end else if (alk_meet2_tests::known(name)) begin
           alk_meet2_tests meet = new(env);
+          meet.run(name, frames);
+        end else if (alk_meet3_tests::known(name)) begin
+          alk_meet3_tests meet = new(env);
           meet.run(name, frames);
         end else begin
           $error("unknown test %s", name);

@@ -585,6 +585,48 @@ top_meet2_default_vid_TOP   := tb_top
 top_meet2_default_vid_SEED  := 170
 top_meet2_default_vid_ARGS  := +test=meet2_default_vid
 
+TESTS += top_meet3_pcp_map
+top_meet3_pcp_map_FILES := $(TOP_TB_FILES)
+top_meet3_pcp_map_TOP   := tb_top
+top_meet3_pcp_map_SEED  := 171
+top_meet3_pcp_map_ARGS  := +test=meet3_pcp_map
+
+TESTS += top_meet3_class_descs
+top_meet3_class_descs_FILES := $(TOP_TB_FILES)
+top_meet3_class_descs_TOP   := tb_top
+top_meet3_class_descs_SEED  := 172
+top_meet3_class_descs_ARGS  := +test=meet3_class_descs
+
+TESTS += top_meet3_ibuf_shared
+top_meet3_ibuf_shared_FILES := $(TOP_TB_FILES)
+top_meet3_ibuf_shared_TOP   := tb_top
+top_meet3_ibuf_shared_SEED  := 173
+top_meet3_ibuf_shared_ARGS  := +test=meet3_ibuf_shared
+
+TESTS += top_meet3_pfc_levels
+top_meet3_pfc_levels_FILES := $(TOP_TB_FILES)
+top_meet3_pfc_levels_TOP   := tb_top
+top_meet3_pfc_levels_SEED  := 174
+top_meet3_pfc_levels_ARGS  := +test=meet3_pfc_levels
+
+TESTS += top_meet3_set_words
+top_meet3_set_words_FILES := $(TOP_TB_FILES)
+top_meet3_set_words_TOP   := tb_top
+top_meet3_set_words_SEED  := 175
+top_meet3_set_words_ARGS  := +test=meet3_set_words
+
+TESTS += top_meet3_mgmt_mask
+top_meet3_mgmt_mask_FILES := $(TOP_TB_FILES)
+top_meet3_mgmt_mask_TOP   := tb_top
+top_meet3_mgmt_mask_SEED  := 176
+top_meet3_mgmt_mask_ARGS  := +test=meet3_mgmt_mask
+
+TESTS += top_meet3_mac_cfg_tx
+top_meet3_mac_cfg_tx_FILES := $(TOP_TB_FILES)
+top_meet3_mac_cfg_tx_TOP   := tb_top
+top_meet3_mac_cfg_tx_SEED  := 177
+top_meet3_mac_cfg_tx_ARGS  := +test=meet3_mac_cfg_tx
+
 TESTS += top_flood15_lossless
 top_flood15_lossless_FILES := $(TOP_TB_FILES_16)
 top_flood15_lossless_TOP   := tb_top
