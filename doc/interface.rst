@@ -597,6 +597,10 @@ cycles where the order matters.
        software sets the clock after ``IRQ_STATUS.STEP_APPLIED``.
    * - A time set from an earlier taken set until the schedule time reaches that set time plus 32,768 ns
      - Refused (``STEP_STATUS.SET_REFUSED``). The earlier set applies unchanged.
+   * - A write of a set word (``TIME_SET_FRAC`` to ``TIME_SET_SEC_HI``) while a taken set converts or is in
+       its lead
+     - The set loads the words as they were in the cycle in which its ``TIME_CTRL`` write took effect. The
+       new word reads back at once and is used by the next set.
    * - The two words of the clock increment (``TIME_INCR_NS``, ``TIME_INCR_FRAC``) written one after the
        other
      - Each word is used alone, with the value that the other word holds. A read of ``TIME_NOW_NS`` whose
@@ -634,7 +638,15 @@ cycles where the order matters.
      - Taken, and the register reads back the new value at once. The MAC domain gets the last value written
        once the port has left reset, also for a write in the first cycle after the reset ends, and
        ``CFG_BUSY`` stays set until it has arrived. Frames sent after that use the new value.
-   * - A write of ``PORT_VLAN``, ``PORT_MAX_LEN`` or ``PORT_PCP_MAP`` while a frame of the port is received
+   * - A ``PORT_MAC_CFG`` value that reaches the MAC domain while a frame of the port is transmitted
+     - The frame ends on the channel it started on. A class whose channel changes is no longer fetched, and
+       it moves once none of its frames is fetched, queued or on the line, so frames of one class never
+       overtake each other and a class moves only once. Frames already fetched therefore keep the old
+       channel, also when their first beat is accepted after ``CFG_BUSY`` has been read clear. A frame
+       whose first beat was accepted before the write took effect keeps the old value, and a frame sent
+       once the earlier frames of its class have left uses the new one.
+   * - A write of ``PORT_VLAN``, ``PORT_MAX_LEN`` or ``PORT_PCP_MAP`` while a frame of the port is received,
+       or of ``MGMT_MASK`` while a link-local frame is received
      - Each frame is parsed, checked and forwarded with one value of each word, the old or the new, never a
        mix of the two. A frame whose first beat is accepted after the write takes effect gets the new
        value, and a frame whose last beat was accepted 200 ns or more before it gets the old one.
@@ -648,7 +660,9 @@ cycles where the order matters.
        admitted or ``pfc_req`` is asserted
      - Applied from the next flow control evaluation. A class that leaves the lossless mask, or whose counts
        are now at or below its new XON levels, is released, and the change waits for the 24-cycle hold like
-       any other.
+       any other. The counts after a frame's admission are evaluated against the new levels when its last
+       beat is accepted after the write takes effect, and against the old ones when its last beat was
+       accepted 2 us or more before it.
    * - An interrupt event and a write of one to its ``IRQ_STATUS`` bit in the same cycle
      - The bit stays set.
 
