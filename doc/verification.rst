@@ -645,18 +645,18 @@ for the test's rule, and the failure seen without them.
 Requests that meet
 ------------------
 
-The ``top_meet_*`` and ``top_meet2_*`` tests place two requests, or a request and a frame, on chosen core clock edges and judge
-the outcome by the rule of the interface specification (Concurrent requests). The AXI4-Lite master numbers
-the core clock edges, offers a write, a read or both so that their handshakes can fall on given edges, and
-returns the edges on which they did fall. A write paired with a read of a status register on one edge reads
-the state of the cycle in which the write takes effect, so ``BUSY``, ``PENDING``, ``CFG_BUSY``,
-``CLEARING`` and the schedule time decide each trial's expected outcome without a timing assumption. Where
-the two requests meet inside the block (a learn at the MAC table, a frame at the meter, an aging visit), the
-frame is moved in coarse steps until the outcome changes, then by halving and in steps of 1 ns or one core
-cycle around the change, so that trials fall in the cycle of the meeting and on both sides of it. A time
-stamp pop is moved one core cycle at a time across the arrival of its record. The MAC models start a frame
-only on their own clock edges, so the frame steps reach every core cycle only through the phase of the MAC
-clock.
+The ``top_meet_*``, ``top_meet2_*`` and ``top_meet3_*`` tests place two requests, or a request and a frame, on
+chosen core clock edges and judge the outcome by the rule of the interface specification (Concurrent
+requests). The AXI4-Lite master numbers the core clock edges, offers a write, a read or both so that their
+handshakes can fall on given edges, and returns the edges on which they did fall. A write paired with a read
+of a status register on one edge reads the state of the cycle in which the write takes effect, so ``BUSY``,
+``PENDING``, ``CFG_BUSY``, ``CLEARING`` and the schedule time decide each trial's expected outcome without a
+timing assumption. Where the two requests meet inside the block (a learn at the MAC table, a frame at the
+meter, an aging visit), the frame is moved in coarse steps until the outcome changes, then by halving and in
+steps of 1 ns or one core cycle around the change, so that trials fall in the cycle of the meeting and on both
+sides of it. A time stamp pop is moved one core cycle at a time across the arrival of its record. The MAC
+models start a frame only on their own clock edges, so the frame steps reach every core cycle only through the
+phase of the MAC clock.
 
 The write channel takes one write at a time, and two writes of the master take effect at least three cycles
 apart. Two writes in one cycle, or a write in the cycle after another, cannot be placed at the ports.
@@ -808,6 +808,51 @@ apart. Two writes in one cycle, or a write in the cycle after another, cannot be
        of port 0 is written between VID 1 and VID 100 (ports 0 and 3), placed as above. The frame must leave
        on port 2 or on port 3 alone, by the VIDs that the reference model allows it.
      - Passes. A frame that begins up to 8 ns before the write already takes the new VID.
+   * - ``top_meet3_pcp_map``
+     - A 512-byte frame with PCP 3 from port 0 to port 2, whose MAC takes class 5 on the preemptable
+       channel, while ``PORT_PCP_MAP`` of port 0 maps PCP 3 to class 3 or class 5. The write is placed from
+       400 ns before the frame's first beat to 1 us after it in steps of 350 ns, and in each core cycle from
+       8 ns before to 8 ns after it. The frame must leave on the channel of a class that the reference model
+       allows it.
+     - Passes. Frames that began 300 ns before the write took the new class, and frames that began 650 ns
+       before it the old one.
+   * - ``top_meet3_class_descs``, ``top_meet3_ibuf_shared``
+     - The frame of ``top_meet2_class_limits`` with a class 0 cell maximum of 1,024 and no minimum, while
+       ``CLASS_DESCS`` of class 0 is written between a maximum of 0 and of 2,048 descriptors, or
+       ``IBUF_SHARED`` between a ``VOQ_ALPHA`` of 15 (a VOQ limit of 0) and of 1. The write is placed from
+       300 ns before the frame's last beat to 2.7 us after it, in each core cycle from 8 ns before to 8 ns
+       after it, and by halving and in core cycle steps around the change. The rule of
+       ``top_meet2_class_limits`` decides.
+     - Passes. The new value also decides frames that ended up to 39 ns before the write took effect.
+   * - ``top_meet3_pfc_levels``
+     - Lossless class 0 gets no output buffer space, so that its frames stay in the input buffer. Four
+       64-byte frames are held under XOFF 5 and XON 2 of descriptors, or of cells, and a fifth frame meets
+       a write that raises XOFF to 8, placed as in ``top_meet3_class_descs``. Port 0 must assert
+       ``pfc_req`` for class 0 exactly when the fifth frame was evaluated with the old levels, by the rule of
+       ``top_meet2_class_limits``, never for another class and never with four frames held.
+     - Passes. With descriptor levels the new levels also decide frames that ended up to 74 ns before the
+       write took effect. With cell levels one frame that ended about 1.5 us before the write was judged by
+       the new levels, which the 2 us bound allows. The cause of that delay is not known.
+   * - ``top_meet3_set_words``
+     - ``TIME_SET_NS`` or ``TIME_SET_SEC_LO`` is written with a value 0.5 s or 1 s away, three cycles
+       before a taken ``TIME_CTRL.SET`` and 3, 40, 70 and 8,000 cycles after it, which covers the set's
+       conversion and its lead. The clock must take the words of the set's cycle, the word must read back as
+       written, and the next set after the lead must be taken.
+     - Passes.
+   * - ``top_meet3_mgmt_mask``
+     - A 512-byte frame to 01-80-C2-00-00-0E from port 0 while ``MGMT_MASK`` is written between port 2 and
+       port 3, placed as in ``top_meet3_pcp_map``. The frame must leave on the ports of one mask that the
+       reference model allows it.
+     - Passes. A frame that begins up to 11 ns before the write already takes the new mask.
+   * - ``top_meet3_mac_cfg_tx``
+     - Six 800-byte class 5 frames leave port 2 back to back, and ``PORT_MAC_CFG`` of port 2 is written
+       between the express channel and the preemptable channel for class 5 in twelve trials, 4 to 345 core
+       cycles after the second frame has started. A frame whose first beat came before the write took effect
+       must leave on the old channel, the class must move at most once, every frame must leave whole, and a
+       frame sent after the train must take the new channel.
+     - Passes. Frames that started up to 42 ns after the write took effect kept the old channel. Frames
+       already fetched were seen on the old channel up to 66 ns after ``CFG_BUSY`` was read clear, as the
+       specification allows.
 
 Cover points
 ------------

@@ -109,7 +109,7 @@ Synthesis figures are at the ASAP7 slow corner.
 | Policed 64 B frames at line rate on every port, all metered | no frame lost | none lost | `make test` (`top_psfp_line_rate`), `make test-long` (`top_psfp_line_rate16`) |
 | Counter read latency with a statistics record in every cycle | bounded | port and class 11 cycles, stream and meter 10 | `make test` (`csr_counter_latency`) |
 | Stream and meter counter reads with policing at line rate on every port | bounded | 10 cycles in each of 117 reads (4 ports) | `make test` (`top_counter_latency`), `make test-long` (`top_counter_latency16`) |
-| Requests that meet on one register, table entry or FIFO, in the same and neighbouring cycles | the outcome of the interface specification | every outcome as stated in 20 of 22 tests, two failing (known issue 16) | `make test` (`top_meet_*`, `top_meet2_*`) |
+| Requests that meet on one register, table entry or FIFO, in the same and neighbouring cycles | the outcome of the interface specification | every outcome as stated in 27 of 29 tests, two failing (known issue 16) | `make test` (`top_meet_*`, `top_meet2_*`, `top_meet3_*`) |
 | Matched pairs per slot, every VOQ full, 16 ports | close to 16 | 15.95 | `make test` (`sched_full`) |
 | MAC table lookups, DA and SA in one bank, 16 ports | 238 Mpps (one frame per 2.24 cycles) | one frame per 2.0 cycles (266 Mpps) | `make test` (`fdb_rate`) |
 | Lossless headroom of one class, 64 B frames flooded to 15 outputs, 100 m link | no loss at the reset levels | 25 descriptors and 473 cells to spare (calculation in the interface specification) | `make test` (`top_pfc` checks XOFF at 224 descriptors) |
@@ -188,12 +188,9 @@ Weaknesses found by tests, proofs, review or reasoning:
 16. One outcome that the interface specification states for requests that meet is not met, and its test
     stays in the suite as a known failure. In `top_meet2_age_period`, an `AGE_PERIOD` write in
     the cycle of an aging tick, or up to four cycles after it, loses the tick and delays the next visit by
-    up to about 370 cycles. The stated outcomes for `PORT_PCP_MAP`, `CLASS_DESCS`, `IBUF_SHARED` and the
-    flow control levels while frames are admitted have no test of their own. These meetings have no stated
-    outcome yet: the time set words written while a set converts or is in its lead, the transmission
-    selection words written while the port transmits, `OBUF_MIN` written while the output buffer reserves
-    space for a frame, `MGMT_MASK` written while a link-local frame is received, and a `PORT_MAC_CFG` value
-    that reaches the MAC domain while a frame of the port is transmitted.
+    up to about 370 cycles. These meetings have no stated outcome and no test yet: the transmission
+    selection words written while the port transmits, and `OBUF_MIN` written while the output buffer
+    reserves space for a frame.
 17. The Verilator build is slower than the simulator for the 16-port tests, so `make test` runs them in the
     simulator and `make test-long` runs them again in the 16-port Verilator build.
 18. `rtl/fdb/alk_fdb.v` (728 lines) and `rtl/fdb/alk_fdb_bank.v` (664 lines) are past the house guide of
