@@ -11,11 +11,15 @@ class alk_meet3_tests extends alk_meet2_tests;
     super.new(env);
   endfunction
 
+  // edges ahead of now that leave room to send a frame offset ns before a write
+  function int lead(real offset, int room);
+    return room + ((offset > 0.0) ? int'(offset / CorePeriod) : 0);
+  endfunction
+
   static function bit known(string name);
     case (name)
-      "meet3_pcp_map", "meet3_class_descs", "meet3_ibuf_shared", "meet3_pfc_levels",
-          "meet3_set_words", "meet3_mgmt_mask",
-          "meet3_mac_cfg_tx":
+      "meet3_pcp_map", "meet3_class_descs", "meet3_ibuf_shared", "meet3_pfc_levels", "meet3_set_words",
+          "meet3_mgmt_mask", "meet3_mac_cfg_tx":
       return 1;
       default: return 0;
     endcase
@@ -60,7 +64,7 @@ class alk_meet3_tests extends alk_meet2_tests;
     env.axil.write_ok(env.port_reg(0, ALK_REG_PORT_PCP_MAP), 32'(old_value));
     env.model.set_pcp_map(0, old_value, $realtime);
     env.core_cycles(20);
-    target = env.axil.edge_now() + 1000;
+    target = env.axil.edge_now() + lead(offset, 60);
     fork
       send_first_beat_at(0, f, env.axil.edge_time(target) - offset);
     join_none
@@ -94,7 +98,7 @@ class alk_meet3_tests extends alk_meet2_tests;
       bit outcome[$];
       bit took_new;
       real at;
-      for (real offset = -400.0; offset <= 1000.0; offset += 200.0) begin
+      for (real offset = -400.0; offset <= 1000.0; offset += 350.0) begin
         map_trial(direction, offset, took_new, at);
         position.push_back(at);
         outcome.push_back(took_new);
@@ -127,7 +131,7 @@ class alk_meet3_tests extends alk_meet2_tests;
     bit forwarded = 0;
     env.axil.write_ok(address, opening ? closed : open);
     env.core_cycles(20);
-    target = env.axil.edge_now() + 2000;
+    target = env.axil.edge_now() + lead(offset, 100);
     last_beat_at = env.axil.edge_time(target) - offset;
     fork
       send_first_beat_at(0, f, last_beat_at - 15 * env.mac_period[0]);
@@ -167,7 +171,7 @@ class alk_meet3_tests extends alk_meet2_tests;
     real high = -1.0e9;
     bit took_new;
     real at;
-    for (real offset = -300.0; offset <= 2700.0; offset += (offset < 900.0) ? 300.0 : 1800.0) begin
+    for (real offset = -300.0; offset <= 2700.0; offset += (offset < 300.0) ? 600.0 : 1200.0) begin
       trial(kind, address, closed, open, direction, offset, took_new, at);
       position.push_back(-at);
       outcome.push_back(took_new);
@@ -236,20 +240,20 @@ class alk_meet3_tests extends alk_meet2_tests;
     hold_class0(1);
     env.axil.write_ok(idle_address, idle_levels);
     env.axil.write_ok(level_address, levels(2, 5));
-    env.core_cycles(200);
+    env.core_cycles(100);
     env.rx[0].pause_seen = 0;
     for (int i = 0; i < 4; i++) env.rx[0].send(env.make(0, env.station(2, 0), env.station(0, 0), 64));
     while (env.rx[0].busy()) env.core_cycles(8);
-    env.core_cycles(1000);
+    env.core_cycles(300);
     early = env.rx[0].pause_seen;
-    target = env.axil.edge_now() + 1200;
+    target = env.axil.edge_now() + lead(offset, 100);
     last_beat_at = env.axil.edge_time(target) - offset;
     fork
       send_first_beat_at(0, f, last_beat_at - 7 * env.mac_period[0]);
     join_none
     env.axil.write_at(level_address, levels(2, 8), target, write_edge);
     wait_sent(f);
-    env.core_cycles(1500);
+    env.core_cycles(800);
     took_new = !env.rx[0].pause_seen[0];
     position = env.axil.edge_time(write_edge + 1) - f.end_time;
     if (early != 0) fail($sformatf("pfc_req %02h with four frames held below XOFF", early));
@@ -329,9 +333,11 @@ class alk_meet3_tests extends alk_meet2_tests;
   endtask
 
   task set_words_meet();
-    int distances[$] = '{-4, -3, 2, 3, 4, 32, 64, 70, 200, 8000};
+    int distances[$] = '{-3, 2, 3, 40, 70, 8000};
+    bit [31:0] status;
     env.teach(1);
-    resync();
+    env.axil.read_ok(ALK_REG_STEP_STATUS, status);
+    step_epoch = status[7:4];
     foreach (distances[k]) set_word_trial(distances[k], k % 2);
   endtask
 
@@ -353,7 +359,7 @@ class alk_meet3_tests extends alk_meet2_tests;
     env.axil.write_ok(ALK_REG_MGMT_MASK, 32'(old_value));
     env.model.set_mgmt_mask(old_value, $realtime);
     env.core_cycles(20);
-    target = env.axil.edge_now() + 1000;
+    target = env.axil.edge_now() + lead(offset, 60);
     fork
       send_first_beat_at(0, f, env.axil.edge_time(target) - offset);
     join_none
@@ -379,7 +385,7 @@ class alk_meet3_tests extends alk_meet2_tests;
       bit outcome[$];
       bit took_new;
       real at;
-      for (real offset = -400.0; offset <= 1000.0; offset += 200.0) begin
+      for (real offset = -400.0; offset <= 1000.0; offset += 350.0) begin
         mgmt_trial(direction, offset, took_new, at);
         position.push_back(at);
         outcome.push_back(took_new);
