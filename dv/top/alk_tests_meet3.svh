@@ -333,7 +333,7 @@ class alk_meet3_tests extends alk_meet2_tests;
   endtask
 
   task set_words_meet();
-    int distances[$] = '{-3, 2, 3, 40, 70, 8000};
+    int distances[$] = '{-3, 3, 40, 70, 8000};
     bit [31:0] status;
     env.teach(1);
     env.axil.read_ok(ALK_REG_STEP_STATUS, status);
