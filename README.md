@@ -109,7 +109,7 @@ Synthesis figures are at the ASAP7 slow corner.
 | Policed 64 B frames at line rate on every port, all metered | no frame lost | none lost | `make test` (`top_psfp_line_rate`), `make test-long` (`top_psfp_line_rate16`) |
 | Counter read latency with a statistics record in every cycle | bounded | port and class 11 cycles, stream and meter 10 | `make test` (`csr_counter_latency`) |
 | Stream and meter counter reads with policing at line rate on every port | bounded | 10 cycles in each of 117 reads (4 ports) | `make test` (`top_counter_latency`), `make test-long` (`top_counter_latency16`) |
-| Requests that meet on one register, table entry or FIFO, in the same and neighbouring cycles | the outcome of the interface specification | every outcome as stated in 20 of 22 tests, two failing (known issue 15) | `make test` (`top_meet_*`, `top_meet2_*`) |
+| Requests that meet on one register, table entry or FIFO, in the same and neighbouring cycles | the outcome of the interface specification | every outcome as stated in 28 of 29 tests; `top_meet2_age_period` fails on one trial of 36 (known issue 15) | `make test` (`top_meet_*`, `top_meet2_*`, `top_meet3_*`) |
 | Matched pairs per slot, every VOQ full, 16 ports | close to 16 | 15.95 | `make test` (`sched_full`) |
 | MAC table lookups, DA and SA in one bank, 16 ports | 238 Mpps (one frame per 2.24 cycles) | one frame per 2.0 cycles (266 Mpps) | `make test` (`fdb_rate`) |
 | Lossless headroom of one class, 64 B frames flooded to 15 outputs, 100 m link | no loss at the reset levels | 25 descriptors and 473 cells to spare (calculation in the interface specification) | `make test` (`top_pfc` checks XOFF at 224 descriptors) |
@@ -191,20 +191,21 @@ Weaknesses found by tests, proofs, review or reasoning:
 13. After a port reset, first cells that arrive at the output buffer within 32 cycles of the release are
     discarded and counted, because they may have been granted while the port was held.
 14. A receive time stamp record is not produced while the port's replica is not locked.
-15. Two tests of requests that meet stay in the suite as known failures. In `top_meet2_max_len`, a `PORT_MAX_LEN` raised while a
-    frame of the port is received lets that frame leave without its bytes from the old limit to the write.
-    This is data corruption and holds back a release. `top_meet2_age_period` is itself wrong against the
-    specification. It counts every increase of `CNT_AGE` as a removal of an entry it planted, but the
-    stations it learns first are aged out by the second pass of the sweep (on seed 167 the station of
-    port 3 in set 148 and that of port 2 in set 404). Such a removal is taken for the first planted set,
-    and the intervals measured from it are off by up to a few hundred cycles, while the visits themselves
-    keep the stated intervals. The stated outcomes for `PORT_PCP_MAP`, `CLASS_DESCS`, `IBUF_SHARED` and the
-    flow control levels while frames are admitted have no test of their own. These meetings have no stated
-    outcome yet: the time set words written while a set converts or is in its lead, the transmission
-    selection words written while the port transmits, `OBUF_MIN` written while the output buffer reserves
-    space for a frame, `MGMT_MASK` written while a link-local frame is received, and a `PORT_MAC_CFG` value
-    that reaches the MAC domain while a frame of the port is transmitted.
-16. The Verilator build is slower than the simulator for the 16-port tests, so `make test` runs them in the
+15. `top_meet2_age_period` fails in one of its 36 trials. With `AGE_PERIOD` written from 64 to 32 cycles 68
+    cycles after a removal was seen, it measures intervals of 71, 21 and 35 cycles, where the interface
+    specification gives 32 to 64 for the first and 32 for the others, and its slack for the delay of the
+    `CNT_AGE` reads that see the removals is 10 cycles. Whether that delay or the visit is late is not yet
+    found. The test first counted the aging of the stations it had learned as removals of its own entries,
+    which gave the larger misses seen before, and it now learns them after its trials.
+16. `top_review_age_flood16`: while fifteen ports flood one station at line rate, an untouched dynamic key
+    of that station's set is not aged out. It goes 0.7 us after the flood ends, 17.5 us after its learn,
+    where the interface specification allows 7.7 us at the test's aging interval. The specification allows
+    late removal only while a bank is saturated by lookups, and the flood takes about 61% of that bank's
+    cycles by the specification's hash. The cause is not yet found.
+17. These meetings have no stated outcome and no test yet: the transmission selection words written while
+    the port transmits, and `OBUF_MIN` written while the output buffer reserves space for a frame (the
+    output buffer specification asks that a class's minimum change only while the class holds no cells).
+18. The Verilator build is slower than the simulator for the 16-port tests, so `make test` runs them in the
     simulator and `make test-long` runs them again in the 16-port Verilator build.
 
 The block is not yet released: the conditions above hold it back.
