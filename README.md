@@ -109,7 +109,7 @@ Synthesis figures are at the ASAP7 slow corner.
 | Policed 64 B frames at line rate on every port, all metered | no frame lost | none lost | `make test` (`top_psfp_line_rate`), `make test-long` (`top_psfp_line_rate16`) |
 | Counter read latency with a statistics record in every cycle | bounded | port and class 11 cycles, stream and meter 10 | `make test` (`csr_counter_latency`) |
 | Stream and meter counter reads with policing at line rate on every port | bounded | 10 cycles in each of 117 reads (4 ports) | `make test` (`top_counter_latency`), `make test-long` (`top_counter_latency16`) |
-| Requests that meet on one register, table entry or FIFO, in the same and neighbouring cycles | the outcome of the interface specification | every outcome as stated in 28 of 29 tests; `top_meet2_age_period` fails on one trial of 36 (known issue 15) | `make test` (`top_meet_*`, `top_meet2_*`, `top_meet3_*`) |
+| Requests that meet on one register, table entry or FIFO, in the same and neighbouring cycles | the outcome of the interface specification | every outcome as stated in 28 of 29 tests; `top_meet2_age_period` fails on one trial of 36 (known issue 7) | `make test` (`top_meet_*`, `top_meet2_*`, `top_meet3_*`) |
 | Matched pairs per slot, every VOQ full, 16 ports | close to 16 | 15.95 | `make test` (`sched_full`) |
 | MAC table lookups, DA and SA in one bank, 16 ports | 238 Mpps (one frame per 2.24 cycles) | one frame per 2.0 cycles (266 Mpps) | `make test` (`fdb_rate`) |
 | Lossless headroom of one class, 64 B frames flooded to 15 outputs, 100 m link | no loss at the reset levels | 25 descriptors and 473 cells to spare (calculation in the interface specification) | `make test` (`top_pfc` checks XOFF at 224 descriptors) |
@@ -165,43 +165,43 @@ Failing tests kept in the suite (`dv/known_failures.txt`, with their reasons):
    ahead, most at the 256 ns fetch-ahead limit. The best-effort frame before it ended 47 cycles before the
    opening, and the gate event, the guard band and the fetch conditions of the launcher act as specified
    for this frame. Why the frame reaches the output buffer late is not yet found.
-
-Weaknesses found by tests, proofs, review or reasoning:
-
-7. A schedule without a gap of at least 102 ns free of gate events after the last frame in every 150 MAC
-   cycles (960 ns) leaves no room for a control frame, so a change of `pfc_req` is released by force and the
-   frame at the next opening can start late (`egress_control_packed`: 16 of 197 frames late, up to 513 ns;
-   `top_gate_pfc`: 2 forced releases). Forced releases are counted with an interrupt. Such a schedule cannot
-   meet both the 6.4 ns start and a bounded XOFF delay, and the choice between them is open (design review
-   case R12).
-8. The launcher's opening test and guard band see only the events in its window, which the gate walker
-   fills about 1.4 us ahead after a list change with extension. A frame of up to 2,000 bytes whose close is
-   not yet in the window can be decided and overrun its close, and a control frame can delay a frame at an
-   opening not yet seen (design review case R15, not built). The proposed fix, a horizon sent by the walker
-   below which every event has been sent, was reviewed and stalls or hangs a port in four cases that the
-   design review lists, so it is not built until they are closed.
-9. The block never refreshes a pause. A lossless class held in XOFF longer than the partner's pause time
-   (65,535 quanta, 3.355 ms at 10 Gb/s) is resumed by the partner and can lose frames.
-10. A reserved class is protected from the per-output first-cell lock by its own guaranteed output buffer
-    space. This holds only under the configuration that the scheduler specification states (review case R6).
-11. Within a time set's lead, windows and gates are not guaranteed. Commits, steps and sets refuse each other,
-    so no change falls in that span.
-12. The gate list walker restarts at a step by time, so a walker held behind (its ring full while its sender
-    is held) could drop events before the step. `walker_step_deep` shows none lost in normal operation.
-13. After a port reset, first cells that arrive at the output buffer within 32 cycles of the release are
-    discarded and counted, because they may have been granted while the port was held.
-14. A receive time stamp record is not produced while the port's replica is not locked.
-15. `top_meet2_age_period` fails in one of its 36 trials. With `AGE_PERIOD` written from 64 to 32 cycles 68
+7. `top_meet2_age_period` fails in one of its 36 trials. With `AGE_PERIOD` written from 64 to 32 cycles 68
     cycles after a removal was seen, it measures intervals of 71, 21 and 35 cycles, where the interface
     specification gives 32 to 64 for the first and 32 for the others, and its slack for the delay of the
     `CNT_AGE` reads that see the removals is 10 cycles. Whether that delay or the visit is late is not yet
     found. The test first counted the aging of the stations it had learned as removals of its own entries,
     which gave the larger misses seen before, and it now learns them after its trials.
-16. `top_review_age_flood16`: while fifteen ports flood one station at line rate, an untouched dynamic key
+8. `top_review_age_flood16`: while fifteen ports flood one station at line rate, an untouched dynamic key
     of that station's set is not aged out. It goes 0.7 us after the flood ends, 17.5 us after its learn,
     where the interface specification allows 7.7 us at the test's aging interval. The specification allows
     late removal only while a bank is saturated by lookups, and the flood takes about 61% of that bank's
     cycles by the specification's hash. The cause is not yet found.
+
+Weaknesses found by tests, proofs, review or reasoning:
+
+9. A schedule without a gap of at least 102 ns free of gate events after the last frame in every 150 MAC
+   cycles (960 ns) leaves no room for a control frame, so a change of `pfc_req` is released by force and the
+   frame at the next opening can start late (`egress_control_packed`: 16 of 197 frames late, up to 513 ns;
+   `top_gate_pfc`: 2 forced releases). Forced releases are counted with an interrupt. Such a schedule cannot
+   meet both the 6.4 ns start and a bounded XOFF delay, and the choice between them is open (design review
+   case R12).
+10. The launcher's opening test and guard band see only the events in its window, which the gate walker
+    fills about 1.4 us ahead after a list change with extension. A frame of up to 2,000 bytes whose close is
+    not yet in the window can be decided and overrun its close, and a control frame can delay a frame at an
+    opening not yet seen (design review case R15, not built). The proposed fix, a horizon sent by the walker
+    below which every event has been sent, was reviewed and stalls or hangs a port in four cases that the
+    design review lists, so it is not built until they are closed.
+11. The block never refreshes a pause. A lossless class held in XOFF longer than the partner's pause time
+    (65,535 quanta, 3.355 ms at 10 Gb/s) is resumed by the partner and can lose frames.
+12. A reserved class is protected from the per-output first-cell lock by its own guaranteed output buffer
+    space. This holds only under the configuration that the scheduler specification states (review case R6).
+13. Within a time set's lead, windows and gates are not guaranteed. Commits, steps and sets refuse each other,
+    so no change falls in that span.
+14. The gate list walker restarts at a step by time, so a walker held behind (its ring full while its sender
+    is held) could drop events before the step. `walker_step_deep` shows none lost in normal operation.
+15. After a port reset, first cells that arrive at the output buffer within 32 cycles of the release are
+    discarded and counted, because they may have been granted while the port was held.
+16. A receive time stamp record is not produced while the port's replica is not locked.
 17. These meetings have no stated outcome and no test yet: the transmission selection words written while
     the port transmits, and `OBUF_MIN` written while the output buffer reserves space for a frame (the
     output buffer specification asks that a class's minimum change only while the class holds no cells).
