@@ -85,8 +85,8 @@ Synthesis figures are at the ASAP7 slow corner.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores and 75 on 2, under 100 minutes of processor time | 28.3 minutes on 8 cores, 205.5 minutes of processor time (test 8,032 s, formal 4,021 s, lint 143 s, mutants 113 s, coverage and elab 17 s), 323 passed, 0 failed, 1 known failure, on 2026-12-21 on this tree; two cores not measured | `.ci/run` |
-| Line and branch coverage of `rtl/`, 4-port build and unit testbenches in Verilator | 90% of lines and of branches, every test plan cover point | 97.9% of Verilator's line points and 96.3% of its branch points, every test plan cover point hit (run of the tree four commits earlier) | `make coverage` in `make ci` |
+| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores and 75 on 2, under 100 minutes of processor time | 32.2 minutes on 8 cores, 236.5 minutes of processor time (test 9,930 s, formal 3,934 s, lint 161 s, mutants 134 s, coverage 15 s, elab 8 s), 345 passed, 1 failed, 3 known failures, on 2026-12-21. The failure was mutant M31, whose line had moved by eight lines; the table was corrected after the run and `make mutants` then passed alone. Two cores not measured | `.ci/run` |
+| Line and branch coverage of `rtl/`, 4-port build and unit testbenches in Verilator | 90% of lines and of branches, every test plan cover point | 98.9% of Verilator's line points and 97.8% of its branch points, every test plan cover point hit; of the checkers' other cover points, the full intake queue of the transmit channel and a cut flush range were not hit | `make coverage` in `make ci` |
 | Egress utilization, 64 B frames at line rate, a random derangement of the outputs each round, 4 ports | at least 99%, no drops | 99.95% worst port, no drops (earlier revision, simulator) | `make test` (`top_line_rate`) |
 | The same, 16 ports | at least 99%, no drops | 99.80% worst port, 99.91% mean, no drops | `make test` (`top_line_rate16`) |
 | Hotspot: four outputs overloaded, lossless class, partners answering within the worst response, 16 ports | no lossless loss | none lost, 12 of 12 hot inputs raised PFC, hot outputs 99.70% worst and 99.73% mean | `make test` (`top_hotspot16`) |
@@ -126,10 +126,12 @@ figures of each layout.
 
 Not run, not set up, or missed:
 
-1. CI misses its time targets: 205.5 minutes of processor time against 100, and about 105 minutes on two
-   cores by that figure against 75. The largest parts are the 16-port tests in the simulator, the Verilator
-   builds of the unit testbenches and the formal proofs (the gate proof's base case alone takes over 20
-   minutes of one core). `make coverage` now runs inside `make ci` on the data of `make test`.
+1. CI misses its time targets: 236.5 minutes of processor time against 100, 32.2 minutes on eight cores
+   against 30, and about 120 minutes on two cores by that processor time against 75 (not measured). The
+   largest parts are the 70 tests of the 4-port Verilator build (a third of a short test is the 40 us of
+   quiet at its end, in which a late or repeated frame would be caught), the 16-port tests in the
+   simulator (about half of each is the bound checkers), the gate and reservation walker proofs (2,372 s
+   of processor time between their base cases) and the unit Verilator builds.
 2. `make synth` misses the core clock in static timing: -164 ps on 107 endpoints in the 4-port build (the
    scheduler walker context, the landing search of the gate list walker, the output buffer's reservation
    into its guaranteed space counts, the policer's tail and the master clock) and, in the 16-port build of
