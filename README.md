@@ -104,6 +104,7 @@ Synthesis figures are at the ASAP7 slow corner.
 | XOFF behind a preempted frame held through an express window | within 254 MAC cycles (1,625.6 ns) of the change | 198.4 ns worst of 24 control frames | `make test` (`top_control_held`) |
 | Slots after a step landing in window 1,023 of a full table of 1,024 windows of 32 ns, forward and backward | every slot in its window | every slot, landing window ready 8,168 ns before the step | `make test` (`sched_walk_step_deep_forward`, `sched_walk_step_deep_back`) |
 | Gate events after a step landing at either end of full 256-entry lists, 16 ports | at least 1.5 us ahead | first event 1,922 ns, later events 1,893 ns ahead, none lost | `make test` (`walker_step_deep`) |
+| The same at top level, 4 ports: steps landing in window 1,023 and window 0 of a full table, and on entry 255 and entry 0 of full gate lists, forward and backward | every slot in its window, every frame within 6.4 ns of its opening | no slot of 800 watched each way in a wrong window; worst frame start -3.55 ns forward and -2.69 ns backward | `make test` (`top_step_full_resv_*`, `top_step_full_gates_*`) |
 | Windows after a step inside an open window, plus and minus 200 ppm | no window lost, doubled or shortened | none | `make test` (`top_resv_step`) |
 | Shaped class with a 1.5 Gb/s idle slope at 10 Gb/s | 15% of the line | 15.19% (earlier revision) | `make test` (`top_cbs`) |
 | Policed 64 B frames at line rate on every port, all metered | no frame lost | none lost | `make test` (`top_psfp_line_rate`), `make test-long` (`top_psfp_line_rate16`) |
