@@ -54,14 +54,10 @@ decides whether a build meets its clock.
 Measured results
 ================
 
-Both builds were synthesized with the settings of ``make synth``, one build at a time. The 4-port build was
-run on the RTL of this revision with ``make synth/ports-4 SYN_PATHS=4000`` and three threads, which lists
-4,000 endpoints of each clock so that every failing endpoint is listed. Other simulation and synthesis jobs
-kept the eight cores of the machine at a load average of about 35 to 50 throughout that run. The 16-port
-build was last run on the revision before, with ``make synth/ports-16`` and two threads at a load of about
-30, on the RTL with the reset trees, before the last three path changes of that revision and those of this
-one. It was not run again, because it takes about 90 minutes and 9.4 GiB. The wall times are several times those of a quiet
-machine and are a guide only. Slacks are in ps.
+Both builds were synthesized with the settings of ``make synth`` on the RTL of this revision, one build at a
+time and alone on the eight-core machine, with ``make synth/ports-4 SYN_THREADS=8 SYN_PATHS=4000`` and
+``make synth/ports-16 SYN_THREADS=8 SYN_PATHS=4000``, which list 4,000 endpoints of each clock. Slacks are in
+ps.
 
 .. list-table::
    :header-rows: 1
@@ -75,36 +71,33 @@ machine and are a guide only. Slacks are in ps.
      - Layout estimate, core clock
      - Synthesis step, whole target, peak memory
    * - 4 ports
-     - 988,627, 235,473
-     - 464,113
+     - 989,483, 235,518
+     - 464,274
      - 787: 50 of 256x256, 26 of 256x32, 1 of 256x128, 12 of 256x64, 250 of 512x8, 448 register files
        128x64
-     - -164 (107)
-     - +516, none failing
-     - missed by 15 ps
-     - 1,738 s, 32 min 36 s, 2.9 GiB
-   * - 16 ports, revision before
-     - 3,721,608, 872,300
-     - 1,508,012
+     - -145 (96)
+     - +515, none failing
+     - met, 2.1 ps to spare
+     - 235 s, 4 min 24 s, 3.6 GiB
+   * - 16 ports
+     - 3,837,222, 893,400
+     - 1,523,723
      - 1,901: 194 of 256x256, 26 of 256x32, 1 of 256x128, 4 of 256x64, 310 of 512x8, 1,366 register
        files 128x64
-     - -133 (2,188)
-     - -100 on port 5 (3) and -46 on port 13 (2), every other MAC clock +67 or more
-     - met, 2 ps to spare
-     - 4,220 s, 1 h 26 min, 9.4 GiB
+     - -154 (515)
+     - +388 on port 15, none failing
+     - met, 1.8 ps to spare
+     - 867 s, 19 min 45 s, 11.2 GiB
 
-The 4-port run of the revision before had 954,093 cells, 231,326 registers, -164 ps on 400 endpoints of the
-core clock, +192 ps on the MAC clocks and 4 ps to spare by the layout estimate. The layout estimate of this
-run misses the core clock by 15 ps, on the scheduler walker path of the first row below. Its latest paths
-by module, each timed alone, meet with 4 to 15 ps to spare, in the read word of a small FIFO, the cell links
-of the reassembly, the done flag of the input buffer's descriptor pool and the read data of the scheduler
-walker.
+The 4-port run before the last changes to the transmit channel and the aging sweep, with three threads at a
+load of 35 to 50, had 988,627 cells, -164 ps on 107 endpoints and missed the layout estimate by 15 ps. Its
+latest path by the layout estimate is now the carry of the master clock's increment, followed by the read
+word of a small FIFO, the cell links of the reassembly and the done flag of the input buffer's descriptor
+pool, each with 2 to 8 ps to spare.
 
 Every reset reaches the logic through its reset tree, a register at the top of the block and one in each
 unit or port slice (see Clocks and resets in the interface specification). No failing endpoint of the
-4-port run starts at ``rst_core``, at ``mac_rst`` or at a register of a reset tree. The same held for the
-1,000 listed endpoints of the 16-port run, down to -54 ps, whose 313 reset tree registers are all kept in
-the netlist.
+4-port run starts at ``rst_core``, at ``mac_rst`` or at a register of a reset tree.
 
 The failing endpoints of the core clock in the 4-port build, all of which were listed:
 
@@ -116,34 +109,62 @@ The failing endpoints of the core clock in the 4-port build, all of which were l
      - Endpoints
      - Cause
    * - ``alk_sched_walk_ctx`` state to the offset of the from time into the cycle
-     - -164
-     - 17
-     - a 32-bit difference written in one state of the walk context, which did not fail in the run before
-       and was not changed
-   * - ``alk_tsel_walker_land`` running sum to the accumulated hit, and the walker's entry data to the
-       running sum
-     - -54
-     - 48
-     - the landing search of the gate list walker, which did not fail in the run before and was not
-       changed
-   * - ``alk_obuf_reasm`` first flag to the guaranteed space counts
-     - -48
-     - 18
+     - -145
+     - 24
+     - a 32-bit difference written in one state of the walk context, which did not fail before the second
+       walk context and was not changed
+   * - ``alk_time`` increment to the carry of the master clock
+     - -116
+     - 10
+     - not examined
+   * - ``alk_psfp_tail`` stream gate stage to the tail's gate flags
+     - -73
+     - 7
+     - the gate flags and budgets of the tail
+   * - ``alk_obuf_reasm`` class of the first cell to the guaranteed space counts
+     - -56
+     - 25
      - a reservation: the class select of the available count, the split between the guaranteed part and
        the shared pool and the add into the count, behind the reassembly's first cell
-   * - ``alk_psfp_tail`` stream gate stage, and the gate walk to the tail's budget flags
-     - -47
-     - 19
-     - the gate flags and budgets of the tail, with one meter path (-6) and one step search path (-1)
-   * - ``alk_time`` increment to the carry of the master, the time set to the master's high half, and the
-       calculator remainder
+   * - ``alk_tsel_walker_exec`` entry data to the running sum of the landing search
      - -41
-     - 5
-     - not examined
+     - 30
+     - the landing search of the gate list walker, which did not fail before it was built and was not
+       changed
 
-The 16-port run of the revision before failed at the paths that the next section lists with their
-changes, and at the accumulated entry end of the gate list walker (-133 on 37 endpoints), which was changed
-later in that revision.
+The failing endpoints of the core clock in the 16-port build, by start and end unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start and end
+     - Worst
+     - Endpoints
+     - Cause
+   * - ``alk_time`` cycle-start calculator, cycle time to the remainder
+     - -154
+     - 31
+     - not examined
+   * - ``alk_sched_table`` init flag to the row register of a table RAM's tiles
+     - -138
+     - 7
+     - the init flag's load on the RAM wrapper
+   * - ``alk_tsel`` reset stage of port 0 to the change adder of the gate list walker's list timer
+     - -123
+     - 281
+     - the reset tree register of the unit's slice on the enables of the adder's operands
+   * - ``alk_obuf_reasm`` first flag to the guaranteed space counts
+     - -98
+     - 187
+     - the reservation path of the 4-port table
+   * - ``alk_psfp_tail`` stream gate stage to the tail's budget
+     - -62
+     - 9
+     - as in the 4-port build
+
+Every MAC clock now meets in the 16-port build, where the revision before missed on ports 5 and 13 in
+the replica's seconds of a step. One failing group of the 16-port build starts at a reset tree register,
+in transmission selection.
 
 Paths changed in this revision
 ------------------------------

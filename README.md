@@ -116,7 +116,7 @@ Synthesis figures are at the ASAP7 slow corner.
 | Lossless headroom of one class, 64 B frames flooded to 15 outputs, 100 m link | no loss at the reset levels | 25 descriptors and 473 cells to spare (calculation in the interface specification) | `make test` (`top_pfc` checks XOFF at 224 descriptors) |
 | Mutants killed or shown equivalent | 30 of 30, at most two waived | 26 killed, 4 proved equivalent, none waived | `make mutants`, `make formal` (`formal/mutant-*`) |
 | Worst static slack of units alone, core clock 1.875 ns | no negative slack | transmission selection +113 ps (MAC clock +395 ps, before the list timer status change), time unit +4 ps (MAC clocks +525 ps), policer +11 ps; the other units were not rerun on this revision | `make synth-units` |
-| Whole builds, core clock 1.875 ns and MAC clocks 6.4 ns | no negative slack | 4 ports: static -164 ps on 107 endpoints, layout estimate -15 ps, MAC clocks met with +516 ps (988,627 cells, 787 macros, 33 min, 2.9 GiB, load near 40); 16 ports, revision before, ahead of its last walker, commit crossing and replica changes: static -133 ps on 2,188 endpoints, layout estimate +2 ps, MAC clocks 5 and 13 at -100 and -46 ps (3,721,608 cells, 1,901 macros, 86 min, 9.4 GiB, load near 30). No failing path starts at a reset | `make synth` (`synth/ports-4`) |
+| Whole builds, core clock 1.875 ns and MAC clocks 6.4 ns | no negative slack | 4 ports: static -145 ps on 96 endpoints, layout estimate +2.1 ps, MAC clocks met with +515 ps (989,483 cells, 787 macros, 4 min 24 s, 3.6 GiB); 16 ports: static -154 ps on 515 endpoints, layout estimate +1.8 ps, every MAC clock met with +388 ps or more (3,837,222 cells, 1,901 macros, 19 min 45 s, 11.2 GiB). Both alone on 8 cores, on this revision | `make synth` (`synth/ports-4`, `synth/ports-16`) |
 | 4-port netlist started from unknown values | every control output known after reset, frames forwarded | every control output known; 168 frames in, 161 forwarded and 7 dropped as the model predicts (earlier revision) | `make gate-sim` |
 | Units of the 4-port build laid out, sign-off at both corners | every net routed, no DRC violation, no negative slack | 10 of 11 units laid out on the RTL of 2026-12-20 (see `doc/layout.rst`); not rerun since | `make pnr` |
 
@@ -133,16 +133,13 @@ Not run, not set up, or missed:
    quiet at its end, in which a late or repeated frame would be caught), the 16-port tests in the
    simulator (about half of each is the bound checkers), the gate and reservation walker proofs (2,372 s
    of processor time between their base cases) and the unit Verilator builds.
-2. `make synth` misses the core clock in static timing: -164 ps on 107 endpoints in the 4-port build (the
-   scheduler walker context, the landing search of the gate list walker, the output buffer's reservation
-   into its guaranteed space counts, the policer's tail and the master clock) and, in the 16-port build of
-   the revision before, -133 ps on 2,188 endpoints. The 4-port build misses by 15 ps by the layout estimate.
-   The failing paths of the revision before had their second attempt in this one, and none of them fails in
-   the 4-port build but the output buffer's counts, now from the reservation side. The scheduler and landing
-   search paths did not fail in the run before and were not changed. The 4-port run had the transmit
-   channel's intake queue in the path of every beat, and the form in the RTL now, in which a beat passes
-   straight on while the queue is empty, was not synthesized. The 16-port build has not been rerun since
-   the revision before, so its figures predate both attempts.
+2. `make synth` misses the core clock in static timing: -145 ps on 96 endpoints in the 4-port build and
+   -154 ps on 515 endpoints in the 16-port build, while both meet it by the layout estimate and every MAC
+   clock meets. The paths of the run before had their second attempt, and of them only the output buffer's
+   guaranteed space counts still fail, now from the reservation side. The other failing paths (the
+   scheduler walk context, the master clock's increment and the cycle-start calculator, the policer's tail,
+   the landing search of the gate list walker, the scheduler table's init flag and, in the 16-port build,
+   a reset tree register of transmission selection on its list timer's adder) have had no attempt yet.
 3. The whole 4-port build (about 989,000 cells and 787 macros) is not laid out, because it would need about
    28 GB. `make pnr` was not rerun on this revision, and the release is not made.
 4. `make formal` needs more than its share of processor time. The base case of the gate proof (`tsel_gate`)
