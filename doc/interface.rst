@@ -70,8 +70,8 @@ value before the reset is released.
      - core half and MAC half of port p
      - 1 core cycle and 2 cycles of ``mac_clk[p]`` after the port reset changes, as described under Resets
 
-The master time counts from zero from the first core cycle in which the core logic runs, 2 core cycles after
-``rst_core`` is released. From the first cycle in which a reset is high until its logic runs again, the
+The master time is 0 in the core cycle that ends at the second edge after the first edge that samples
+``rst_core`` low, and advances at that edge. From the first cycle in which a reset is high until its logic runs again, the
 outputs of that domain that carry a transfer or a request are held low, so that no port accepts or offers a
 transfer while the reset is still on its way to the logic: ``s_rx_tready``, ``m_txe_tvalid``,
 ``m_txp_tvalid`` and ``tx_hold`` of port p for ``mac_rst[p]`` and the port reset, and
@@ -396,7 +396,7 @@ interrupt status bit is set. ``pps`` is high while the nanoseconds field of the 
 A 64-bit counter is read through ``CNT_LO`` (after ``CNT_SEL``) or a per-port counter window, and its high
 word is then read from ``CNT_HI``. The read latency of a counter, counted in core cycles from the rising
 edge that completes the read address handshake to the first rising edge at which ``rvalid`` is high, is
-fixed and does not depend on traffic. A register read takes 3 cycles counted this way.
+fixed and does not depend on traffic. A read of any other register takes 3 cycles counted this way.
 
 .. list-table::
    :header-rows: 1
@@ -409,6 +409,8 @@ fixed and does not depend on traffic. A register read takes 3 cycles counted thi
      - 10 cycles
    * - MAC table counters
      - 6 cycles
+   * - Time stamp pops (``TS_POP``)
+     - 5 cycles, with an entry or with the FIFO empty
 
 These latencies hold with every counter group updated in every cycle, including a statistics record of the
 policer in every cycle. Events that are still in a counter's update pipeline when it is read are not in the
@@ -673,7 +675,8 @@ cycles where the order matters.
 Resets
 ======
 
-A core reset (``rst_core``) clears every table, queue and counter and re-initializes the RAM-held state by a
+A core reset (``rst_core``) clears every table, queue and counter, except VID 1 of the VLAN table, which is
+valid with every port a member, and re-initializes the RAM-held state by a
 hardware sweep that ends at most 5,000 core cycles after the reset is released. Until it ends, every ``s_rx_tready`` is low and the AXI4-Lite
 slave accepts nothing. Every port is also held in reset while ``rst_core`` is asserted, as below.
 

@@ -363,7 +363,7 @@ Table access
      - ``TBL_DATA0`` to ``TBL_DATA3``
      - RW
      - 0x00000000
-     - Entry bits [31:0] to [127:96], in the layout of the table. A completed READ or LOOKUP with status OK
+     - Entry bits [31:0] to [127:96], in the layout of the table (Table layouts below). A completed READ or LOOKUP with status OK
        replaces them with the entry found. A write while ``TBL_STATUS.BUSY`` is set is refused.
    * - 0x0410
      - ``TBL_INDEX``
@@ -389,6 +389,275 @@ Table access
        table did not answer. [6] ``SHADOW_REFUSED``, a write of ``TBL_DATA0`` to ``TBL_DATA3`` or
        ``TBL_INDEX`` was refused because the engine was busy, cleared by the next command started. [31:16]
        ``RESULT_INDEX``, index returned by the command.
+
+Table layouts
+~~~~~~~~~~~~~
+
+An entry occupies bits [127:0] of ``TBL_DATA0`` to ``TBL_DATA3``, bits [31:0] in ``TBL_DATA0``. A WRITE ignores the bits
+not listed below, and a READ returns them as zero. A command that a table refuses ends with ``CODE`` 3 and changes
+nothing, and every table refuses an operation that its section does not list.
+
+MAC table (table 0). READ and WRITE take the index ``{bank, set, way}`` in bits [12:0] (bank in [12], set in
+[11:2], way in [1:0]). LOOKUP, INSERT and DELETE take the key (``MAC``, ``VID``) and return the index in
+``RESULT_INDEX``. An index with bits [15:13] set is refused, and so is a WRITE of a valid entry whose key
+another valid way of the set already holds. INSERT answers FULL when all four ways of the set hold other
+keys, and LOOKUP and DELETE answer NOTFOUND when the key is absent. A key written by index outside its hash
+set is never found by lookups.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [47:0]
+     - ``MAC``
+     - Station address, the first octet in [47:40].
+   * - [59:48]
+     - ``VID``
+     - VLAN.
+   * - [75:60]
+     - ``MASK``
+     - Port mask. A dynamic entry holds the one learned port.
+   * - [76]
+     - ``STATIC``
+     - Static entry, never aged and never changed by learning.
+   * - [77]
+     - ``VALID``
+     - Entry valid.
+   * - [78]
+     - ``ACTIVE``
+     - Activity bit. A READ or LOOKUP returns it, and WRITE and INSERT set it as given (INSERT always sets it).
+
+VLAN table (table 1). READ and WRITE take the VID as the index. An index above 4,095 is refused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [15:0]
+     - ``MEMBERS``
+     - Member ports. Bits of ports at or above ``NUM_PORTS`` are ignored.
+   * - [16]
+     - ``LEARN``
+     - Learning enabled.
+   * - [17]
+     - ``VALID``
+     - Entry valid.
+
+Stream identification (table 2). READ and WRITE take the index ``{set, way}`` below 2,048 (set in [10:2], way
+in [1:0]) and do not check keys, so software that writes by index must keep each key in one way. LOOKUP
+and DELETE take ``DA`` and ``VID``, INSERT takes ``DA``, ``VID`` and ``HANDLE``, and each returns the index of
+the way used. INSERT overwrites the way that holds the key, otherwise it takes the lowest free way, and it
+answers FULL when all four ways hold other keys. An index of 2,048 or more is refused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [47:0]
+     - ``DA``
+     - Destination address, the first octet in [47:40].
+   * - [59:48]
+     - ``VID``
+     - VLAN.
+   * - [69:60]
+     - ``HANDLE``
+     - Stream handle, the index of the stream filter.
+   * - [70]
+     - ``VALID``
+     - Entry valid.
+
+Stream filters (table 3). READ and WRITE take the filter index below 1,024. An index of 1,024 or more is
+refused. A WRITE loads the filter and sets or clears its blocked flag from ``BLOCKED``, and a READ returns
+the flag in ``BLOCKED``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [0]
+     - ``VALID``
+     - Filter valid.
+   * - [1], [4:2]
+     - ``PRIO_EN``, ``PRIO``
+     - Match only frames of this PCP.
+   * - [5], [13:6]
+     - ``GATE_EN``, ``GATE``
+     - Stream gate of the filter.
+   * - [14], [22:15]
+     - ``METER_EN``, ``METER``
+     - Meter of the filter.
+   * - [33:23]
+     - ``SDU``
+     - Maximum SDU in bytes, the frame length as in ``CNT_RX_OCTETS``. 0 sets no maximum.
+   * - [34]
+     - ``BLOCK_EN``
+     - A frame over ``SDU`` blocks the stream.
+   * - [35]
+     - ``BLOCKED``
+     - The stream is blocked.
+
+Stream gate list pool (table 4). READ and WRITE take the pool index below 2,048, and the entries of a gate's
+list are ``START`` to ``START + LEN - 1`` of its parameters. A WRITE is refused with bit 15 of the index set,
+with an interval below 2,000 ns, while ``SCHED_STATUS.PENDING`` of block 1 is set and while a step is
+pending. Software must not rewrite the entries of a running list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [0]
+     - ``OPEN``
+     - Gate state of the entry.
+   * - [3:1], [4]
+     - ``IPV``, ``IPV_EN``
+     - Internal priority value that the entry gives its frames.
+   * - [63:32]
+     - ``INTERVAL``
+     - TimeInterval in ns, at least 2,000.
+   * - [95:64]
+     - ``OCTET_MAX``
+     - IntervalOctetMax, 0 for no limit.
+
+Meters (table 5). Index m below 256 holds the configuration of meter m, which READ and WRITE access, and
+index 256 + m its state, which only READ accesses. A WRITE of a state index, or with bit 15 set, is refused.
+A WRITE fills both buckets and sets ``LAST`` to the meter time of the write. Rates are in units of
+2\ :sup:`-24` bytes per ns (10 Gb/s is 20,971,520), and buckets in 1/256 bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Configuration (index m)
+     - State (index 256 + m)
+   * - [31:0]
+     - ``CIR``
+     - ``C``, committed bucket
+   * - [63:32]
+     - ``EIR``
+     - ``E``, excess bucket
+   * - [87:64]
+     - ``CBS`` in bytes
+     - ``LAST`` [127:64], meter time of the last frame
+   * - [111:88]
+     - ``EBS`` in bytes
+     -
+   * - [112], [113], [114]
+     - ``CF``, ``COLOR_AWARE``, ``DROP_YELLOW``
+     -
+   * - [115], [116], [117]
+     - ``MAFR_EN``, ``MAFR`` (MarkAllFramesRed), ``VALID``
+     -
+
+Reservation table (table 6). The index selects window [9:0]. A READ returns the window of the admin bank, or
+of the operational bank when bit 15 is set. A WRITE always goes to the admin bank. The table refuses an index
+with bits [14:10] set, a WRITE with bit 15 set, a WRITE while the reservation table's schedule is pending, a
+duration below 32 ns, a reserved input at or above ``NUM_PORTS``, a valid field of an output at or above
+``NUM_PORTS``, and two outputs that name the same reserved input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [31:0]
+     - ``DURATION``
+     - Window length in ns, at least 32.
+   * - [39:32]
+     - ``CLASSES``
+     - Classes that may use the reserved pairs, class c in bit 32 + c.
+   * - [40 + 5o + 3 : 40 + 5o]
+     - ``INPUT`` of output o
+     - Input reserved to output o.
+   * - [40 + 5o + 4]
+     - ``RESERVED`` of output o
+     - Output o has a reserved input in this window.
+
+Gate control lists (table 7). The index holds the entry in [7:0] and the port in [11:8]. A READ returns the
+entry of the admin list, or of the operational list when bit 15 is set. A WRITE always goes to the admin list.
+The table refuses a READ with bits [14:12] set, a WRITE with bits [15:12] set, with an interval below 128 ns
+or an operation of 3, and a WRITE while the port's schedule is pending.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [7:0]
+     - ``GATE_STATES``
+     - Gate of class c open when bit c is set.
+   * - [9:8]
+     - ``OP``
+     - 0 SetGateStates, 1 Set-And-Hold-MAC, 2 Set-And-Release-MAC.
+   * - [63:32]
+     - ``INTERVAL``
+     - TimeInterval in ns, at least 128.
+
+Stream gate parameters (table 8). Gate g has word 0 at index 2g and word 1 at index 2g + 1. Index bit 15
+reads the operational values instead of the admin values: word 0 then holds the base, cycle and extension in
+force and word 1 the start, length, ``OPERATIONAL`` and the change time of the last change. A WRITE is refused
+with bit 15 set, while ``SCHED_STATUS.PENDING`` of block 1 is set, for a word 0 with ``CYCLE`` below 2,000 ns
+and for a word 1 whose list runs past entry 2,047 of the pool. A commit takes the admin values of every gate
+whose words were written since its last commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - [63:0]
+     - ``BASE``
+     - AdminBaseTime in schedule time.
+   * - 0
+     - [95:64]
+     - ``CYCLE``
+     - AdminCycleTime in ns, at least 2,000.
+   * - 0
+     - [127:96]
+     - ``EXT``
+     - AdminCycleTimeExtension in ns.
+   * - 1
+     - [10:0], [23:12]
+     - ``START``, ``LEN``
+     - First pool entry and length of the list.
+   * - 1
+     - [24], [27:25], [28]
+     - ``INIT_OPEN``, ``INIT_IPV``, ``INIT_IPV_EN``
+     - AdminGateStates and AdminIPV.
+   * - 1
+     - [29]
+     - ``ENABLE``
+     - GateEnabled.
+   * - 1
+     - [30], [31]
+     - ``INV_RX_EN``, ``OCTETS_EN``
+     - GateClosedDueToInvalidRxEnable and GateClosedDueToOctetsExceededEnable.
+   * - 1
+     - [32], [33]
+     - ``INV_RX``, ``OCTETS``
+     - The two closing flags. A WRITE of one clears a flag.
+   * - 1
+     - [34], [35]
+     - ``PENDING``, ``OPERATIONAL``
+     - ConfigPending of the gate, and a list runs (read only).
+   * - 1
+     - [127:64]
+     - ``CHANGE``
+     - ConfigChangeTime of the pending or last change (read only).
 
 Schedule control
 ----------------
@@ -607,10 +876,47 @@ Transmission selection
 ----------------------
 
 Port p has twelve RW words at 0x4800 + 0x40·p + 4·w, w from 0 to 11, and ``TSEL_STATUS`` at +0x30. The block
-stores the words as written, resets them to zero and carries them to the port's transmission selection as
-``cfg_tsel`` word p·12+w. ``TSEL_STATUS`` shows ``tsel_status`` word p. The fields of both are those of the
-transmission selection registers in the transmission selection specification. Offsets +0x34 to +0x3C answer
-SLVERR.
+stores the words as written and resets them to zero, which gives no hold advance, no shaping and the guard
+band for every frame. The port takes the fields below and ignores the other bits. After a change, and again
+after every port reset, the fields are sent into the port's MAC domain together, and the port starts no frame
+until they have arrived. Offsets +0x34 to +0x3C answer SLVERR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - +0x00
+     - ``TSEL_CTRL``
+     - [0] ``GUARD_SKIP``. A preemptable frame may start though it does not end before its gate closes, when
+       preemption is enabled and the MAC is held from the close on.
+   * - +0x04
+     - ``TSEL_ADVANCE``
+     - [15:0] ``HOLD_ADVANCE`` and [31:16] ``RELEASE_ADVANCE``, in ns (see Schedules).
+   * - +0x08, +0x1C
+     - ``CBS_CTRL`` of shaper 0, 1
+     - [0] ``ENABLE``. [6:4] ``CLASS``, the class shaped. The two shapers must name different classes.
+   * - +0x0C, +0x20
+     - ``CBS_IDLE`` of shaper 0, 1
+     - [23:0] idleSlope in kbit/s.
+   * - +0x10, +0x24
+     - ``CBS_SEND`` of shaper 0, 1
+     - [23:0] magnitude of sendSlope in kbit/s (portTransmitRate less idleSlope).
+   * - +0x14, +0x28
+     - ``CBS_HI`` of shaper 0, 1
+     - [19:0] hiCredit in bits.
+   * - +0x18, +0x2C
+     - ``CBS_LO`` of shaper 0, 1
+     - [19:0] magnitude of loCredit in bits.
+   * - +0x30
+     - ``TSEL_STATUS`` (RO)
+     - [7:0] ``GATES``, the gate states in force. [8] ``HOLD``, ``tx_hold``. [9] ``READY``, the gate state,
+       the configuration and a locked replica are present. [11:10] ``CREDIT_NEG``, bit 10 + s set while the
+       credit of shaper s is below zero. [15:12] ``EPOCH`` of the replica. [23:16] ``FLUSHES``, channel
+       flushes since the port reset, modulo 256. [28:24] ``EVENTS``, gate events held in the launcher's
+       window. [31:29] ``FORCED``, forced releases of the pause request since the port reset, modulo 8. The
+       word is copied from the MAC domain and is a few cycles old when read.
 
 Counters
 --------
@@ -770,7 +1076,9 @@ Every counter is also reached through a window. ``CNT_SEL`` names a group, an in
      - filter, 0 to 1,023
      - 0 matching frames, 1 passing the stream gate, 2 not passing it, 3 passing the maximum SDU, 4 not
        passing it, 5 red frames. One record of ``pst_data`` counts in counter 0 and in one of 1 and 2 and of
-       3 and 4 by its ``PASS`` and ``SDU_PASS`` bits, and in 5 if ``RED`` is set.
+       3 and 4 by its ``PASS`` and ``SDU_PASS`` bits, and in 5 if ``RED`` is set. Counter 2 also counts the
+       frames of the filter dropped before the gate (blocked, or over the maximum SDU), whether or not the
+       filter names a gate, unlike NotPassingFramesCount of IEEE 802.1Q.
    * - 3, per meter
      - meter, 0 to 255
      - 0 green, 1 yellow, 2 red frames, by the ``COLOR`` of records with ``METER_EN`` set.

@@ -57,7 +57,7 @@ while the other half of the write is awaited, while the response is not yet take
    * - ``rvalid``, registers
      - Three cycles after the address handshake.
    * - ``rvalid``, time stamp pops
-     - Four cycles after the address handshake.
+     - Five cycles after the address handshake.
    * - ``rvalid``, fdb counters
      - Six cycles after the address handshake.
    * - ``rvalid``, stream filter and meter counters
