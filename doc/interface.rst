@@ -445,8 +445,10 @@ schedules with different base times and cycle times change at the boundaries the
        closes (R + 6.4 D + 11 < C, with R the replica time of the deciding cycle and C the close in ns),
        unless it is preemptable, preemption is on and the MAC is held. A frame waiting for its gate starts
        within 6.4 ns of the programmed opening.
-       ``tx_hold`` follows Set-And-Hold-MAC and Set-And-Release-MAC with the advances of the port's
-       transmission selection registers.
+       ``tx_hold`` follows Set-And-Hold-MAC and Set-And-Release-MAC. With an advance a (``HOLD_ADVANCE``
+       for a hold, ``RELEASE_ADVANCE`` for a release) of 7 ns or more, it changes in the MAC cycle nearest
+       T - a, with T the time of its entry's gate events. A smaller advance, zero included, has no effect,
+       and ``tx_hold`` then changes one or two MAC cycles before the cycle in which those gate events apply.
    * - Stream gates
      - A frame gets the state of its stream gate in force at its receive time stamp, in the time epoch of that
        stamp. Across a time step every gate follows its schedule in the stepped time: a frame stamped after

@@ -227,7 +227,10 @@ Time stamp FIFOs
 Each port has a receive and a transmit time stamp FIFO. Slot s = 2p+d names port p and direction d (0
 receive, 1 transmit). A read of ``TS_POP`` of a slot removes the oldest entry of that FIFO and returns its
 flag, message type and sequence ID, and copies its time stamp into ``TS_NS`` and ``TS_SEC``. A read of an
-empty FIFO returns zero and sets the three copies to zero.
+empty FIFO returns zero and sets the three copies to zero. A frame whose first beat is accepted while the
+replica of its port is not locked gets no receive record. The receive stamps of a port become valid 2 to 3
+MAC cycles after its ``REPLICA_LOCKED`` bit rises, so a frame whose first beat is accepted within 3 MAC
+cycles after the rise may get no receive record.
 
 .. list-table::
    :header-rows: 1
@@ -689,7 +692,8 @@ port p. Schedule times are 64-bit counts of nanoseconds since the PTP epoch, spl
      - RO, W1C
      - 0x00000000
      - [0] ``PENDING`` (RO), some schedule is pending. [1] ``REFUSED`` (RO), the last commit was refused,
-       until the next accepted commit. [2] ``CHANGE_ERROR`` (W1C), the flag of ``IRQ_STATUS.CHANGE_ERROR``.
+       until the next accepted commit. [2] ``CHANGE_ERROR`` (W1C), the flag of ``IRQ_STATUS.CHANGE_ERROR``, set
+when a commit names a schedule that its engine refuses (see below).
        [3] ``LEAD`` (RO), the last accepted commit is in its lead. It is set in the cycle after the write
        takes effect and clears two cycles after the first one whose schedule time is at or past
        ``COMMIT_TIME``. A step request and a time set are refused while it is set.
@@ -782,6 +786,22 @@ has risen and fallen again. An engine must raise its flag within 14 cycles of th
 whose flag has not risen 16 cycles after the write counts as done. ``COMMIT_DONE`` is set in the cycle after
 the last schedule of the commit stops counting as pending.
 
+An engine refuses a schedule of an accepted commit, leaves that schedule unchanged and sets
+``CHANGE_ERROR`` when:
+
+* a reservation table or gate control list has ``ADMIN_CYCLE`` 0, enabled or not,
+* a reservation table or gate control list is enabled with ``ADMIN_LEN`` 0, or a gate control list with
+  ``ADMIN_LEN`` above 256,
+* a stream gate written since its last commit is enabled with ``LEN`` 0 or a ``CYCLE`` below 2,000 ns (its
+  word 0 never written), which refuses that gate alone,
+* the change time of a reservation table or gate control list falls less than 64 ns ahead of the time up to
+  which its engine has already prepared the schedule. The commit lead of 32,768 ns keeps this from
+  happening for any commit that the register block accepts.
+
+Unlike ConfigChangeError of IEEE 802.1Q, a base time in the past does not set ``CHANGE_ERROR``. A
+reservation table length above 1,024 is not refused, and the walker then reads the windows modulo 1,024,
+so software must not write one.
+
 Schedule blocks
 ---------------
 
@@ -859,12 +879,16 @@ has only ``SCHED_STATUS``, whose ``OPERATIONAL`` bit reads zero. The per-gate va
      - ``CHANGE_TIME_LO``
      - RO
      - engine
-     - [31:0] ConfigChangeTime of the pending or last change, low word.
+     - [31:0] ConfigChangeTime of the pending or last change, low word. From an accepted commit until the
+       new change time is known, at most 720 core cycles after the ``COMMIT_CTRL`` write takes effect, it
+       still reads the change time of the commit before (0 before the first), and it then holds still until
+       the next accepted commit. A commit refused for ``ADMIN_CYCLE`` or ``ADMIN_LEN`` leaves it unchanged.
    * - +0x38
      - ``CHANGE_TIME_HI``
      - RO
      - engine
-     - [31:0] the same, high word.
+     - [31:0] the same, high word. The two words have no copy, so a read of both that spans the update can
+       return one word of each change time.
    * - +0x3C
      - ``SCHED_STATUS``
      - RO
@@ -935,7 +959,12 @@ sweep, and the AXI4-Lite slave accepts its first request once the sweep has ende
 
 Port p has a window of 32 words at 0x1000 + 0x80·p, word k holding the low word of per-port counter k. Words
 11 to 15 answer SLVERR. The fdb counters at 0x1800 are 32-bit registers that wrap, and ``CLEAR`` zeroes them
-at once.
+at once. ``CNT_LEARN`` and ``CNT_LEARN_DROPS`` show an event within 4 core cycles of the MAC table action that
+makes it (the write that learns an entry, or the learn refused at a full queue or a full set), and
+``CNT_AGE`` shows a removal within 20 core cycles of the write-back of the aging visit that removes it, with
+an aging interval I of 20 cycles or more. A learn reaches its bank's action only after it has waited in the
+learn queue, which takes 45 core cycles or more when a table command holds the bank and has no bound while
+lookups saturate the bank.
 
 .. list-table::
    :header-rows: 1
