@@ -1106,8 +1106,11 @@ Every counter is also reached through a window. ``CNT_SEL`` names a group, an in
      - 0 matching frames, 1 passing the stream gate, 2 not passing it, 3 passing the maximum SDU, 4 not
        passing it, 5 red frames. One record of ``pst_data`` counts in counter 0 and in one of 1 and 2 and of
        3 and 4 by its ``PASS`` and ``SDU_PASS`` bits, and in 5 if ``RED`` is set. Counter 2 also counts the
-       frames of the filter dropped before the gate (blocked, or over the maximum SDU), whether or not the
-       filter names a gate, unlike NotPassingFramesCount of IEEE 802.1Q.
+       frames of the filter dropped for a reason found before the gate (a receive error, a runt or too long
+       frame, the VLAN checks, an empty mask, a blocked stream or the maximum SDU), whether or not the filter
+       names a gate, unlike NotPassingFramesCount of IEEE 802.1Q. Counters 3 and 4 judge the maximum SDU
+       alone, whatever other reason drops the frame, and counter 5 counts only frames that reached an
+       enabled meter.
    * - 3, per meter
      - meter, 0 to 255
      - 0 green, 1 yellow, 2 red frames, by the ``COLOR`` of records with ``METER_EN`` set.
