@@ -692,6 +692,11 @@ that port, until both the core and MAC domain p are out of reset. While port p i
   is locked and its configuration has been sent again into its MAC domain.
 * Tables, registers, counters and every other port continue undisturbed.
 
+The replica of a port is locked (``REPLICA_LOCKED``) at most 28 us after the port leaves reset, and at most
+28 us after a time set takes effect, unless a time step is pending in that span. The port transmits again
+within 3 MAC cycles of the lock. The longest lock seen in the runs of the time unit, with MAC clocks at up
+to 200 ppm from nominal, took 20.6 us.
+
 Port p leaves reset no later than 16 cycles of ``mac_clk[p]`` after the later of ``rst_core`` and
 ``mac_rst[p]`` is released (plus the sweep after a core reset). A beat offered on ``s_rx_tvalid[p]`` from the
 first cycle after the reset is held until ``s_rx_tready[p]`` rises and is then accepted normally. An AXI4-Lite

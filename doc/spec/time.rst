@@ -434,7 +434,7 @@ interpolated to that instant.
      - Result (seed 1)
    * - Lock from reset
      - all replicas valid
-     - 14.1 us
+     - 20.6 us
    * - Steady state, 30,000 core cycles
      - replica error at most 1 ns
      - 0.078 ns worst
