@@ -445,6 +445,14 @@ schedules with different base times and cycle times change at the boundaries the
        closes (R + 6.4 D + 11 < C, with R the replica time of the deciding cycle and C the close in ns),
        unless it is preemptable, preemption is on and the MAC is held. A frame waiting for its gate starts
        within 6.4 ns of the programmed opening.
+       The bound holds for a frame that is in the output buffer when its opening comes. The block ensures
+       that only for a frame of a reserved pair and class whose last beat is accepted at least 550 ns before
+       a reserved window of its pair with a slot for each of its cells, whose gate opens at least 780 ns
+       after that window ends, and whose class meets the rule of the output buffer space: ``OBUF_MIN`` of
+       the class at least 32 cells plus the cells its frames occupy while they wait for their gate, plus one
+       cell for every one-cell reserved frame that can follow within two slots, and no frame of that class
+       sent to that output from another input. A frame that is not reserved this way can start later when
+       its input or output is loaded.
        ``tx_hold`` follows Set-And-Hold-MAC and Set-And-Release-MAC. With an advance a (``HOLD_ADVANCE``
        for a hold, ``RELEASE_ADVANCE`` for a release) of 7 ns or more, it changes in the MAC cycle nearest
        T - a, with T the time of its entry's gate events. A smaller advance, zero included, has no effect,
