@@ -693,8 +693,7 @@ port p. Schedule times are 64-bit counts of nanoseconds since the PTP epoch, spl
      - 0x00000000
      - [0] ``PENDING`` (RO), some schedule is pending. [1] ``REFUSED`` (RO), the last commit was refused,
        until the next accepted commit. [2] ``CHANGE_ERROR`` (W1C), the flag of ``IRQ_STATUS.CHANGE_ERROR``, set
-when a commit names a schedule that its engine refuses (see below).
-       [3] ``LEAD`` (RO), the last accepted commit is in its lead. It is set in the cycle after the write
+       when a commit names a schedule that its engine refuses (see below). [3] ``LEAD`` (RO), the last accepted commit is in its lead. It is set in the cycle after the write
        takes effect and clears two cycles after the first one whose schedule time is at or past
        ``COMMIT_TIME``. A step request and a time set are refused while it is set.
    * - 0x050C
