@@ -1097,6 +1097,8 @@ module tb_egress;
       "control_forced": run_control_forced();
       "control_reset": run_control_reset();
       "fetch_margin": run_fetch_margin();
+      "fetch_window": run_fetch_window(1'b0);
+      "fetch_window_preempt": run_fetch_window(1'b1);
       default: begin
         errors++;
         $error("unknown test %s", test_name);

@@ -155,3 +155,13 @@ egress_control_reset_FILES := dv/egress/tb_egress.f
 egress_control_reset_TOP := tb_egress
 egress_control_reset_SEED := 37
 egress_control_reset_ARGS := +test=control_reset
+
+TESTS += egress_fetch_window egress_fetch_window_preempt
+egress_fetch_window_FILES := dv/egress/tb_egress.f
+egress_fetch_window_TOP := tb_egress
+egress_fetch_window_SEED := 38
+egress_fetch_window_ARGS := +test=fetch_window
+egress_fetch_window_preempt_FILES := dv/egress/tb_egress.f
+egress_fetch_window_preempt_TOP := tb_egress
+egress_fetch_window_preempt_SEED := 39
+egress_fetch_window_preempt_ARGS := +test=fetch_window_preempt
