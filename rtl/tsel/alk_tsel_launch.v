@@ -198,11 +198,22 @@ module alk_tsel_launch (
     end
   endfunction
 
+  // A frame fetched ahead is decided in the cycle its opening O is applied, the first with
+  // R + 16 >= O, so at an R between O - 16 and O - 10. It is fetched when it fits at O - 16, so that
+  // no frame that fits in its deciding cycle is left out, and a frame is fetched behind it only when
+  // it fits at O - 10. open_room is 5 * (C - O) - (32 * D + 55) for the close C after the opening.
+  localparam signed [GW-1:0] OPEN_EARLY = 80;
+  localparam signed [GW-1:0] OPEN_LATE = 50;
+  localparam signed [GW-1:0] CYCLE_FIFTHS = 32;
+
+  wire signed [GW-1:0] open_room  [0:NC-1];
+
   genvar c;
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_margin
       assign margin[c] = $signed({1'b0, scaled_5(close_in[c*SW+:SW])})
           - $signed({{(GW - NW) {1'b0}}, head_need_reg[c*NW+:NW]});
+      assign open_room[c] = margin[c] - $signed({1'b0, scaled_5(open_in[c*SW+:SW])});
     end
   endgenerate
 
@@ -273,6 +284,16 @@ module alk_tsel_launch (
     end
   endgenerate
 
+  // Express frames fetched for an opening at or after the close of the preemptable head frame cannot
+  // preempt it, so its checks leave them out. Counting them would return a frame that still fits.
+  wire [CW-1:0] express_class = head_class[0];
+  wire [CW-1:0] preempt_class = head_class[1];
+  wire express_later = (queue_count[0] != 2'd0) && !gate_state[express_class]
+      && open_valid[express_class] && close_valid[preempt_class]
+      && (open_in[express_class*SW+:SW] >= close_in[preempt_class*SW+:SW]);
+  wire [BW-1:0] express_backlog = express_later
+      ? {{(BW - DW) {1'b0}}, remaining[0]} + {{(BW - XW) {1'b0}}, control_reg} : backlog[0];
+
   // a pause request release takes its cycle, and a forced one stops every decision until it goes
   wire       launch_block;
   wire [1:0] chan_room;
@@ -284,6 +305,8 @@ module alk_tsel_launch (
       reg     [CW-1:0] best;
       reg     [NC-1:0] candidate;
       reg     [NC-1:0] fit;
+      reg     [NC-1:0] window_fit;
+      reg     [NC-1:0] behind_fit;
       integer          k;
 
       // express frames preempt a preemptable frame on the wire, so they lengthen its channel's
@@ -295,6 +318,20 @@ module alk_tsel_launch (
       // that fitted by less could fail a later check and be flushed.
       wire    [BW-1:0] fetch_after = (ahead < FETCH_LEAD) ? FETCH_LEAD : ahead + 1'b1;
 
+      // head frame waiting for its own opening
+      wire    [CW-1:0] hc = head_class[ch];
+      wire signed [GW-1:0] head_margin = $signed({1'b0, scaled_5(close_in[hc*SW+:SW])})
+          - $signed({{(GW - NW) {1'b0}}, need_of(head_duration[ch])});
+      wire closes = close_valid[hc];
+      wire head_waits = (queue_count[ch] != 2'd0) && !gate_state[hc];
+      wire signed [GW-1:0] head_open_room = head_margin
+          - $signed({1'b0, scaled_5(open_in[hc*SW+:SW])});
+
+      // the frame behind it is decided D cycles after O - 10 and keeps one cycle in hand
+      wire head_sure = prefetch[hc] && (!closes || skip[hc] || (head_open_room + OPEN_LATE > 0));
+      wire signed [GW-1:0] head_end = $signed({1'b0, scaled_5(open_in[hc*SW+:SW])})
+          + $signed({{(GW - DW - 5) {1'b0}}, head_duration[ch], 5'd0}) + CYCLE_FIFTHS - OPEN_LATE;
+
       // strict priority over the classes that may send: the highest one that may have a frame
       // decides, and an unknown status makes the channel wait rather than send a lower class first
       always @(*) begin
@@ -302,10 +339,16 @@ module alk_tsel_launch (
         best  = {CW{1'b0}};
         for (k = NC - 1; k >= 0; k = k - 1) begin
           fit[k] = !close_valid[k] || clears(margin[k], fetch_after, elapsed_5);
+          // fetched ahead: fit in its own window too, and behind a head frame waiting for its opening
+          window_fit[k] = !close_valid[k] || (open_room[k] + OPEN_EARLY > 0);
+          behind_fit[k] = !head_waits
+              || (head_sure && (!close_valid[k] || skip[k] || (margin[k] > head_end)));
           candidate[k] = (class_chan_reg[k] == ch) && (wanted_chan[k] == ch)
               && !((ch == 1) && express_block_reg[k])
               && (!shaped[k] || (credit_ok[k] && inflight_reg[k*2+:2] == 2'd0))
-              && ((gate_state[k] && (fit[k] || skip[k])) || prefetch[k]);
+              && ((gate_state[k] && (fit[k] || skip[k]))
+                  || (prefetch[k] && ((fit[k] && window_fit[k]) || skip[k])))
+              && behind_fit[k];
           if (!found && candidate[k] && (!known[k] || head_valid_reg[k])) begin
             found = 1'b1;
             best  = k[CW-1:0];
@@ -319,10 +362,6 @@ module alk_tsel_launch (
           && (backlog[ch] <= AHEAD_LIMIT);
 
       // final check of the head frame, from this cycle
-      wire [CW-1:0] hc = head_class[ch];
-      wire signed [GW-1:0] head_margin = $signed({1'b0, scaled_5(close_in[hc*SW+:SW])})
-          - $signed({{(GW - NW) {1'b0}}, need_of(head_duration[ch])});
-      wire closes = close_valid[hc];
       wire head_fits = !closes || skip[hc] || clears(head_margin,
           (ch == 0) ? {{(BW - XW) {1'b0}}, control_reg} : {BW{1'b0}}, elapsed_5);
       wire gate_ok = gate_state[hc] && head_fits;
@@ -336,7 +375,7 @@ module alk_tsel_launch (
       // frame's first beats are in the channel, and leaves a pair of frames of one class to the
       // flush on a free channel.
       wire [BW-1:0] ahead_of_head = {{(BW - DW) {1'b0}}, remaining[ch]}
-          + ((ch == 0) ? {{(BW - XW) {1'b0}}, control_reg} : backlog[0]);
+          + ((ch == 0) ? {{(BW - XW) {1'b0}}, control_reg} : express_backlog);
       wire late = !gate_state[hc] || !(skip[hc] || !closes
           || clears(head_margin, ahead_of_head, elapsed_5));
 
@@ -365,7 +404,7 @@ module alk_tsel_launch (
         // the MAC sends express frames first, so a preemptable frame must also fit after the
         // express frames on the wire and fetched, and it waits while the MAC is held
         wire express_known = !chan_busy[0] || (remaining[0] != {DW{1'b0}});
-        wire after_express = !closes || skip[hc] || clears(head_margin, backlog[0], elapsed_5);
+        wire after_express = !closes || skip[hc] || clears(head_margin, express_backlog, elapsed_5);
         wire held = tx_hold && mac_cfg[`ALK_MACCFG_PREEMPT_EN];
 
         assign start[ch] = ready_to_go && chan_head_ready[ch] && gate_ok && credit_ok[hc]
