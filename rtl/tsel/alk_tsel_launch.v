@@ -286,13 +286,14 @@ module alk_tsel_launch (
 
   // Express frames fetched for an opening at or after the close of the preemptable head frame cannot
   // preempt it, so its checks leave them out. Counting them would return a frame that still fits.
+  // Both checks are made and the gate state picks one at the end, because it comes late.
   wire [CW-1:0] express_class = head_class[0];
   wire [CW-1:0] preempt_class = head_class[1];
   wire express_later = (queue_count[0] != 2'd0) && !gate_state[express_class]
       && open_valid[express_class] && close_valid[preempt_class]
       && (open_in[express_class*SW+:SW] >= close_in[preempt_class*SW+:SW]);
-  wire [BW-1:0] express_backlog = express_later
-      ? {{(BW - DW) {1'b0}}, remaining[0]} + {{(BW - XW) {1'b0}}, control_reg} : backlog[0];
+  wire [BW-1:0] express_line = {{(BW - DW) {1'b0}}, remaining[0]}
+      + {{(BW - XW) {1'b0}}, control_reg};
 
   // a pause request release takes its cycle, and a forced one stops every decision until it goes
   wire       launch_block;
@@ -375,9 +376,11 @@ module alk_tsel_launch (
       // frame's first beats are in the channel, and leaves a pair of frames of one class to the
       // flush on a free channel.
       wire [BW-1:0] ahead_of_head = {{(BW - DW) {1'b0}}, remaining[ch]}
-          + ((ch == 0) ? {{(BW - XW) {1'b0}}, control_reg} : express_backlog);
-      wire late = !gate_state[hc] || !(skip[hc] || !closes
-          || clears(head_margin, ahead_of_head, elapsed_5));
+          + ((ch == 0) ? {{(BW - XW) {1'b0}}, control_reg} : backlog[0]);
+      wire [BW-1:0] ahead_of_line = {{(BW - DW) {1'b0}}, remaining[ch]} + express_line;
+      wire clears_ahead = (ch == 1) && express_later ? clears(head_margin, ahead_of_line, elapsed_5)
+          : clears(head_margin, ahead_of_head, elapsed_5);
+      wire late = !gate_state[hc] || !(skip[hc] || !closes || clears_ahead);
 
       // fetched frames must keep their final check behind one more control frame; a frame fetched
       // ahead of its opening is left to the opening test
@@ -404,7 +407,8 @@ module alk_tsel_launch (
         // the MAC sends express frames first, so a preemptable frame must also fit after the
         // express frames on the wire and fetched, and it waits while the MAC is held
         wire express_known = !chan_busy[0] || (remaining[0] != {DW{1'b0}});
-        wire after_express = !closes || skip[hc] || clears(head_margin, express_backlog, elapsed_5);
+        wire after_express = !closes || skip[hc] || (express_later
+            ? clears(head_margin, express_line, elapsed_5) : clears(head_margin, backlog[0], elapsed_5));
         wire held = tx_hold && mac_cfg[`ALK_MACCFG_PREEMPT_EN];
 
         assign start[ch] = ready_to_go && chan_head_ready[ch] && gate_ok && credit_ok[hc]
