@@ -1,3 +1,5 @@
+`include "alk_defs.vh"
+
 module alk_port_rx_chk (
     input logic         clk_core,
     input logic         rst_core,
@@ -19,7 +21,7 @@ module alk_port_rx_chk (
     input logic [274:0] m_hdr_data,
     input logic         m_tail_valid,
     input logic         m_tail_ready,
-    input logic [ 34:0] m_tail_data,
+    input logic [`ALK_TAIL_W-1:0] m_tail_data,
     input logic         hdr_issue,
     input logic         hdr_fifo_ready,
     input logic         hdr_done_reg,

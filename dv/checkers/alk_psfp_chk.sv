@@ -10,6 +10,7 @@ module alk_psfp_chk #(
     input logic                 gate_sweep,
     input logic [NUM_PORTS-1:0] s_tail_valid,
     input logic [NUM_PORTS-1:0] s_tail_ready,
+    input logic [NUM_PORTS*`ALK_TAIL_W-1:0] s_tail_data,
     input logic [NUM_PORTS-1:0] m_verdict_valid,
     input logic                 m_learn_valid,
     input logic                 m_learn_ready,
@@ -82,6 +83,17 @@ module alk_psfp_chk #(
 
   a_one_command_at_a_time :
   assert property (@(posedge clk) disable iff (rst !== 1'b0) pending_reg <= 2'd1);
+
+  // the meter takes the forwarded length width, so a longer frame must come flagged too long
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_tail_length
+    logic [`ALK_TAIL_W-1:0] tail;
+
+    assign tail = s_tail_data[p*`ALK_TAIL_W+:`ALK_TAIL_W];
+
+    a_long_flagged :
+    assert property (@(posedge clk) disable iff (rst !== 1'b0)
+        s_tail_valid[p] && !tail[`ALK_TAIL_LONG] |-> tail[`ALK_TAIL_LEN] < (1 << `ALK_LEN_W));
+  end
 
 endmodule
 
@@ -222,6 +234,7 @@ bind alk_psfp alk_psfp_chk #(
     .gate_sweep(gate_sweep_reg),
     .s_tail_valid(s_tail_valid),
     .s_tail_ready(s_tail_ready),
+    .s_tail_data(s_tail_data),
     .m_verdict_valid(m_verdict_valid),
     .m_learn_valid(m_learn_valid),
     .m_learn_ready(m_learn_ready),

@@ -43,11 +43,13 @@ module alk_csr_counters #(
   localparam N = NUM_PORTS;
   localparam NC = `ALK_NUM_CLASSES;
   localparam LW = `ALK_LEN_W;
+  localparam RLW = `ALK_RX_LEN_W;
   localparam PORT_SLOTS = 32;
   localparam WALK_COUNT = N * PORT_SLOTS;
   localparam WALK_ADDR_W = (N > 8) ? 9 : (N > 4) ? 8 : (N > 2) ? 7 : 6;
-  localparam PORT_INC_W = 11;
-  localparam ACC_W = 21;
+  localparam PORT_INC_W = RLW;
+  // octets of the longest gap between visits, 684 verdicts of the largest length
+  localparam ACC_W = 26;
   localparam STREAM_LANES = 6;
   localparam METER_LANES = 3;
   localparam GLOBAL_COUNTERS = 3;
@@ -68,7 +70,7 @@ module alk_csr_counters #(
   reg     [                    N-1:0] ver_reg;
   reg     [                    N-1:0] ver_drop_reg;
   reg     [      N*`ALK_REASON_W-1:0] ver_reason_reg;
-  reg     [                 N*LW-1:0] ver_len_reg;
+  reg     [                N*RLW-1:0] ver_len_reg;
   reg     [                    N-1:0] runt_error_reg;
   reg     [                    N-1:0] runt_short_reg;
   reg     [                    N-1:0] tx_reg;
@@ -182,7 +184,7 @@ module alk_csr_counters #(
 
       always @(posedge clk) begin
         ver_reason_reg[g*`ALK_REASON_W+:`ALK_REASON_W] <= word[`ALK_VER_REASON];
-        ver_len_reg[g*LW+:LW] <= word[`ALK_VER_LEN];
+        ver_len_reg[g*RLW+:RLW] <= word[`ALK_VER_LEN];
       end
     end
   endgenerate
@@ -203,13 +205,13 @@ module alk_csr_counters #(
       port_inc[(p*PORT_SLOTS+`ALK_CNT_PAUSE)*PORT_INC_W] = pause_reg[p];
       port_inc[(p*PORT_SLOTS+`ALK_CNT_PFC_FORCED)*PORT_INC_W] = forced_reg[p];
       if (ver_reg[p]) begin
-        port_inc[(p*PORT_SLOTS+`ALK_CNT_RX_OCTETS)*PORT_INC_W+:LW] = ver_len_reg[p*LW+:LW];
+        port_inc[(p*PORT_SLOTS+`ALK_CNT_RX_OCTETS)*PORT_INC_W+:RLW] = ver_len_reg[p*RLW+:RLW];
       end
       if (tx_reg[p]) begin
         port_inc[(p*PORT_SLOTS+`ALK_CNT_TX_OCTETS)*PORT_INC_W+:LW] = tx_len_reg[p*LW+:LW];
       end
       if (ver_drop_reg[p]) begin
-        port_inc[(p*PORT_SLOTS+`ALK_CNT_DROP_OCTETS)*PORT_INC_W+:LW] = ver_len_reg[p*LW+:LW];
+        port_inc[(p*PORT_SLOTS+`ALK_CNT_DROP_OCTETS)*PORT_INC_W+:RLW] = ver_len_reg[p*RLW+:RLW];
       end
       for (k = 0; k < `ALK_NUM_REASONS; k = k + 1) begin
         port_inc[(p*PORT_SLOTS+`ALK_CNT_REASON+k)*PORT_INC_W] = ver_drop_reg[p] &&

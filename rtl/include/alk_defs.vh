@@ -11,7 +11,9 @@
 `define ALK_CELL_BYTES      64
 `define ALK_CELL_BEATS      8
 `define ALK_SLOT_W          3
+// a received length saturates at all ones, and a forwarded frame fits ALK_LEN_W
 `define ALK_LEN_W           11
+`define ALK_RX_LEN_W        16
 `define ALK_MAX_FRAME       2000
 `define ALK_MIN_FRAME       64
 `define ALK_FRAME_CELLS_MAX 32
@@ -68,14 +70,14 @@
 `define ALK_RES_W           287
 
 // tail report, port_rx to psfp
-`define ALK_TAIL_LEN        10:0
-`define ALK_TAIL_ERR        11
-`define ALK_TAIL_RUNT       12
-`define ALK_TAIL_LONG       13
-`define ALK_TAIL_PTP        14
-`define ALK_TAIL_MSGTYPE    18:15
-`define ALK_TAIL_SEQID      34:19
-`define ALK_TAIL_W          35
+`define ALK_TAIL_LEN        15:0
+`define ALK_TAIL_ERR        16
+`define ALK_TAIL_RUNT       17
+`define ALK_TAIL_LONG       18
+`define ALK_TAIL_PTP        19
+`define ALK_TAIL_MSGTYPE    23:20
+`define ALK_TAIL_SEQID      39:24
+`define ALK_TAIL_W          40
 
 // learn request, psfp to fdb
 `define ALK_LEARN_MAC       47:0
@@ -90,8 +92,8 @@
 `define ALK_VER_CLASS       23:21
 `define ALK_VER_DE          24
 `define ALK_VER_PTP         25
-`define ALK_VER_LEN         36:26
-`define ALK_VER_W           37
+`define ALK_VER_LEN         41:26
+`define ALK_VER_W           42
 
 // drop reasons
 `define ALK_REASON_W        4

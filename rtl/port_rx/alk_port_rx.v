@@ -79,10 +79,16 @@ module alk_port_rx (
   localparam CROSS_ADDR_W = 3;
 
   localparam FRAME_FIFO_ADDR_W = 3;
-  localparam COUNT_W = 12;
+  localparam COUNT_W = `ALK_RX_LEN_W;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
   localparam [COUNT_W-1:0] MIN_FRAME = `ALK_MIN_FRAME;
-  localparam [`ALK_LEN_W-1:0] LEN_MAX = {`ALK_LEN_W{1'b1}};
+  localparam [COUNT_W-1:0] HEAD1_AT = 8;
+  localparam [COUNT_W-1:0] HEAD2_AT = 16;
+  localparam [COUNT_W-1:0] HEAD3_AT = 24;
+  localparam [COUNT_W-1:0] UNTAGGED_END = 14;
+  localparam [COUNT_W-1:0] ONE_TAG_END = 18;
+  localparam [COUNT_W-1:0] TWO_TAGS_END = 22;
+  localparam [COUNT_W-1:0] SEQID_BYTES = 2;
   localparam TARGET_W = 8;
 
   localparam [15:0] TPID_CTAG = 16'h8100;
@@ -218,9 +224,9 @@ module alk_port_rx (
   assign total        = total_sum[COUNT_W] ? COUNT_MAX : total_sum[COUNT_W-1:0];
   // the limit of a frame is taken at its first beat, so a write of the limit never splits a frame
   assign frame_max_len = in_first_reg ? cfg_max_len : frame_max_len_reg;
-  assign forward      = count_before < {1'b0, frame_max_len};
+  assign forward      = count_before < {{(COUNT_W - `ALK_LEN_W) {1'b0}}, frame_max_len};
   assign runt         = total < MIN_FRAME;
-  assign too_long     = total > {1'b0, frame_max_len};
+  assign too_long     = total > {{(COUNT_W - `ALK_LEN_W) {1'b0}}, frame_max_len};
 
   always @(posedge clk_core) begin
     if (in_valid_reg && in_first_reg) begin
@@ -287,13 +293,13 @@ module alk_port_rx (
         epoch_reg <= in_epoch_reg;
         express_reg   <= in_express_reg;
       end
-      if (count_before == 12'd8) begin
+      if (count_before == HEAD1_AT) begin
         head1_reg <= in_data_reg;
       end
-      if (count_before == 12'd16) begin
+      if (count_before == HEAD2_AT) begin
         head2_reg <= in_data_reg;
       end
-      if (count_before == 12'd24) begin
+      if (count_before == HEAD3_AT) begin
         head3_reg <= in_data_reg;
       end
     end
@@ -367,8 +373,8 @@ module alk_port_rx (
   wire [15:0] etype = !outer_tag ? field12 : (!inner_tag ? field16 : field20);
   wire [4:0] payload_offset = !outer_tag ? 5'd14 : (!inner_tag ? 5'd18 : 5'd22);
   // each test only looks at bytes already captured
-  wire hdr_complete = seen_valid_reg && (seen_reg >= 12'd14) &&
-      (!outer_tag || ((seen_reg >= 12'd18) && (!inner_tag || (seen_reg >= 12'd22))));
+  wire hdr_complete = seen_valid_reg && (seen_reg >= UNTAGGED_END) &&
+      (!outer_tag || ((seen_reg >= ONE_TAG_END) && (!inner_tag || (seen_reg >= TWO_TAGS_END))));
 
   wire [11:0] tag_vid = outer_tci[11:0];
   wire [11:0] hdr_vid = (outer_tag && tag_vid != 12'd0) ? tag_vid : cfg_default_vid;
@@ -470,9 +476,12 @@ module alk_port_rx (
   reg  [15:0] udp_port_reg;
   reg  [ 3:0] msgtype_reg;
   reg  [15:0] seqid_reg;
-  wire        beat_at_udp = count_before[COUNT_W-1:3] == {4'd0, udp_port_at_reg[TARGET_W-1:3]};
-  wire        beat_at_msgtype = count_before[COUNT_W-1:3] == {4'd0, msgtype_at_reg[TARGET_W-1:3]};
-  wire        beat_at_seqid = count_before[COUNT_W-1:3] == {4'd0, seqid_at_reg[TARGET_W-1:3]};
+  wire        beat_at_udp = count_before[COUNT_W-1:3] ==
+      {{(COUNT_W - TARGET_W) {1'b0}}, udp_port_at_reg[TARGET_W-1:3]};
+  wire        beat_at_msgtype = count_before[COUNT_W-1:3] ==
+      {{(COUNT_W - TARGET_W) {1'b0}}, msgtype_at_reg[TARGET_W-1:3]};
+  wire        beat_at_seqid = count_before[COUNT_W-1:3] ==
+      {{(COUNT_W - TARGET_W) {1'b0}}, seqid_at_reg[TARGET_W-1:3]};
 
   always @(posedge clk_core) begin
     if (in_valid_reg && !in_first_reg) begin
@@ -494,7 +503,7 @@ module alk_port_rx (
   end
 
   // event decision at the frame end
-  wire seqid_seen = seen_reg >= ({4'd0, seqid_at_reg} + 12'd2);
+  wire seqid_seen = seen_reg >= ({{(COUNT_W - TARGET_W) {1'b0}}, seqid_at_reg} + SEQID_BYTES);
   wire l2_event = is_l2_ptp && (payload_byte0[3:0] < 4'd4);
   wire udp_event = (etype == ETYPE_IPV4) && (payload_byte0[7:4] == 4'd4) && (ip_ihl >= 4'd5) &&
       (ip_proto == IP_PROTO_UDP) && (ip_frag == 13'd0) &&
@@ -510,7 +519,7 @@ module alk_port_rx (
 
   always @(*) begin
     tail_word = {`ALK_TAIL_W{1'b0}};
-    tail_word[`ALK_TAIL_LEN] = (seen_reg > {1'b0, LEN_MAX}) ? LEN_MAX : seen_reg[`ALK_LEN_W-1:0];
+    tail_word[`ALK_TAIL_LEN] = seen_reg;
     tail_word[`ALK_TAIL_ERR] = end_error_reg;
     tail_word[`ALK_TAIL_RUNT] = end_runt_reg;
     tail_word[`ALK_TAIL_LONG] = end_long_reg;

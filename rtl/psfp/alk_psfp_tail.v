@@ -46,6 +46,7 @@ module alk_psfp_tail #(
   localparam N = NUM_PORTS;
   localparam PW = `ALK_PORT_W;
   localparam LW = `ALK_LEN_W;
+  localparam RLW = `ALK_RX_LEN_W;
   localparam RW = `ALK_REASON_W;
   localparam CW = `ALK_CLASS_W;
   localparam HANDLE_W = `ALK_PSQ_HANDLE_W;
@@ -59,7 +60,7 @@ module alk_psfp_tail #(
   // stage 0, the joined frame: blocking and SDU checks
   integer i;
 
-  wire [LW-1:0] decide_len = decide_tail[`ALK_TAIL_LEN];
+  wire [RLW-1:0] decide_len = decide_tail[`ALK_TAIL_LEN];
   wire decide_err = decide_tail[`ALK_TAIL_ERR];
   wire decide_runt = decide_tail[`ALK_TAIL_RUNT];
   wire decide_long = decide_tail[`ALK_TAIL_LONG];
@@ -71,7 +72,8 @@ module alk_psfp_tail #(
   wire [2:0] decide_pcp = decide_ipv ? decide_state[`ALK_SGS_IPV] : decide_queue[`ALK_PSQ_PCP+:3];
   reg [FILTERS-1:0] blocked_reg;
   wire decide_blocked = decide_apply && blocked_reg[decide_handle];
-  wire decide_sdu_over = decide_apply && (decide_sdu != {LW{1'b0}}) && (decide_len > decide_sdu);
+  wire decide_sdu_over = decide_apply && (decide_sdu != {LW{1'b0}}) &&
+      (decide_len > {{(RLW - LW) {1'b0}}, decide_sdu});
   wire decide_rx_bad = decide_err || decide_runt || decide_long;
   reg [RW-1:0] decide_reason;
   wire decide_set_block = decide_valid && decide_sdu_over && decide_queue[`ALK_PSQ_BLOCK_EN] &&
@@ -143,7 +145,8 @@ module alk_psfp_tail #(
   assign meter_frame_valid   = decide_valid;
   assign meter_frame_metered = decide_queue[`ALK_PSQ_METER_EN];
   assign meter_frame_meter   = decide_queue[`ALK_PSQ_METER+:MW];
-  assign meter_frame_len     = decide_len;
+  // only a frame within the port's maximum length is charged, and that length fits LW
+  assign meter_frame_len     = decide_len[LW-1:0];
   assign meter_frame_dei     = decide_queue[`ALK_PSQ_DEI];
 
   // fields carried from stage 0 to the gate stage
@@ -154,7 +157,7 @@ module alk_psfp_tail #(
   localparam F_DEI = F_CLASS + CW;
   localparam F_PTP = F_DEI + 1;
   localparam F_LEN = F_PTP + 1;
-  localparam F_LEARN = F_LEN + LW;
+  localparam F_LEARN = F_LEN + RLW;
   localparam F_SA = F_LEARN + 1;
   localparam F_VID = F_SA + 48;
   localparam F_APPLY = F_VID + 12;
@@ -178,7 +181,7 @@ module alk_psfp_tail #(
     decide_fields[F_CLASS+:CW]        = decide_class;
     decide_fields[F_DEI]              = decide_queue[`ALK_PSQ_DEI];
     decide_fields[F_PTP]              = decide_tail[`ALK_TAIL_PTP];
-    decide_fields[F_LEN+:LW]          = decide_len;
+    decide_fields[F_LEN+:RLW]         = decide_len;
     decide_fields[F_LEARN]            = decide_queue[`ALK_PSQ_LEARN];
     decide_fields[F_SA+:48]           = decide_queue[`ALK_PSQ_SA+:48];
     decide_fields[F_VID+:12]          = decide_queue[`ALK_PSQ_VID+:12];
@@ -273,8 +276,8 @@ module alk_psfp_tail #(
   always @(posedge clk) begin
     g10_valid_reg    <= budget_valid_reg[gate9];
     g10_seq_reg      <= budget_seq_reg[gate9];
-    g10_new_pass_reg <= state9[`ALK_SGS_OCTET_MAX] >= {21'd0, f9[F_LEN+:LW]};
-    g10_new_left_reg <= state9[`ALK_SGS_OCTET_MAX] - {21'd0, f9[F_LEN+:LW]};
+    g10_new_pass_reg <= state9[`ALK_SGS_OCTET_MAX] >= {{(32 - RLW) {1'b0}}, f9[F_LEN+:RLW]};
+    g10_new_left_reg <= state9[`ALK_SGS_OCTET_MAX] - {{(32 - RLW) {1'b0}}, f9[F_LEN+:RLW]};
   end
 
   // stage 10, stream gate
@@ -292,7 +295,7 @@ module alk_psfp_tail #(
     end
   end
 
-  wire [LW-1:0] len10 = f10[F_LEN+:LW];
+  wire [RLW-1:0] len10 = f10[F_LEN+:RLW];
   wire same_interval10 = (forward10 || forward12 || g10_valid_reg) && (seq10 == state10[`ALK_SGS_SEQ]);
   wire limited10 = state10[`ALK_SGS_OCTET_MAX] != 32'd0;
 
@@ -301,7 +304,7 @@ module alk_psfp_tail #(
   // Bit 32 of a rest is set when the octets left are short of the length.
   `include "alk_psfp_add.vh"
 
-  wire [39:0] minus_len10 = ~{{(40 - LW) {1'b0}}, len10};
+  wire [39:0] minus_len10 = ~{{(40 - RLW) {1'b0}}, len10};
 
   wire [40:0] rest11_sum = add_select({8'd0, budget_left11_reg}, minus_len10, 1'b1);
   wire [40:0] rest12_sum = add_select({8'd0, budget_left12_reg}, minus_len10, 1'b1);
@@ -455,7 +458,7 @@ module alk_psfp_tail #(
       verdict_data_reg[`ALK_VER_CLASS]  <= f11[F_CLASS+:CW];
       verdict_data_reg[`ALK_VER_DE]     <= f11[F_DEI] || (color11 == `ALK_COLOR_YELLOW);
       verdict_data_reg[`ALK_VER_PTP]    <= f11[F_PTP];
-      verdict_data_reg[`ALK_VER_LEN]    <= f11[F_LEN+:LW];
+      verdict_data_reg[`ALK_VER_LEN]    <= f11[F_LEN+:RLW];
     end
   end
 
