@@ -14,6 +14,8 @@ module tb_ingress;
   localparam int SW = `ALK_TSREC_W;
   localparam int LW = `ALK_LEN_W;
   localparam int WATCHDOG_NS = 400000;
+  // lengths as the interface specification reports them, longer frames as this many bytes
+  localparam int REPORTED_LEN_MAX = 65535;
 
   string test_name;
   int    errors;
@@ -124,7 +126,7 @@ module tb_ingress;
   // statistics
   int n_frames, n_ptp, n_udp_ptp, n_runt, n_long, n_err, n_two_tags, n_prio_tag, n_short;
   int n_sdu, n_blocked, n_applied, n_learn, n_learn_dropped, n_aborts, n_rxts, n_verdicts;
-  int n_fdb_drop, n_saturated, n_stag;
+  int n_fdb_drop, n_beyond_2047, n_saturated, n_stag;
   int runts_expected[N];
   int runts_seen[N];
   int runt_errors_expected[N];
@@ -737,6 +739,10 @@ module tb_ingress;
     end
   endtask
 
+  function automatic int reported_len(int len);
+    return (len > REPORTED_LEN_MAX) ? REPORTED_LEN_MAX : len;
+  endfunction
+
   // tail reports, as psfp takes them
   task automatic check_tail(int p, bit [TLW-1:0] t);
     rx_frame f;
@@ -754,9 +760,10 @@ module tb_ingress;
     r = parse(f.b, len, cfg_default_vid[p], cfg_default_pcp[p]);
     runt = len < 64;
     long_frame = len > cfg_max_len[p];
-    if (t[`ALK_TAIL_LEN] !== ((len > 2047) ? 11'd2047 : 11'(len)))
+    if (t[`ALK_TAIL_LEN] !== reported_len(len))
       fail($sformatf(
-           "port %0d frame %0d: tail len %0d, expected %0d", p, f.id, t[`ALK_TAIL_LEN], len));
+           "port %0d frame %0d: tail len %0d, expected %0d", p, f.id, t[`ALK_TAIL_LEN],
+           reported_len(len)));
     if (t[`ALK_TAIL_ERR] !== (f.mac_err || f.aborted))
       fail($sformatf("port %0d frame %0d: tail err", p, f.id));
     if (t[`ALK_TAIL_RUNT] !== runt) fail($sformatf("port %0d frame %0d: tail runt", p, f.id));
@@ -778,7 +785,8 @@ module tb_ingress;
     if (r.ptp) n_ptp++;
     if (r.ptp && r.etype == 16'h0800) n_udp_ptp++;
     if (long_frame) n_long++;
-    if (len > 2047) n_saturated++;
+    if (len > 2047) n_beyond_2047++;
+    if (len > REPORTED_LEN_MAX) n_saturated++;
     if (f.mac_err) n_err++;
     if (r.complete && get16(f.b, len, 16) == 16'h8100 && r.has_tag) n_two_tags++;
     if (r.complete && get16(f.b, len, 12) == 16'h88A8) n_stag++;
@@ -851,8 +859,10 @@ module tb_ingress;
            v[`ALK_VER_REASON],
            reason
            ));
-    if (v[`ALK_VER_LEN] !== ((len > 2047) ? 11'd2047 : 11'(len)))
-      fail($sformatf("port %0d frame %0d: verdict len", p, f.id));
+    if (v[`ALK_VER_LEN] !== reported_len(len))
+      fail($sformatf(
+           "port %0d frame %0d: verdict len %0d, expected %0d", p, f.id, v[`ALK_VER_LEN],
+           reported_len(len)));
     if (v[`ALK_VER_PTP] !== r.ptp) fail($sformatf("port %0d frame %0d: verdict ptp", p, f.id));
     if (r.complete && !f.hdr_short) begin
       if (v[`ALK_VER_CLASS] !== class_of(p, r.pcp))
@@ -1467,6 +1477,31 @@ module tb_ingress;
         send_directed(N - 1, stream_frame(N - 1, 1, 64, 0));
         if (!blocked_m[64*(N-1)+1]) fail("directed oversize frame did not block its stream");
       end
+      "long": begin
+        // frames past the longest forwarded length on every port, plain and on streams with a
+        // maximum SDU, with good frames between them; a stream never blocks on a too-long frame
+        install_streams();
+        for (int p = 0; p < N; p++) begin
+          int lengths[$] = '{2048, 2100, 4096, 9000};
+          lengths.shuffle();
+          foreach (lengths[i]) begin
+            rx_frame f;
+            if (i % 2 == 0) f = stream_frame(p, i % 4, lengths[i], p == i);
+            else begin
+              f = make_frame(p);
+              f.b = new[lengths[i]] (f.b);
+            end
+            forced_q[p].push_back(f);
+          end
+        end
+        // the edge of the reported range and a frame beyond it
+        forced_q[0].push_back(stream_frame(0, 1, REPORTED_LEN_MAX, 0));
+        forced_q[1].push_back(stream_frame(1, 0, REPORTED_LEN_MAX + 1, 0));
+        forced_q[2].push_back(stream_frame(2, 3, 70000, 0));
+        for (int p = 0; p < N; p++) send_budget[p] = forced_q[p].size() + frames_per_port;
+        drain();
+        for (int p = 0; p < N; p++) filter_check(64 * p + 1);
+      end
       "line": begin
         line_rate  = 1;
         fdb_stalls = 1;
@@ -1527,8 +1562,8 @@ module tb_ingress;
       if (learn_backpressure) n_learn_dropped += learn_q[p].size();
     end
     $display(
-        "frames %0d ptp %0d (udp %0d) rxts %0d runt %0d long %0d saturated %0d err %0d short %0d two-tag %0d s-tag %0d prio-tag %0d",
-        n_frames, n_ptp, n_udp_ptp, n_rxts, n_runt, n_long, n_saturated, n_err, n_short,
+        "frames %0d ptp %0d (udp %0d) rxts %0d runt %0d long %0d beyond 2047 %0d saturated %0d err %0d short %0d two-tag %0d s-tag %0d prio-tag %0d",
+        n_frames, n_ptp, n_udp_ptp, n_rxts, n_runt, n_long, n_beyond_2047, n_saturated, n_err, n_short,
         n_two_tags, n_stag, n_prio_tag);
     $display(
         "verdicts %0d fdb drops %0d filtered %0d sdu %0d blocked %0d learns %0d dropped learns %0d aborts %0d table answers %0d worst ready gap %0d",
@@ -1545,6 +1580,9 @@ module tb_ingress;
         fail("parse test missed a case");
       "learn": if (n_learn_dropped == 0 || n_learn == 0) fail("learn test saw no dropped learn");
       "runts": if (n_runt < frames_per_port * N / 2 || n_verdicts == 0) fail("runt test sent too few runts");
+      "long":
+      if (n_beyond_2047 < 4 * N + 3 || n_saturated != 2 || n_long < 4 * N + 3)
+        fail("long frame test missed a case");
       "stream":
       if (n_sdu == 0 || n_blocked == 0 || n_applied == 0 || tbl_dones == 0)
         fail("stream test missed a case");

@@ -54,3 +54,9 @@ ingress_runts_FILES := $(INGRESS_TB_FILES)
 ingress_runts_TOP   := tb_ingress
 ingress_runts_SEED  := 9
 ingress_runts_ARGS  := +test=runts +frames=600
+
+TESTS += ingress_long
+ingress_long_FILES := $(INGRESS_TB_FILES)
+ingress_long_TOP   := tb_ingress
+ingress_long_SEED  := 10
+ingress_long_ARGS  := +test=long +frames=60
