@@ -7,6 +7,8 @@ module tb_csr #(
 
   localparam int N = NUM_PORTS;
   localparam int NC = 8;
+  // largest frame length the receive counters report (interface specification, Counters)
+  localparam int RX_LEN_MAX = 65535;
 
   // register offsets, typed in from the register manual
   localparam bit [15:0] ID = 16'h0000, VERSION = 16'h0004, CTRL = 16'h0008, SCRATCH = 16'h000C;

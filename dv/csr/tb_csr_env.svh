@@ -228,7 +228,7 @@
       if (event_mode == 2) begin
         verdict[`ALK_VER_DROP] = 1'b1;
         verdict[`ALK_VER_REASON] = 4'd3;
-        verdict[`ALK_VER_LEN] = 11'd2000;
+        verdict[`ALK_VER_LEN] = RX_LEN_MAX;
       end
       verdict_valid[p]    = chance(3);
       verdict_data[p*`ALK_VER_W+:`ALK_VER_W] = verdict;

@@ -635,7 +635,7 @@
     word = {$urandom, $urandom};
     word[`ALK_VER_DROP] = drop;
     word[`ALK_VER_REASON] = reason;
-    word[`ALK_VER_LEN] = 11'(length);
+    word[`ALK_VER_LEN] = length;
     verdict_valid[p] = verdict;
     verdict_data[p*`ALK_VER_W+:`ALK_VER_W] = word;
     rx_runt[p] = runt;
@@ -741,6 +741,66 @@
     wait_drain();
     check(count_port[0][17] + count_port[0][18] > 32 * N, "too few runts to count");
     check_all_counters("after runts and verdicts in every cycle");
+  endtask
+
+  // Verdicts of frames longer than 2,047 bytes add their whole length to the received and dropped
+  // octets, alone and on every port in every cycle at the largest length while reads stretch the walk.
+  task automatic test_long_lengths();
+    int lengths[6] = '{2048, 2100, 4096, 9000, 20000, RX_LEN_MAX};
+    longint unsigned expected[N][7];
+    longint unsigned verdicts[N];
+    bit [63:0] value;
+
+    event_mode = 0;
+    wr(COUNTER_CTRL, 1);
+    wait_clear_done();
+    wait_drain();
+    clear_counts();
+    foreach (expected[p, k]) expected[p][k] = 0;
+    @(negedge clk_core);
+    event_mode = 3;
+
+    // one too-long verdict and one passed verdict of each length, on every port in turn
+    foreach (lengths[i]) begin
+      for (int drop = 0; drop < 2; drop++) begin
+        int p = (2 * i + drop) % N;
+        @(negedge clk_core);
+        pulse_rx(p, 0, 0, 1, drop == 1, (drop == 1) ? `ALK_DROP_TOO_LONG : `ALK_DROP_NONE,
+                 lengths[i]);
+        @(negedge clk_core);
+        quiet_rx(p);
+        expected[p][0] += 1;
+        expected[p][1] += lengths[i];
+        if (drop == 1) begin
+          expected[p][2] += 1;
+          expected[p][3] += lengths[i];
+          expected[p][6] += 1;
+        end
+        wait_drain();
+        check_rx_slots(p, expected[p], $sformatf("verdict of %0d bytes", lengths[i]));
+      end
+    end
+
+    // the largest length on every port in every cycle, with reads stretching the walk
+    foreach (verdicts[p]) verdicts[p] = count_port[p][0];
+    @(negedge clk_core);
+    event_mode = 2;
+    repeat (4 * 32 * N / 8) begin
+      read_direct(N - 1, 0, value);
+      read_window(G_PORT, 0, 6, value);
+    end
+    @(negedge clk_core);
+    event_mode = 0;
+    wait_drain();
+    for (int p = 0; p < N; p++) begin
+      longint unsigned burst = count_port[p][0] - verdicts[p] - (count_port[p][17] + count_port[p][18]);
+      read_direct(p, 4, value);
+      check(value == expected[p][1] + burst * RX_LEN_MAX,
+            $sformatf("port %0d received octets %0d after the burst, expected %0d", p, value,
+                      expected[p][1] + burst * RX_LEN_MAX));
+    end
+    check(count_port[0][0] - verdicts[0] > 2 * 32 * N, "too short a burst");
+    check_all_counters("after verdicts of the largest length in every cycle");
   endtask
 
   // mac configuration
@@ -1706,6 +1766,7 @@
     if (test == "all" || test == "counters") test_counters();
     if (test == "all" || test == "counter_latency") test_counter_latency();
     if (test == "all" || test == "runt") test_runts();
+    if (test == "all" || test == "long") test_long_lengths();
     if (test == "all" || test == "mac") test_mac();
     if (test == "all" || test == "commit") test_commit();
     if (test == "all" || test == "step") test_step();

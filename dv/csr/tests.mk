@@ -123,3 +123,15 @@ csr_commit_set_FILES := dv/csr/tb_csr.f
 csr_commit_set_TOP   := tb_csr
 csr_commit_set_SEED  := 33
 csr_commit_set_ARGS  := +test=commit_set
+
+TESTS += csr_long
+csr_long_FILES := dv/csr/tb_csr.f
+csr_long_TOP   := tb_csr
+csr_long_SEED  := 34
+csr_long_ARGS  := +test=long
+
+TESTS += csr_long_16
+csr_long_16_FILES := dv/csr/tb_csr.f
+csr_long_16_TOP   := tb_csr
+csr_long_16_SEED  := 35
+csr_long_16_ARGS  := -G NUM_PORTS=16 +test=long
