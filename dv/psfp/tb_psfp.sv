@@ -10,6 +10,8 @@ module tb_psfp;
   localparam int C_CLIENT = 1;
   localparam u64 EPOCH_NS = 64'd1_700_000_000_000_000_000;
   localparam int MAX_OUTSTANDING = 6;
+  // the receive port flags frames over its maximum length as too long
+  localparam int PORT_MAX_LEN = 2000;
   localparam int N_CALC_CLIENTS_OTHER = N + 1;
 
   // clock, reset and schedule time
@@ -384,6 +386,7 @@ module tb_psfp;
     u64 present;
     u64 stamped;
     int len;
+    bit too_long;
   } frame_t;
 
   typedef struct {
@@ -418,6 +421,7 @@ module tb_psfp;
     f.stamp = stamp;
     f.epoch = sched_epoch;
     f.len = len;
+    f.too_long = len > PORT_MAX_LEN;
     f.stamped = stamp - stamp_shift;
     f.present = f.stamped + ((lag < 0) ? $urandom_range(800, 100) : lag);
     i = schedule_q[port].size();
@@ -483,13 +487,20 @@ module tb_psfp;
       if (tail_wait[p].size() > 0 && tail_wait[p][0] > 0) tail_wait[p][0]--;
       want = tail_wait[p].size() > 0 && tail_wait[p][0] == 0;
       s_tail_valid[p] <= want;
-      s_tail_data[p*`ALK_TAIL_W+:`ALK_TAIL_W] <= want ? {24'd0, 11'(header_q[p][0].len)} : '0;
+      begin
+        automatic bit [`ALK_TAIL_W-1:0] tail = '0;
+        if (want) begin
+          tail[`ALK_TAIL_LEN]  = header_q[p][0].len;
+          tail[`ALK_TAIL_LONG] = header_q[p][0].too_long;
+        end
+        s_tail_data[p*`ALK_TAIL_W+:`ALK_TAIL_W] <= tail;
+      end
     end
   end
 
   function automatic void model_frame(frame_t f, u64 meter_now);
     bit [35:0] flt;
-    bit apply, gate_en, meter_en, reach_gate, gate_drop, reach_meter, drop;
+    bit apply, gate_en, meter_en, sdu_over, reach_gate, gate_drop, reach_meter, drop;
     int gate, meter;
     gate_state_t st;
     bit [1:0] color;
@@ -503,7 +514,9 @@ module tb_psfp;
     gate = flt[`ALK_SFE_GATE];
     meter = flt[`ALK_SFE_METER];
     reason = `ALK_DROP_NONE;
-    if (apply && flt[`ALK_SFE_SDU] != 0 && f.len > flt[`ALK_SFE_SDU]) reason = `ALK_DROP_SDU;
+    sdu_over = apply && flt[`ALK_SFE_SDU] != 0 && f.len > flt[`ALK_SFE_SDU];
+    if (f.too_long) reason = `ALK_DROP_TOO_LONG;
+    else if (sdu_over) reason = `ALK_DROP_SDU;
     reach_gate = gate_en && reason == `ALK_DROP_NONE;
     gate_drop = 0;
     st.open = 1;
@@ -541,13 +554,13 @@ module tb_psfp;
     e.verdict[`ALK_VER_MASK] = 16'hffff ^ (16'd1 << f.port);
     e.verdict[`ALK_VER_CLASS] = 3'(7 - prio);
     e.verdict[`ALK_VER_DE] = f.dei || color == `ALK_COLOR_YELLOW;
-    e.verdict[`ALK_VER_LEN] = 11'(f.len);
+    e.verdict[`ALK_VER_LEN] = f.len;
     expect_q[f.port].push_back(e);
     if (apply) begin
       bit [`ALK_PST_W-1:0] r = '0;
       r[`ALK_PST_FILTER] = 10'(f.stream);
-      r[`ALK_PST_PASS] = !(reason == `ALK_DROP_SDU) && !gate_drop;
-      r[`ALK_PST_SDU_PASS] = reason != `ALK_DROP_SDU;
+      r[`ALK_PST_PASS] = !f.too_long && !sdu_over && !gate_drop;
+      r[`ALK_PST_SDU_PASS] = !sdu_over;
       r[`ALK_PST_RED] = color == `ALK_COLOR_RED;
       r[`ALK_PST_METER] = 8'(meter);
       r[`ALK_PST_METER_EN] = meter_en;
@@ -783,6 +796,23 @@ module tb_psfp;
       add_frame(4, 30, x + 1000, 80, 0, 0, 600);
     end
     drain();
+  endtask
+
+  // Frames past the longest forwarded length, flagged too long as the receive port sends them, on
+  // streams with and without a maximum SDU, next to frames within it. Each verdict carries the
+  // whole length and each statistics record the SDU outcome of that length.
+  task automatic test_long();
+    int sdus[4] = '{0, 100, 1500, 2047};
+    int lengths[$] = '{2000, 2047, 2048, 2100, 4096, 9000, 65535, 1500, 1501};
+    foreach (sdus[i]) stream_add(50 + i, 0, 0, 0, 0, sdus[i]);
+    for (int k = 0; k < 4; k++) begin
+      lengths.shuffle();
+      foreach (lengths[i])
+        add_frame((k * 5 + i) % N, 50 + (i + k) % 4, sched_now - step_total + 200 + 40 * i,
+                  lengths[i], 3'(i), 0, 100);
+      add_frame(k, -1, sched_now - step_total + 600, 9000, 0, 0, 100);
+      drain();
+    end
   endtask
 
   task automatic test_tables();
@@ -1306,6 +1336,7 @@ module tb_psfp;
       "many_gates": test_many_gates();
       "octets": test_octets();
       "tables": test_tables();
+      "long": test_long();
       "meters": test_meters();
       "line_rate": test_line_rate();
       "step": test_step();

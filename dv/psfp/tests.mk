@@ -78,3 +78,9 @@ psfp_step_deep_FILES := $(PSFP_TB_FILES)
 psfp_step_deep_TOP   := tb_psfp
 psfp_step_deep_SEED  := 43
 psfp_step_deep_ARGS  := +test=step_deep +calc_worst
+
+TESTS += psfp_long
+psfp_long_FILES := $(PSFP_TB_FILES)
+psfp_long_TOP   := tb_psfp
+psfp_long_SEED  := 44
+psfp_long_ARGS  := +test=long
