@@ -121,8 +121,8 @@ The MAC delivers the frame from the destination address to the FCS inclusive, wi
 frame (``tvalid`` low) are allowed. The switch never back-pressures a running port, so the MAC may hold
 ``tvalid`` high on every cycle. Frames shorter than 64 bytes are runts and frames longer than the port's
 maximum length are too long. Both are dropped and counted. Frame lengths count every byte up to and including
-the FCS. A frame never leaves by the port it was received on, so a flood or a table entry that names that
-port leaves it out.
+the FCS, and a too-long frame is counted with its own length as given under Counters. A frame never leaves by
+the port it was received on, so a flood or a table entry that names that port leaves it out.
 
 Transmit channels
 =================

@@ -631,6 +631,10 @@ Port p has a window of 32 words at 0x1000 + 0x80·p, word k holding the low word
 11 to 15 answer SLVERR. The fdb counters at 0x1800 are 32-bit registers that wrap, and ``CLEAR`` zeroes them
 at once.
 
+The received and dropped octets, and the maximum SDU check behind the per-stream SDU counters, take the length
+of a received frame whatever the port's maximum length. Lengths are measured up to 65,535 bytes, and a longer
+frame counts as 65,535 bytes. A transmitted frame is never longer than the maximum length of its ingress port.
+
 .. list-table::
    :header-rows: 1
 

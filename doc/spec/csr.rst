@@ -285,8 +285,9 @@ for one cycle and the next read of the slave starts at least four cycles later, 
 least once every 32·``NUM_PORTS``·4/3 + 1 cycles, 684 at 16 ports. With an event in every cycle, a frame
 counter gathers at most 684 between visits and its 10-bit register holds 1,023. The four counters that take
 two events per cycle gather at most 1,368 and have 11-bit registers, which hold 2,047. An octet counter
-(received, transmitted and dropped octets) gathers at most 684·2,047 = 1,400,148 and its 21-bit register
-holds 2,097,151. No event is lost at any event rate. An event reaches the RAM word within 684 + 7 cycles.
+(received, transmitted and dropped octets) takes increments of up to 65,535, the largest length a verdict
+carries, gathers at most 684·65,535 = 44,825,940 and its 26-bit register holds 67,108,863. No event is lost
+at any event rate. An event reaches the RAM word within 684 + 7 cycles.
 
 Register reads
 --------------
@@ -475,6 +476,11 @@ drove, expected registers from a register model written from the register map.
        change of the receive counters. The same cases back to back on every port. A runt and a verdict on
        every port in every cycle while counter reads stretch the walk, which overflows a 10-bit pending
        register at 16 ports.
+   * - ``csr_long``, ``csr_long_16``
+     - A passed and a too-long verdict of each of 2,048, 2,100, 4,096, 9,000, 20,000 and 65,535 bytes, each
+       checked against its expected change of the receive counters. Verdicts of 65,535 bytes on every port in
+       every cycle while counter reads stretch the walk, each port's received octets checked against the
+       count of its verdicts.
    * - ``csr_commit``
      - Empty mask ignored, accepted commit with its mask and time across a carry of the low word, refusal
        while a schedule of the mask or another one is pending and right after a commit, done, a schedule that

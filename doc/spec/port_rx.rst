@@ -81,7 +81,7 @@ Ports
      - Header request (``ALK_HDR_*``).
    * - ``m_tail_valid``, ``m_tail_ready``, ``m_tail_data``
      - out, in, out
-     - 1, 1, 35
+     - 1, 1, 40
      - Tail report (``ALK_TAIL_*``).
    * - ``m_rxts_valid``, ``m_rxts_data``
      - out
@@ -188,7 +188,8 @@ The tail report is written one cycle after the last beat leaves on ``m_beat_*``.
    * - Field
      - Value
    * - ``LEN``
-     - Frame length in bytes as received from the MAC, saturating at 2,047.
+     - Frame length in bytes as received from the MAC, in 16 bits (``ALK_RX_LEN_W``). A longer frame reports
+       65,535 and keeps ``LONG`` set.
    * - ``ERR``
      - The MAC's error flag, or the frame was cut by a port reset.
    * - ``RUNT``

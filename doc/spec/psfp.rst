@@ -75,11 +75,11 @@ Ports
      - Lookup result (``ALK_RES_*``), one per cycle at most, without ready.
    * - ``s_tail_valid``, ``s_tail_ready``, ``s_tail_data``
      - in, out, in
-     - N, N, N*35
+     - N, N, N*40
      - Tail reports (``ALK_TAIL_*``). Ready is high for at most one port per cycle.
    * - ``m_verdict_valid``, ``m_verdict_data``
      - out
-     - N, N*37
+     - N, N*42
      - Verdicts (``ALK_VER_*``), a one-cycle pulse on the port's bit. All ports carry the same data.
    * - ``m_learn_valid``, ``m_learn_ready``, ``m_learn_data``
      - out, in, out
@@ -222,6 +222,11 @@ frame yellow. ``PTP`` and ``LEN`` come from the tail. A frame reaches the gate o
 applies, and the meter only when no reason up to the gate applies. Only frames that reach the meter take
 tokens. For a frame whose header was marked ``ALK_HDR_SHORT``, ``MASK``, ``CLASS`` and ``DE`` are
 undefined. Such a frame is always a runt or an errored frame and is dropped for that reason.
+
+``len`` has the 16 bits of the tail, and the SDU check, the gate's octet budget and the verdict take all of
+them. The meter takes only the low 11 bits. That is enough because the receive unit marks every frame over
+its port's maximum length, which is at most 2,047 bytes, with ``LONG``, and such a frame never reaches the
+meter. The bound checker asserts that a tail without ``LONG`` is below 2,048 bytes.
 
 Blocking
 --------
@@ -641,6 +646,12 @@ port's replica time and is checked in every header. Each test ends with no frame
        to 7, runts, frames at and over the maximum length (up to 2,100 bytes), MAC errors, one port with an
        unlocked replica
      - 1,000 frames each, all fields as predicted
+   * - ``ingress_long``
+     - Frames of 2,048, 2,100, 4,096 and 9,000 bytes on every port, on streams with a maximum SDU (one
+       with blocking) and off them, two of them errored, frames of 65,535, 65,536 and 70,000 bytes, and 60
+       random frames per port
+     - 249 frames, every tail and verdict length as predicted (19 frames over 2,047 bytes, 3 reported as
+       65,535), no stream blocked by a too-long frame
    * - ``ingress_line_rate``
      - Frames of 64 to 72 bytes with a one-cycle gap, fdb stalls of 20 to 120 cycles
      - 1,600 frames, at most 4 header and 4 tail entries queued, verdicts in up to 9 consecutive cycles
@@ -696,6 +707,10 @@ frame that arrives later than 1 us fails the test.
      - Interval octet budgets with and without closing, all 16 ports into one budget in consecutive
        cycles, invalid receive, flags read and cleared
      - 86 frames, 49 gate drops, all as predicted, flags as predicted
+   * - ``psfp_long``
+     - Tails flagged too long from 2,047 to 65,535 bytes next to frames of 1,500 to 2,000 bytes, on filters
+       with a maximum SDU of 0, 100, 1,500 and 2,047 and on no filter
+     - 40 frames, every verdict length and statistics record's SDU outcome as predicted
    * - ``psfp_tables``
      - Refused writes, pool read back, an empty enabled list at a commit, pending and operational reads
      - 18 answers as predicted, an entry never written read as the reset fills it, one change error
