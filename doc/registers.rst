@@ -965,6 +965,10 @@ an aging interval I of 20 cycles or more. A learn reaches its bank's action only
 learn queue, which takes 45 core cycles or more when a table command holds the bank and has no bound while
 lookups saturate the bank.
 
+The received and dropped octets, and the maximum SDU check behind the per-stream SDU counters, take the length
+of a received frame whatever the port's maximum length. Lengths are measured up to 65,535 bytes, and a longer
+frame counts as 65,535 bytes. A transmitted frame is never longer than the maximum length of its ingress port.
+
 .. list-table::
    :header-rows: 1
 
