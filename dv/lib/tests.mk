@@ -41,6 +41,12 @@ lib_port_reset_random_init_SEED        := 3
 lib_port_reset_random_init_ARGS        := +core_reset_only
 lib_port_reset_random_init_RANDOM_INIT := alk_port_reset alk_sync_bit alk_sync_reset
 
+TESTS += lib_port_drain
+lib_port_drain_FILES := dv/lib/tb_lib_port_drain.f
+lib_port_drain_TOP   := tb_lib_port_drain
+lib_port_drain_SEED  := 1
+lib_port_drain_ARGS  :=
+
 TESTS += lib_rr_arb
 lib_rr_arb_FILES := dv/lib/tb_lib_rr_arb.f
 lib_rr_arb_TOP   := tb_lib_rr_arb
