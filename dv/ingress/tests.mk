@@ -54,3 +54,9 @@ ingress_runts_FILES := $(INGRESS_TB_FILES)
 ingress_runts_TOP   := tb_ingress
 ingress_runts_SEED  := 9
 ingress_runts_ARGS  := +test=runts +frames=600
+
+TESTS += port_rx_reset_cut
+port_rx_reset_cut_FILES := dv/ingress/tb_port_rx_reset.f
+port_rx_reset_cut_TOP   := tb_port_rx_reset
+port_rx_reset_cut_SEED  := 1
+port_rx_reset_cut_ARGS  :=
