@@ -155,3 +155,9 @@ egress_control_reset_FILES := dv/egress/tb_egress.f
 egress_control_reset_TOP := tb_egress
 egress_control_reset_SEED := 37
 egress_control_reset_ARGS := +test=control_reset
+
+TESTS += port_tx_reset_commit
+port_tx_reset_commit_FILES := dv/egress/tb_port_tx_reset.f
+port_tx_reset_commit_TOP   := tb_port_tx_reset
+port_tx_reset_commit_SEED  := 1
+port_tx_reset_commit_ARGS  :=

@@ -1,0 +1,235 @@
+`timescale 1ns / 1ps
+`include "alk_defs.vh"
+
+module tb_port_tx_reset;
+
+  localparam int FRAME_BYTES = 400;
+  localparam int BEATS = FRAME_BYTES / 8;
+  localparam int CUTS = 10;
+
+  logic clk_core = 1'b0;
+  logic mac_clk = 1'b0;
+  logic rst_core;
+  logic mac_rst;
+
+  always #0.9375 clk_core = ~clk_core;
+  initial begin
+    #($urandom_range(0, 3200) / 1000.0);
+    forever #3.2 mac_clk = ~mac_clk;
+  end
+
+  // reset trees and output hold-off as at the top
+  logic port_rst_core;
+  logic port_rst_mac_in;
+  logic port_rst_mac;
+  logic port_rst_mac_shadow;
+  logic mac_busy;
+
+  alk_port_reset u_port_reset (
+      .clk_core     (clk_core),
+      .rst_core     (rst_core),
+      .mac_clk      (mac_clk),
+      .mac_rst      (mac_rst),
+      .port_rst_core(port_rst_core),
+      .port_rst_mac (port_rst_mac_in)
+  );
+
+  alk_reset_stage u_mac_top (
+      .clk    (mac_clk),
+      .rst_in (port_rst_mac_in),
+      .rst_out(port_rst_mac)
+  );
+
+  alk_reset_stage u_mac_shadow (
+      .clk    (mac_clk),
+      .rst_in (port_rst_mac),
+      .rst_out(port_rst_mac_shadow)
+  );
+
+  assign mac_busy = port_rst_mac_in || port_rst_mac || port_rst_mac_shadow;
+
+  logic                        tx_valid;
+  logic [                 1:0] tx_ready;
+  logic [     `ALK_DATA_W-1:0] tx_data;
+  logic [     `ALK_KEEP_W-1:0] tx_keep;
+  logic                        tx_last;
+  logic [      `ALK_TXU_W-1:0] tx_user;
+  logic                        commit_valid;
+  logic [    `ALK_CLASS_W-1:0] commit_class;
+  logic                        commit_channel;
+  logic [      `ALK_LEN_W-1:0] commit_len;
+  logic                        flush_valid;
+  logic                        flush_channel;
+  logic [                 1:0] flush_count;
+  logic                        launch;
+  logic [                 1:0] head_ready;
+  logic [                 1:0] frame_done;
+  logic [                 1:0] busy;
+  logic [                 1:0] first_waiting;
+  logic                        txe_tvalid_unit;
+  logic                        txe_tvalid;
+  logic                        txe_tready;
+  logic [     `ALK_DATA_W-1:0] txe_tdata;
+  logic [     `ALK_KEEP_W-1:0] txe_tkeep;
+  logic                        txe_tlast;
+  logic                        txp_tvalid;
+  logic [     `ALK_DATA_W-1:0] txp_tdata;
+  logic [     `ALK_KEEP_W-1:0] txp_tkeep;
+  logic                        txp_tlast;
+  logic                        txts_valid;
+  logic [    `ALK_TSREC_W-1:0] txts_data;
+
+  assign txe_tvalid = txe_tvalid_unit && !mac_busy;
+
+  alk_port_tx dut (
+      .clk_core          (clk_core),
+      .port_rst_core     (port_rst_core),
+      .mac_clk           (mac_clk),
+      .port_rst_mac      (port_rst_mac),
+      .mac_time          ({48'd1, 32'd700}),
+      .s_tx_valid        (tx_valid),
+      .s_tx_ready        (tx_ready),
+      .s_tx_channel      (1'b0),
+      .s_tx_data         (tx_data),
+      .s_tx_keep         (tx_keep),
+      .s_tx_last         (tx_last),
+      .s_tx_user         (tx_user),
+      .m_commit_valid    (commit_valid),
+      .m_commit_class    (commit_class),
+      .m_commit_channel  (commit_channel),
+      .m_commit_len      (commit_len),
+      .m_flush_valid     (flush_valid),
+      .m_flush_channel   (flush_channel),
+      .m_flush_frames    (flush_count),
+      .launch            ({1'b0, launch}),
+      .launch_len        ({11'd0, 11'(FRAME_BYTES)}),
+      .flush             (2'b00),
+      .flush_frames      (4'd0),
+      .chan_head_ready   (head_ready),
+      .chan_frame_done   (frame_done),
+      .chan_busy         (busy),
+      .chan_first_waiting(first_waiting),
+      .m_txe_tvalid      (txe_tvalid_unit),
+      .m_txe_tready      (txe_tready),
+      .m_txe_tdata       (txe_tdata),
+      .m_txe_tkeep       (txe_tkeep),
+      .m_txe_tlast       (txe_tlast),
+      .m_txp_tvalid      (txp_tvalid),
+      .m_txp_tready      (1'b0),
+      .m_txp_tdata       (txp_tdata),
+      .m_txp_tkeep       (txp_tkeep),
+      .m_txp_tlast       (txp_tlast),
+      .m_txts_valid      (txts_valid),
+      .m_txts_data       (txts_data)
+  );
+
+  int commits;
+  int flushes;
+  int commit_len_seen;
+  int accepted;
+
+  always @(posedge clk_core) begin
+    if (commit_valid) begin
+      commits++;
+      commit_len_seen = commit_len;
+    end
+    if (flush_valid) flushes++;
+  end
+
+  always @(posedge mac_clk) if (txe_tvalid && txe_tready) accepted++;
+
+  // the output buffer's side: one frame of class 5 on the express channel, given up when the
+  // port's core half enters reset, as the output buffer does
+  task automatic write_frame();
+    for (int b = 0; b < BEATS && !port_rst_core; b++) begin
+      @(posedge clk_core);
+      #0.1;
+      tx_valid = 1'b1;
+      tx_data  = {8{8'(b)}};
+      tx_keep  = 8'hff;
+      tx_last  = (b == BEATS - 1);
+      tx_user  = {(b == 0), 1'b0, 3'd5};
+      @(negedge clk_core);
+      while (!tx_ready[0] && !port_rst_core) @(negedge clk_core);
+    end
+    @(posedge clk_core);
+    #0.1 tx_valid = 1'b0;
+  endtask
+
+  int errors;
+
+  // launch the frame and raise mac_rst right after the edge at which the MAC accepts beat k,
+  // held for three cycles; CNT_TX_FRAMES counts every commit
+  task automatic cut_after(input int k);
+    commits = 0;
+    flushes = 0;
+    commit_len_seen = -1;
+    accepted = 0;
+    fork
+      write_frame();
+    join_none
+    wait (head_ready[0]);
+    @(posedge mac_clk);
+    #0.1 launch = 1'b1;
+    @(posedge mac_clk);
+    #0.1 launch = 1'b0;
+    txe_tready = 1'b1;
+    wait (accepted == k);
+    #0.2;
+    txe_tready = 1'b0;
+    mac_rst = 1'b1;
+    repeat (3) @(posedge mac_clk);
+    #0.1 mac_rst = 1'b0;
+    wait fork;
+    wait (!port_rst_core && !mac_busy);
+    repeat (40) @(posedge clk_core);
+
+    if (commits != 1 || commit_len_seen != FRAME_BYTES) begin
+      $error("k=%0d: %0d commits (length %0d), expected one of %0d bytes", k, commits,
+             commit_len_seen, FRAME_BYTES);
+      errors++;
+    end
+    if (flushes != 0) begin
+      $error("k=%0d: %0d flushes", k, flushes);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    rst_core   = 1'b1;
+    mac_rst    = 1'b1;
+    tx_valid   = 1'b0;
+    tx_data    = '0;
+    tx_keep    = '0;
+    tx_last    = 1'b0;
+    tx_user    = '0;
+    launch     = 1'b0;
+    txe_tready = 1'b0;
+    repeat (6) @(posedge mac_clk);
+    rst_core = 1'b0;
+    mac_rst  = 1'b0;
+    wait (!port_rst_core && !mac_busy);
+    repeat (20) @(posedge clk_core);
+
+    for (int round = 0; round < 3; round++) begin
+      for (int k = 1; k <= CUTS; k++) begin
+        cut_after(k);
+        repeat ($urandom_range(0, 7)) @(posedge clk_core);
+      end
+    end
+
+    if (errors == 0) begin
+      $display("%0d cut points checked", 3 * CUTS);
+      $display("TEST PASSED");
+    end else begin
+      $error("%0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $fatal(1, "watchdog");
+  end
+
+endmodule
