@@ -200,9 +200,14 @@ module alk_port_reset_chk (
 );
 
   localparam int OVERLAP = 2;
+  localparam int DRAIN = 16;
+  localparam int ENTRY = 24;
 
   int core_overlap;
   int mac_overlap;
+  int drain_cycles;
+  bit draining;
+  bit core_episode;
 
   // cycles of each clock with both halves in reset, per reset episode
   always_ff @(posedge clk_core) begin
@@ -215,6 +220,20 @@ module alk_port_reset_chk (
     else if (port_rst_core) mac_overlap <= mac_overlap + 1;
   end
 
+  // core cycles from mac_rst until the core half enters reset, and whether a core reset
+  // takes part in the episode
+  always_ff @(posedge clk_core) begin
+    if (port_rst_core || rst_core) begin
+      draining     <= 1'b0;
+      drain_cycles <= 0;
+    end else if (mac_rst || draining) begin
+      draining     <= 1'b1;
+      drain_cycles <= drain_cycles + 1;
+    end
+    if (rst_core) core_episode <= 1'b1;
+    else if (!port_rst_core && !port_rst_mac) core_episode <= 1'b0;
+  end
+
   a_core_follows_input :
   assert property (@(posedge clk_core) rst_core |-> port_rst_core)
   else $error("alk_port_reset core half not in reset during rst_core");
@@ -224,8 +243,13 @@ module alk_port_reset_chk (
   else $error("alk_port_reset mac half not in reset during mac_rst");
 
   a_core_sees_mac :
-  assert property (@(posedge clk_core) mac_rst |-> ##[0:4] port_rst_core)
+  assert property (@(posedge clk_core) mac_rst |-> ##[0:ENTRY] port_rst_core)
   else $error("alk_port_reset core half missed mac_rst");
+
+  a_core_drains :
+  assert property (@(posedge clk_core) $rose(port_rst_core) && !rst_core && draining |->
+      drain_cycles >= DRAIN)
+  else $error("alk_port_reset core half entered reset %0d cycles after mac_rst", drain_cycles);
 
   a_core_release :
   assert property (@(posedge clk_core) $fell(port_rst_core) |-> !$past(rst_core) && !$past(mac_rst))
@@ -235,6 +259,11 @@ module alk_port_reset_chk (
   assert property (@(posedge mac_clk) $fell(port_rst_mac) |-> !$past(mac_rst))
   else $error("alk_port_reset mac half released while mac_rst is high");
 
+  a_mac_after_core :
+  assert property (@(posedge mac_clk) $fell(port_rst_mac) |->
+      !$past(port_rst_core) || core_episode || $past(rst_core))
+  else $error("alk_port_reset mac half left reset before the core half");
+
   a_core_overlap :
   assert property (@(posedge clk_core) $fell(port_rst_core) |-> $past(core_overlap) >= OVERLAP)
   else $error("alk_port_reset core half released after %0d overlap cycles", $past(core_overlap));
@@ -242,6 +271,49 @@ module alk_port_reset_chk (
   a_mac_overlap :
   assert property (@(posedge mac_clk) $fell(port_rst_mac) |-> $past(mac_overlap) >= OVERLAP)
   else $error("alk_port_reset mac half released after %0d overlap cycles", $past(mac_overlap));
+
+endmodule
+
+// Words that a MAC half writes into a crossing towards the core. When the core half enters reset
+// a drain's length after the MAC half, it must have taken every one of them. A core reset puts
+// the core half in reset first, and then the words may be lost.
+module alk_drain_chk #(
+    parameter int DRAIN = 16
+) (
+    input logic clk_core,
+    input logic core_rst,
+    input logic mac_clk,
+    input logic mac_rst,
+    input logic push,
+    input logic take
+);
+
+  int pushed;
+  int taken;
+  int mac_reset_cycles;
+
+  always_ff @(posedge mac_clk) begin
+    if (push === 1'b1) pushed <= pushed + 1;
+  end
+
+  always_ff @(posedge clk_core) begin
+    if (mac_rst !== 1'b1) mac_reset_cycles <= 0;
+    else mac_reset_cycles <= mac_reset_cycles + 1;
+
+    // both halves in reset clear the crossing
+    if (core_rst === 1'b1 && mac_rst === 1'b1) taken <= pushed;
+    else if (take === 1'b1) taken <= taken + 1;
+  end
+
+  a_taken_before_reset :
+  assert property (@(posedge clk_core) $rose(core_rst) && mac_reset_cycles >= DRAIN |->
+      taken == pushed)
+  else $error("%0d words written by the mac half lost when the core half entered reset",
+              pushed - taken);
+
+  a_no_extra_words :
+  assert property (@(posedge clk_core) taken <= pushed)
+  else $error("the core half took %0d words more than the mac half wrote", taken - pushed);
 
 endmodule
 

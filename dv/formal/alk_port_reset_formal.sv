@@ -6,7 +6,8 @@ module alk_port_reset_formal (
 );
 
   localparam int OVERLAP = 2;
-  localparam int SEE_CYCLES = 4;
+  localparam int SEE_CYCLES = 24;
+  localparam int DRAIN = 16;
 
   logic port_rst_core;
   logic port_rst_mac;
@@ -67,7 +68,11 @@ module alk_port_reset_formal (
   logic       last_rst_core = 1'b1;
   logic       last_mac_rst = 1'b1;
   logic       last_mac_rst_at_core = 1'b1;
-  logic [2:0] core_wait = 3'd0;
+  logic [4:0] core_wait = 5'd0;
+  logic [4:0] drain_cycles = 5'd0;
+  logic       draining = 1'b0;
+  logic       core_episode = 1'b1;
+  logic       core_at_mac = 1'b1;
 
   always @(posedge clk_core) begin
     last_core     <= port_rst_core;
@@ -75,11 +80,21 @@ module alk_port_reset_formal (
     last_mac_rst_at_core <= mac_rst;
     if (!port_rst_core) core_overlap <= 2'd0;
     else if (port_rst_mac && core_overlap != 2'd3) core_overlap <= core_overlap + 2'd1;
-    if (port_rst_core || !mac_rst) core_wait <= 3'd0;
-    else if (core_wait != 3'd7) core_wait <= core_wait + 3'd1;
+    if (port_rst_core || !mac_rst) core_wait <= 5'd0;
+    else if (core_wait != 5'd31) core_wait <= core_wait + 5'd1;
+    if (port_rst_core || rst_core) begin
+      draining     <= 1'b0;
+      drain_cycles <= 5'd0;
+    end else if (mac_rst || draining) begin
+      draining <= 1'b1;
+      if (drain_cycles != 5'd31) drain_cycles <= drain_cycles + 5'd1;
+    end
+    if (rst_core) core_episode <= 1'b1;
+    else if (!port_rst_core && !port_rst_mac) core_episode <= 1'b0;
   end
 
   always @(posedge mac_clk) begin
+    core_at_mac  <= port_rst_core;
     last_mac     <= port_rst_mac;
     last_mac_rst <= mac_rst;
     if (!port_rst_mac) mac_overlap <= 2'd0;
@@ -89,7 +104,9 @@ module alk_port_reset_formal (
   always @(posedge clk_core) begin
     if (started) begin
       a_core_follows_input : assert (!rst_core || port_rst_core);
-      a_core_sees_mac : assert (core_wait < 3'(SEE_CYCLES));
+      a_core_sees_mac : assert (core_wait < 5'(SEE_CYCLES));
+      a_core_drains : assert (!(!last_core && port_rst_core && !rst_core && !last_rst_core && draining)
+                              || drain_cycles >= 5'(DRAIN));
       a_core_release : assert (!(last_core && !port_rst_core) || (!last_rst_core && !last_mac_rst_at_core));
       a_core_overlap : assert (!(last_core && !port_rst_core) || core_overlap >= 2'(OVERLAP));
     end
@@ -99,6 +116,7 @@ module alk_port_reset_formal (
     if (started) begin
       a_mac_follows_input : assert (!mac_rst || port_rst_mac);
       a_mac_release : assert (!(last_mac && !port_rst_mac) || !last_mac_rst);
+      a_mac_after_core : assert (!(last_mac && !port_rst_mac) || !core_at_mac || core_episode);
       a_mac_overlap : assert (!(last_mac && !port_rst_mac) || mac_overlap >= 2'(OVERLAP));
     end
   end

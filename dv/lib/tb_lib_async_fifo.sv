@@ -30,6 +30,7 @@ module tb_lib_async_fifo;
   int               wr_busy_pct;
   int               rd_busy_pct;
   logic [WIDTH-1:0] next_word;
+  int               written_after_reset;
 
   // write side in the core domain, read side in a MAC domain, or the reverse
   initial begin
@@ -78,8 +79,10 @@ module tb_lib_async_fifo;
   always @(posedge wr_clk) begin
     if (wr_rst) begin
       wr_valid <= 1'b0;
+      written_after_reset <= 0;
     end else begin
       if (wr_valid && wr_ready) begin
+        written_after_reset <= written_after_reset + 1;
         model.push_back(wr_data);
         next_word = next_word + 1;
       end
@@ -157,7 +160,8 @@ module tb_lib_async_fifo;
         pulse_reset($urandom_range(0, 1));
         wait (wr_rst && rd_rst);
         wait (!wr_rst && !rd_rst);
-        if (rd_valid) begin
+        // the write half leaves reset first and may already have written
+        if (rd_valid && written_after_reset == 0) begin
           $error("data left in the fifo after a port reset");
           errors++;
         end

@@ -125,16 +125,28 @@ module tb_lib_port_reset;
   // entries into reset of each half, and the order of release, for one isolated pulse
   int core_entries;
   int mac_entries;
-  bit core_last;
+  realtime core_fall;
+  realtime mac_fall;
 
   always @(posedge clk_core) if ($rose(port_rst_core)) core_entries++;
   always @(posedge mac_clk) if ($rose(port_rst_mac)) mac_entries++;
-  always @(posedge clk_core) if ($fell(port_rst_core)) core_last = !port_rst_mac;
+  realtime mac_rise;
+
+  always @(posedge port_rst_mac) mac_rise = $realtime;
+
+  // the core half never leaves reset while mac_rst or its asynchronously set copy is high
+  always @(negedge port_rst_core) begin
+    core_fall = $realtime;
+    if (mac_rst || dut.mac_rst_at_core) begin
+      $error("core half left reset with mac_rst seen high");
+      errors++;
+    end
+  end
+  always @(negedge port_rst_mac) mac_fall = $realtime;
 
   task automatic isolated(input bit core_side);
     core_entries = 0;
     mac_entries  = 0;
-    core_last    = 0;
     if (core_side) core_pulse(1);
     else mac_pulse(1);
     expect_release();
@@ -143,8 +155,8 @@ module tb_lib_port_reset;
       $error("one pulse gave %0d core and %0d mac reset entries", core_entries, mac_entries);
       errors++;
     end
-    if (!core_last) begin
-      $error("core half left reset before the mac half");
+    if (!(core_fall < mac_fall)) begin
+      $error("mac half left reset before the core half");
       errors++;
     end
   endtask
@@ -160,6 +172,37 @@ module tb_lib_port_reset;
     expect_release();
     repeat (core_gap) @(posedge clk_core);
     isolated(1);
+  endtask
+
+  // a second mac_rst of a glitch or one to three MAC cycles, placed just after the MAC half raised
+  // its acknowledge, at core phases 0.1 ns apart
+  task automatic mac_after_ack(input int mac_delay, input int cycles, input real phase);
+    mac_pulse(3);
+    wait (dut.ack_reg);
+    repeat (mac_delay) @(posedge mac_clk);
+    #(phase) mac_rst = 1'b1;
+    if (cycles == 0) #1.0;
+    else repeat (cycles) @(posedge mac_clk);
+    #0.2 mac_rst = 1'b0;
+    expect_release();
+  endtask
+
+  // a core reset shortly after the core half has left a mac_rst sequence must reset the MAC half
+  // again, and the core half leaves only after that
+  task automatic core_after_leave(input int gap, input int cycles);
+    realtime core_start;
+    mac_pulse(3);
+    wait (port_rst_core);
+    wait (!port_rst_core);
+    repeat (gap) @(posedge clk_core);
+    core_start = $realtime;
+    core_pulse(cycles);
+    expect_release();
+    if (!(mac_rise > core_start && core_fall > mac_rise)) begin
+      $error("core reset at %0t did not put the mac half in reset again before the core half left",
+             core_start);
+      errors++;
+    end
   endtask
 
   // both halves must come out of reset once the inputs stay low
@@ -187,6 +230,16 @@ module tb_lib_port_reset;
 
     for (int mac_delay = 0; mac_delay < 8; mac_delay++) begin
       foreach (CORE_GAPS[i]) mac_glitch_in_handshake(mac_delay, CORE_GAPS[i]);
+    end
+
+    for (int mac_delay = 0; mac_delay < 3; mac_delay++) begin
+      for (int cycles = 0; cycles < 4; cycles++) begin
+        for (int step = 0; step < 64; step++) mac_after_ack(mac_delay, cycles, 0.1 * step);
+      end
+    end
+
+    for (int gap = 0; gap <= 10; gap++) begin
+      for (int cycles = 3; cycles <= 12; cycles++) core_after_leave(gap, cycles);
     end
 
     // one-cycle pulses on each side alone

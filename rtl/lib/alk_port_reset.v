@@ -8,40 +8,52 @@ module alk_port_reset (
 );
 
   localparam [1:0] CORE_IDLE = 2'd0;
-  localparam [1:0] CORE_REQ = 2'd1;
-  localparam [1:0] CORE_DROP = 2'd2;
+  localparam [1:0] CORE_DRAIN = 2'd1;
+  localparam [1:0] CORE_REQ = 2'd2;
+  localparam [1:0] CORE_LEAVE = 2'd3;
 
   localparam MAC_IDLE = 1'b0;
   localparam MAC_RESET = 1'b1;
-  // The core half leaves reset this many cycles after the acknowledge falls, so that it still
-  // leaves after the mac half once both have passed the stages of their reset trees.
-  localparam [3:0] SETTLE_CYCLES = 4'd11;
+  // After mac_rst the core half keeps reading its crossings this many cycles before it enters
+  // reset. The MAC half writes for up to two MAC cycles after mac_rst, and the last word is seen
+  // and read well inside the count at 156.25 MHz.
+  localparam DRAIN_W = 4;
+  localparam [DRAIN_W-1:0] DRAIN_LAST = 4'd15;
 
   // core half
-  reg  [1:0] core_state_reg;
-  reg  [1:0] core_state_next;
-  reg        pending_reg;
-  reg  [3:0] settle_reg;
-  reg        req_reg;
-  wire       mac_rst_at_core;
-  wire       ack_at_core;
-  wire       core_cause;
+  reg  [        1:0] core_state_reg;
+  reg  [        1:0] core_state_next;
+  reg                pend_core_reg;
+  reg                pend_mac_reg;
+  reg  [DRAIN_W-1:0] drain_reg;
+  reg                req_reg;
+  wire               mac_rst_at_core;
+  wire               mac_rst_seen;
+  wire               ack_at_core;
+  wire               core_cause;
 
   // mac half
-  reg        mac_state_reg;
-  reg        mac_state_next;
-  reg  [1:0] overlap_reg;
-  wire       overlap_done;
-  reg        ack_reg;
-  reg        ack_next;
-  wire       req_at_mac;
-  wire       mac_rst_held;
+  reg                mac_state_reg;
+  reg                mac_state_next;
+  reg  [        1:0] overlap_reg;
+  wire               overlap_done;
+  reg                ack_reg;
+  reg                ack_next;
+  wire               req_at_mac;
+  wire               mac_rst_held;
 
   // crossings
   alk_sync_reset u_sync_mac_rst (
       .clk    (clk_core),
       .rst_in (mac_rst),
       .rst_out(mac_rst_at_core)
+  );
+
+  // the state machine takes mac_rst only through these flops, since its rise is asynchronous
+  alk_sync_bit u_sync_mac_rst_seen (
+      .clk(clk_core),
+      .d  (mac_rst_at_core),
+      .q  (mac_rst_seen)
   );
 
   alk_sync_bit u_sync_ack (
@@ -62,38 +74,51 @@ module alk_port_reset (
       .rst_out(mac_rst_held)
   );
 
-  // core request
-  assign core_cause = rst_core || mac_rst_at_core;
+  // core sequence
+  assign core_cause = rst_core || mac_rst_seen;
 
-  // a new request waits for the last acknowledge to be seen low, so that an acknowledge
-  // always answers the request in flight
+  // A mac_rst leaves the core half running through the drain, so that it reads every word the
+  // MAC half wrote before its reset. The core half leaves reset on the acknowledge and withdraws
+  // the request, so it runs again before the MAC half can write. A new request waits for the last
+  // acknowledge to be seen low, so that an acknowledge always answers the request in flight.
   always @(*) begin
     core_state_next = core_state_reg;
     case (core_state_reg)
-      CORE_REQ: begin
-        if (ack_at_core && !core_cause) begin
-          core_state_next = CORE_DROP;
+      CORE_DRAIN: begin
+        if (rst_core || (drain_reg == DRAIN_LAST)) begin
+          core_state_next = CORE_REQ;
         end
       end
-      CORE_DROP: begin
+      // the exit also looks at the asynchronous copy of mac_rst, so that the core half never leaves
+      // reset once mac_rst has risen. Only one state bit depends on it.
+      CORE_REQ: begin
+        if (ack_at_core && !core_cause && !mac_rst_at_core) begin
+          core_state_next = CORE_LEAVE;
+        end
+      end
+      CORE_LEAVE: begin
         if (!ack_at_core) begin
-          if (core_cause || pending_reg) begin
+          if (rst_core || pend_core_reg) begin
             core_state_next = CORE_REQ;
-          end else if (settle_reg == SETTLE_CYCLES) begin
+          end else if (mac_rst_seen || pend_mac_reg) begin
+            core_state_next = CORE_DRAIN;
+          end else begin
             core_state_next = CORE_IDLE;
           end
         end
       end
       default: begin
-        if (core_cause) begin
+        if (rst_core) begin
           core_state_next = CORE_REQ;
+        end else if (mac_rst_seen) begin
+          core_state_next = CORE_DRAIN;
         end
       end
     endcase
   end
 
   // rst_core sets the request only while the acknowledge is low, which is where every state goes
-  // with a cause anyway. A withdrawn request still waiting for its acknowledge to fall must not be
+  // with rst_core anyway. A withdrawn request still waiting for its acknowledge to fall must not be
   // raised again on top of it, or the stale acknowledge would answer the new request.
   always @(posedge clk_core) begin
     if (rst_core && !ack_at_core) begin
@@ -101,11 +126,12 @@ module alk_port_reset (
     end else begin
       core_state_reg <= core_state_next;
     end
-    pending_reg <= (core_state_next == CORE_DROP) && (pending_reg || core_cause);
-    if (core_state_reg != CORE_DROP || ack_at_core) begin
-      settle_reg <= 4'd0;
-    end else if (settle_reg != SETTLE_CYCLES) begin
-      settle_reg <= settle_reg + 1'b1;
+    pend_core_reg <= (core_state_next == CORE_LEAVE) && (pend_core_reg || rst_core);
+    pend_mac_reg  <= (core_state_next == CORE_LEAVE) && (pend_mac_reg || mac_rst_seen);
+    if (core_state_reg != CORE_DRAIN) begin
+      drain_reg <= {DRAIN_W{1'b0}};
+    end else begin
+      drain_reg <= drain_reg + 1'b1;
     end
   end
 
@@ -121,12 +147,14 @@ module alk_port_reset (
     end
   end
 
-  assign port_rst_core = rst_core || (core_state_reg != CORE_IDLE);
+  // a core reset during the withdrawal keeps the core half in reset until its own request is done
+  assign port_rst_core = rst_core || (core_state_reg == CORE_REQ) ||
+      ((core_state_reg == CORE_LEAVE) && pend_core_reg);
 
   // mac acknowledge
   // the overlap is a shift of the request rather than a count, so that it is known after two
   // cycles from any state, also in a simulation that starts from X
-  assign overlap_done  = &overlap_reg;
+  assign overlap_done = &overlap_reg;
 
   always @(*) begin
     ack_next = req_at_mac && (mac_state_reg == MAC_RESET) && (ack_reg || overlap_done);
