@@ -135,3 +135,12 @@ bind alk_port_rx alk_port_rx_chk u_port_rx_chk (
     .evt_runt       (evt_runt),
     .tail_fifo_ready(tail_fifo_ready)
 );
+
+bind alk_port_rx alk_drain_chk u_drain_chk (
+    .clk_core(clk_core),
+    .core_rst(port_rst_core_local),
+    .mac_clk (mac_clk),
+    .mac_rst (port_rst_mac_local),
+    .push    (cross_push),
+    .take    (take_word)
+);

@@ -382,3 +382,13 @@ bind alk_port_tx alk_port_tx_chk u_chk (
     .*,
     .port_rst_mac(port_rst_mac_local)
 );
+
+// commits and flushes, counted where they leave for the output buffer
+bind alk_port_tx alk_drain_chk u_drain_chk (
+    .clk_core(clk_core),
+    .core_rst(port_rst_core_local),
+    .mac_clk (mac_clk),
+    .mac_rst (port_rst_mac_local),
+    .push    (((commit_pend_reg != 2'b00) || flush_ok_0 || flush_ok_1) && commit_wr_ready),
+    .take    (m_commit_valid || m_flush_valid)
+);

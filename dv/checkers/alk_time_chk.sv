@@ -137,6 +137,53 @@ module alk_time_chk #(
 
 endmodule
 
+// Egress time stamp records of every port, from the MAC half into the core. When the core half
+// enters reset a drain's length after the MAC half, every record written must have been taken.
+// The unit stages of the port slices are copied here.
+module alk_time_drain_chk #(
+    parameter NUM_PORTS = 16
+) (
+    input logic                 clk_core,
+    input logic [NUM_PORTS-1:0] mac_clk,
+    input logic [NUM_PORTS-1:0] port_rst_mac,
+    input logic [NUM_PORTS-1:0] port_rst_core,
+    input logic [NUM_PORTS-1:0] s_txts_valid,
+    input logic [NUM_PORTS-1:0] tx_cross_valid
+);
+
+  localparam int DRAIN = 16;
+
+  logic [NUM_PORTS-1:0] core_local;
+
+  always_ff @(posedge clk_core) core_local <= port_rst_core;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    logic mac_local;
+    int   pushed;
+    int   taken;
+    int   mac_reset_cycles;
+
+    always_ff @(posedge mac_clk[p]) begin
+      mac_local <= port_rst_mac[p];
+      if (s_txts_valid[p] === 1'b1 && mac_local === 1'b0) pushed <= pushed + 1;
+    end
+
+    always_ff @(posedge clk_core) begin
+      if (mac_local !== 1'b1) mac_reset_cycles <= 0;
+      else mac_reset_cycles <= mac_reset_cycles + 1;
+      if (core_local[p] === 1'b1 && mac_local === 1'b1) taken <= pushed;
+      else if (tx_cross_valid[p] === 1'b1) taken <= taken + 1;
+    end
+
+    a_records_taken :
+    assert property (@(posedge clk_core) $rose(core_local[p]) && mac_reset_cycles >= DRAIN |->
+        taken == pushed)
+    else $error("port %0d: %0d egress time stamp records lost when the core half entered reset", p,
+                pushed - taken);
+  end
+
+endmodule
+
 bind alk_time_replica alk_time_replica_chk u_chk (.*);
 bind alk_time_loop alk_time_loop_chk u_chk (.*);
 bind alk_time alk_time_chk #(
@@ -144,6 +191,12 @@ bind alk_time alk_time_chk #(
 ) u_chk (
     .*,
     .rst_core(rst_core_local)
+);
+
+bind alk_time alk_time_drain_chk #(
+    .NUM_PORTS(NUM_PORTS)
+) u_drain_chk (
+    .*
 );
 
 module alk_list_timer_chk (

@@ -223,6 +223,15 @@ bind alk_tsel_launch alk_tsel_launch_chk u_chk (
 bind alk_tsel_gate alk_tsel_gate_chk u_chk (.*);
 bind alk_tsel_egress alk_tsel_chk u_chk (.*);
 
+bind alk_tsel_egress alk_drain_chk u_hold_drain_chk (
+    .clk_core(clk_core),
+    .core_rst(port_rst_core),
+    .mac_clk (mac_clk),
+    .mac_rst (port_rst_mac),
+    .push    (hold_evt_valid && hold_evt_ready),
+    .take    (tsel_evt_hold)
+);
+
 // credit rules that hold whatever the traffic
 module alk_tsel_cbs_chk (
     input logic               clk,
