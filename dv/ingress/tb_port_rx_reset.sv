@@ -118,6 +118,7 @@ module tb_port_rx_reset;
   bit tail_err;
   int runts;
   int runt_errors;
+  int records;
 
   always @(posedge clk_core) begin
     if (beat_valid) begin
@@ -132,6 +133,7 @@ module tb_port_rx_reset;
       tail_len = tail_data[`ALK_TAIL_LEN];
       tail_err = tail_data[`ALK_TAIL_ERR];
     end
+    if (rxts_valid) records++;
     if (runt) begin
       runts++;
       if (runt_error) runt_errors++;
@@ -139,6 +141,20 @@ module tb_port_rx_reset;
   end
 
   int errors;
+
+  // a PTP Sync frame over layer 2, so that a frame received whole gives a receive time stamp record
+  function automatic logic [63:0] beat_of(input int index);
+    logic [7:0] frame_byte;
+    for (int j = 0; j < 8; j++) begin
+      case (8 * index + j)
+        12: frame_byte = 8'h88;
+        13: frame_byte = 8'hF7;
+        14: frame_byte = 8'h00;
+        default: frame_byte = 8'(8 * index + j + 1);
+      endcase
+      beat_of[8*j+:8] = frame_byte;
+    end
+  endfunction
 
   // one 200-byte frame, with mac_rst raised in the MAC cycle after the edge that transfers
   // beat k and held for three cycles; k = BEATS cuts nothing
@@ -152,6 +168,7 @@ module tb_port_rx_reset;
     tails = 0;
     runts = 0;
     runt_errors = 0;
+    records = 0;
     tail_len = -1;
     tail_err = 0;
 
@@ -160,7 +177,7 @@ module tb_port_rx_reset;
     sent = 0;
     while (sent < k) begin
       rx_tvalid = 1'b1;
-      rx_tdata  = {8{8'(sent)}};
+      rx_tdata  = beat_of(sent);
       rx_tkeep  = (sent == BEATS - 1 && FRAME_BYTES % 8 != 0) ? 8'((1 << (FRAME_BYTES % 8)) - 1) :
           8'hff;
       rx_tlast  = (sent == BEATS - 1);
@@ -190,6 +207,10 @@ module tb_port_rx_reset;
     end
     if (k == BEATS && frame_end_errors != 0) begin
       $error("k=%0d: a frame received whole ended with an error", k);
+      errors++;
+    end
+    if (records != ((k == BEATS) ? 1 : 0)) begin
+      $error("k=%0d: %0d receive time stamp records", k, records);
       errors++;
     end
     if (expect_len < 64) begin
