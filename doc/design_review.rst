@@ -10,7 +10,8 @@ R11: the refusal of a time step and a commit during each other's lead, the fixed
 counters with the mirror RAMs of the stream and meter groups, the stream gates across a time step, and the
 transmit pacing of the MAC with its control frames and the launcher's frame duration. The release of
 ``pfc_req`` by the launcher, the second walk context of the reservation walker and the outcomes of requests
-that meet were reviewed the same way, which added cases R12 to R23. Every fix below is
+that meet were reviewed the same way, which added cases R12 to R23, and so was the drain of the crossings at
+a port reset, which added cases R24 to R27. Every fix below is
 part of the architecture. The last column names the test or run that covers the case, or says that it does
 not exist yet.
 
@@ -28,12 +29,13 @@ not exist yet.
        its pointers and counts, so the launcher waits for a status that never changes, stale beats leave
        without a start, and the partial receive frame never gets its tail report.
      - critical
-     - A port reset holds both halves of every crossing of the port in reset together. The core ends the
-       partial receive frame as errored, the output buffer gives up its fetch, and the port accepts nothing
-       until both halves are out of reset.
+     - A port reset holds both halves of every crossing of the port in reset together. After ``mac_rst``
+       the core half first reads every word the MAC half wrote, then ends the partial receive frame as
+       errored, the output buffer gives up its fetch, and the port accepts nothing until both halves are
+       out of reset. The core half leaves reset before the MAC half.
      - ``top_reset_mac``, ``top_reset_core``, ``top_reset_leak``, ``ingress_reset_mac``, ``egress_reset``,
        ``obuf_reset``, ``lib_port_reset``, ``csr_reset``, ``top_gate_mac_reset`` (reset in a long closed
-       interval).
+       interval), ``lib_port_drain``, ``port_rx_reset_cut``, ``port_tx_reset_commit``.
    * - 2
      - Gate lists and the reservation table are committed with a base time in the past just before a cycle
        boundary. The walkers run at different lookaheads, so one takes the boundary and another the next one,
@@ -348,3 +350,36 @@ not exist yet.
      - While the write waits only the frames of that meter are held off.
      - ``top_meet_meter``, the bound checker of the meter wait, and ``top_review_meter_writes`` (back-to-back
        writes of one meter while every port sends 64-byte metered frames at line rate).
+   * - R24
+     - A second ``mac_rst`` rises just after the MAC half raised its acknowledge. The state machine sees the
+       acknowledge before its synchronized copy of ``mac_rst``, takes the stale acknowledge and lets the
+       core half out of reset for about 34 ns while ``mac_rst`` is high.
+     - minor
+     - The exit from the request state also needs the asynchronously set copy of ``mac_rst`` low. Only that
+       decision reads it, and it changes one state bit.
+     - ``lib_port_reset`` (a second ``mac_rst`` of a glitch to three MAC cycles, 0 to 2 MAC cycles after each
+       acknowledge, at core phases 0.1 ns apart).
+   * - R25
+     - ``rst_core`` of 3 to 5 core cycles comes after the core half has left a ``mac_rst`` sequence and ends
+       before the acknowledge falls. The MAC half leaves reset and is never reset for that core reset.
+     - minor
+     - A core reset seen while the acknowledge of a withdrawn request is still high keeps the core half in
+       reset and starts a new request once the acknowledge has fallen.
+     - ``lib_port_reset`` (core resets of 3 to 12 cycles, 0 to 10 core cycles after the core half left
+       reset).
+   * - R26
+     - A PTP frame is cut by a port reset after its first beat on transmit, or after beat 6 on receive. The
+       specification does not say whether it leaves a time stamp record or which octets it counts.
+     - minor
+     - The interface specification states that a cut frame leaves no time stamp record, that a transmit
+       frame counts once its first beat was accepted, and that a receive frame cut after 64 bytes or more
+       counts the bytes accepted.
+     - ``port_rx_reset_cut`` (a PTP frame cut after every beat, with its length, error flag and record).
+   * - R27
+     - Every synchronizer on the path of a 3-cycle ``mac_rst`` resolves late. The core half enters reset one
+       cycle later and ``s_rx_tready`` rises 15 MAC cycles after the release, where simulation with ideal
+       synchronizers measures 19 core and 12 MAC cycles.
+     - minor
+     - The documents give the analysed bounds. The interface specification keeps its bound of 16 MAC
+       cycles.
+     - The reset tests, with ideal synchronizers only. A run with random synchronizer delays does not exist.

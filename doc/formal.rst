@@ -191,9 +191,11 @@ Proofs
      - Bounded, 26 cycles from reset for the invariant, 20 for the gate states.
    * - ``port_reset``
      - ``alk_port_reset``
-     - Each half is in reset while its own input is, the core half follows a MAC reset within 4 core
-       cycles, the core half is released only with both inputs low, the MAC half only with the MAC reset
-       low, and both halves overlap in reset for at least 2 cycles of each clock before either is released.
+     - Each half is in reset while its own input is, the core half follows a MAC reset within 24 core
+       cycles and, after a MAC reset alone, not before 16 cycles of drain, the core half is released only
+       with both inputs low, the MAC half only with the MAC reset low and after the core half unless a core
+       reset took part, and both halves overlap in reset for at least 2 cycles of each clock before either
+       is released.
      - Full proof by property directed reachability.
    * - ``tsel_gate``
      - ``alk_tsel_gate`` with ``alk_tsel_launch``, one port, MAC domain

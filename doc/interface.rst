@@ -66,9 +66,14 @@ value before the reset is released.
    * - ``mac_rst[p]``
      - MAC domain p, which is also held by the port reset below
      - 2 cycles of ``mac_clk[p]``
-   * - port reset of port p
-     - core half and MAC half of port p
-     - 1 core cycle and 2 cycles of ``mac_clk[p]`` after the port reset changes, as described under Resets
+   * - ``mac_rst[p]`` alone, entry
+     - core half of port p
+     - 20 or 21 core cycles, after the drain described under Resets
+   * - port reset of port p, release
+     - core half, then MAC half of port p
+     - The core half runs at least three cycles of ``mac_clk[p]`` before the MAC half. After a ``mac_rst[p]``
+       of three cycles, ``s_rx_tready[p]`` rises within 15 cycles of ``mac_clk[p]`` after the first edge
+       that samples it low.
 
 The master time counts from zero from the first core cycle in which the core logic runs, 2 core cycles after
 ``rst_core`` is released. From the first cycle in which a reset is high until its logic runs again, the
@@ -678,20 +683,35 @@ hardware sweep that ends at most 5,000 core cycles after the reset is released. 
 slave accepts nothing. Every port is also held in reset while ``rst_core`` is asserted, as below.
 
 A reset of MAC domain p alone (``mac_rst[p]``) holds port p in reset on both sides of every clock crossing of
-that port, until both the core and MAC domain p are out of reset. While port p is held:
+that port, until both the core and MAC domain p are out of reset. The MAC side of port p is held from the
+cycle in which ``mac_rst[p]`` is high. The core side first takes every beat and record that the MAC side had
+already accepted, and enters reset 20 or 21 core cycles (up to 39.4 ns) after ``mac_rst[p]``. While port p
+is held:
 
-* ``s_rx_tready[p]`` is low. A frame that was being received is ended and dropped as errored.
-* Frames of port p that were waiting in the output buffer are discarded and counted, and frames that arrive
-  for port p are discarded and counted too. A frame that was being transmitted is cut off at the MAC client.
+* ``s_rx_tready[p]`` is low. Every beat accepted before the reset reaches the core. A frame whose last beat
+  was accepted is forwarded normally. A frame that was being received is ended after its last accepted beat
+  and dropped as errored (``CNT_DROP[1]``). When 64 bytes or more were accepted, they are its length in
+  ``CNT_RX_OCTETS`` and ``CNT_DROP_OCTETS``, and a shorter frame counts as a runt, with no octets. It leaves
+  no receive time stamp record.
+* A frame that was being transmitted is cut off at the MAC client. A frame whose first beat the MAC accepted
+  is counted in ``CNT_TX_FRAMES`` and ``CNT_TX_OCTETS``, whether or not it was cut, and its egress time stamp
+  record is queued when its last beat was accepted too. A frame cut before its last beat leaves no egress
+  record. Frames of port p
+  that were waiting in the output buffer are discarded and counted, and frames that arrive for port p are
+  discarded and counted too.
 * The local time replica of port p is re-acquired. The port starts transmitting again only after the replica
   is locked and its configuration has been sent again into its MAC domain.
 * Tables, registers, counters and every other port continue undisturbed.
 
-Port p leaves reset no later than 16 cycles of ``mac_clk[p]`` after the later of ``rst_core`` and
-``mac_rst[p]`` is released (plus the sweep after a core reset). A beat offered on ``s_rx_tvalid[p]`` from the
-first cycle after the reset is held until ``s_rx_tready[p]`` rises and is then accepted normally. An AXI4-Lite
-request presented in the first cycle after ``rst_core`` is released waits for the sweep and then completes
-normally.
+The core side of port p leaves reset before the MAC side. Port p leaves reset no later than 16 cycles of
+``mac_clk[p]`` after the later of ``rst_core`` and ``mac_rst[p]`` is released (plus the sweep after a core
+reset). A beat offered on ``s_rx_tvalid[p]`` from the first cycle after the reset is held until
+``s_rx_tready[p]`` rises and is then accepted normally. An AXI4-Lite request presented in the first cycle after
+``rst_core`` is released waits for the sweep and then completes normally.
+
+Under a core reset the core side enters reset first. Beats and records that a MAC side accepts before its
+port's MAC side sees the reset, up to three cycles of ``mac_clk`` after ``rst_core`` is asserted, are
+discarded and not counted.
 
 Internal cell format
 ====================

@@ -99,7 +99,10 @@ Port reset
 ==========
 
 ``alk_port_reset`` derives ``port_rst_core`` and ``port_rst_mac`` of a port from ``rst_core`` and the port's
-``mac_rst``.
+``mac_rst``. The MAC half enters reset with ``mac_rst``, and the core half drains first: it keeps running
+for 16 core cycles, reads every word that the MAC half wrote into the crossings of the port, and then enters
+reset. On release the core half leaves reset first and the MAC half follows, so every word that the MAC half
+writes finds the core half running.
 
 .. list-table::
    :header-rows: 1
@@ -107,42 +110,64 @@ Port reset
    * - Rule
      - Guarantee
    * - Assertion
-     - ``port_rst_core`` is high while ``rst_core`` is high and within one core cycle of any ``mac_rst`` pulse.
-       ``port_rst_mac`` is high while ``mac_rst`` is high and within four MAC cycles of the core half entering
-       reset.
+     - ``port_rst_core`` is high while ``rst_core`` is high. After ``mac_rst`` alone it is first sampled
+       high at the 19th or 20th core edge after the first edge that samples ``mac_rst`` high, by how
+       its synchronizer resolves, and not sooner.
+       ``port_rst_mac`` is high while ``mac_rst`` is high and within four MAC cycles of the core half
+       entering reset for ``rst_core``.
+   * - Drain
+     - Every word that the MAC half writes into a crossing towards the core before its logic is reset is
+       taken by the core half before ``port_rst_core`` rises, unless ``rst_core`` comes first.
    * - Overlap
      - Both halves are in reset together for at least two cycles of each clock.
    * - Release
      - The core half leaves reset only once both inputs are low. The MAC half leaves once ``mac_rst`` is low
-       and the core has withdrawn its request, which it does only with both inputs low. The MAC half leaves
-       first and the core half follows at least four core cycles after it has seen the MAC half out of reset.
+       and the core has withdrawn its request, which it does as its own half leaves reset. The core half
+       therefore leaves first, and its logic runs at least three MAC cycles before that of the MAC half.
    * - One pulse
      - A one-cycle pulse on either input resets each half exactly once.
 
-The core half leads a four-phase handshake with the MAC half. A cause (``rst_core``, or ``mac_rst`` seen
-through a reset synchronizer with an asynchronous set, so that a pulse of any length counts) raises the
-request. The MAC half enters reset when it sees the request and raises the acknowledge after two MAC cycles
-in reset. The core withdraws the request once it has seen the acknowledge with both inputs low. The MAC half
-then drops the acknowledge and leaves reset, and the core half leaves reset once it has seen the acknowledge
-low for four core cycles. Because the acknowledge follows the request alone, a request is never
+The core half leads a four-phase handshake with the MAC half, and the core half is in reset while its
+request is up. ``rst_core`` raises the request at once. ``mac_rst`` is seen through a reset synchronizer with
+an asynchronous set, so that a pulse of any length counts, and through two more flops, and it starts the
+drain. The request is raised when the drain ends and the synchronized ``mac_rst`` is low. The MAC half enters
+reset when it sees the request (after ``mac_rst`` it is in reset already) and raises the acknowledge after two
+MAC cycles in which it has seen the request with ``mac_rst`` released. The core leaves reset and withdraws
+the request in the same cycle once it has seen the acknowledge with both inputs low. The MAC half then drops
+the acknowledge and leaves reset. Because the acknowledge follows the request alone, a request is never
 acknowledged twice.
+
+The drain works because a half of a crossing clears its pointers only while it sees the other half in
+reset. While the MAC half alone is in reset its write pointers stay where they are, and the core half reads
+the words up to them. The length of the drain assumes a MAC clock of 156.25 MHz. The reset reaches the logic
+of the MAC half through two register stages, so the MAC half writes up to the second MAC edge after
+``mac_rst`` rises, 12.8 ns, and the core half sees that word at most three core cycles later. The drain
+starts at most three core cycles after ``mac_rst`` rises, so the last word is seen by its eighth cycle and
+the remaining cycles read a full crossing of eight words. A crossing towards the core is read in every
+cycle, so in operation it holds one or two words. A MAC clock that stops has written everything it will
+write, and the drain reads it. The core half then enters reset and stays there until the clock runs again and
+the request is acknowledged.
 
 ``mac_rst`` is the only reset that both halves see. It clears the request and the acknowledge at once,
 asynchronously, so that neither synchronizer still holds a value from before the pulse when a half leaves
-its own reset, however short the pulse and whatever the phase of the handshake. The core raises a new
-request when its synchronized copy of ``mac_rst`` falls, and the MAC half stays in reset until that request
-has been acknowledged and withdrawn. ``rst_core`` only raises or holds the request. Clearing the request on
-``rst_core`` would leave the MAC half with an acknowledge that the core no longer expects.
+its own reset, however short the pulse and whatever the phase of the handshake. The MAC half stays in reset
+until a request raised after the pulse has been acknowledged and withdrawn, so it writes nothing during a
+drain. A ``mac_rst`` that comes while the core half is in reset raises a new request when its synchronized
+copy falls, with no drain because the MAC half has written nothing since the last one. A ``mac_rst`` that
+comes after the core half has left reset but while it still sees the acknowledge starts a new drain once the
+acknowledge has fallen, so that the words the MAC half may have written in between are read. ``rst_core``
+during a drain puts the core half in reset at once, and the words still in flight are cleared with the rest of
+the core. ``rst_core`` while the acknowledge of a withdrawn request is still seen holds the core half in reset
+until a new request has been acknowledged. ``rst_core`` only raises or holds the request. Clearing the request
+on ``rst_core`` would leave the MAC half with an acknowledge that the core no longer expects.
 
 While ``rst_core`` is high and the synchronized acknowledge is low, the core half is set to the request
-state, which is the state that every other state moves to under a cause. A netlist that starts from unknown
-values therefore knows the core half's state from the first core edge after the acknowledge is known. While
-the acknowledge is high the state is left to the handshake, because a withdrawn request that is raised
-again before its acknowledge has fallen would take the old acknowledge as its answer.
-
-A cause that arrives while the request is being withdrawn starts a new request as soon as the acknowledge
-has fallen. If ``rst_core`` rose after the withdrawal, the MAC half is then out of reset for a few cycles
-while the core half stays in reset, and it meets the overlap rule again in the new request.
+state, which is the state that every other state moves to under ``rst_core``. A netlist that starts from
+unknown values therefore knows the core half's state from the first core edge after the acknowledge is known.
+While the acknowledge is high the state is left to the handshake, because a withdrawn request that is raised
+again before its acknowledge has fallen would take the old acknowledge as its answer. The exit from the
+request state also looks at the asynchronous copy of ``mac_rst``, so that the core half never leaves reset
+after ``mac_rst`` has risen. That decision changes one state bit only.
 
 The module has no reset besides its two inputs. When only ``rst_core`` is asserted at power-up, from a random
 state of every flop, the port leaves reset and every later reset follows the rules, but the first release of

@@ -235,21 +235,24 @@ average. Runts take no entry, so no run of them can fill either FIFO.
    * - Last beat on ``m_beat_*`` to ``m_tail_valid`` and ``m_rxts_valid``
      - 1 core cycle, when the tail FIFO is empty
    * - Reset end to ``s_rx_tready``
-     - The MAC cycle in which ``port_rst_mac`` falls, or 2 MAC cycles after ``core_ready`` rises
+     - The MAC cycle in which ``port_rst_mac`` falls, or 2 MAC cycles after ``core_ready`` rises. The core side
+       is out of reset by then.
 
 Reset
 =====
 
 ``rst_core`` clears the core side, both frame FIFOs and every frame in flight, with no header or tail.
 
-``port_rst_core`` and ``port_rst_mac`` reset the two halves of the crossing FIFO together. The core side
-stops reading at once. When a frame has started on ``m_beat_*`` and has not ended, the unit closes it with
-one beat that has ``last`` and ``error`` set and a keep of zero. When 64 bytes had been forwarded it writes
-the tail report with ``ERR`` set and ``LEN`` equal to the bytes forwarded, and a shorter frame ends as a
-runt with ``evt_runt_error`` set. The closing beat leaves within three core cycles of the reset, and the
-port is then silent until both halves are out of reset. Beats still in the FIFO are lost, and a frame none
-of whose beats had been read leaves no trace. ``s_rx_tready`` stays low while ``port_rst_mac`` is
-asserted.
+``port_rst_core`` and ``port_rst_mac`` reset the two halves of the crossing FIFO together. ``s_rx_tready``
+stays low while ``port_rst_mac`` is asserted. After ``mac_rst`` the MAC half is reset first and the core
+side keeps reading until ``alk_port_reset`` ends its drain, so every beat accepted before the reset is taken.
+A frame whose last beat was among them ends normally. When ``port_rst_core`` rises, the core side stops
+reading and closes a frame that has started on ``m_beat_*`` and not ended with one beat that has ``last`` and
+``error`` set and a keep of zero. When 64 bytes had been accepted it writes the tail report with ``ERR`` set
+and ``LEN`` equal to the bytes accepted, and a shorter frame ends as a runt with ``evt_runt_error`` set. A
+frame cut this way sends no time stamp record. The closing beat leaves within three core cycles of
+``port_rst_core``, and the port is then silent until both halves are out of reset. The core side leaves reset
+before the MAC side, so the first beat accepted after the reset finds it running.
 
 Verification
 ============

@@ -397,7 +397,8 @@ Resets
 
 ``rst_core`` clears the master to zero, the time stamp queues and every loop. ``port_rst_mac`` and
 ``port_rst_core`` of port ``p`` clear its replica, both halves of its crossings (marks, corrections, steps and
-tx records) and its loop, so the replica acquires again. The queues and the other ports are untouched. In the
+tx records) and its loop, so the replica acquires again. After ``mac_rst`` the core half takes every tx
+record written before the reset into its queue before it enters reset. The queues and the other ports are untouched. In the
 first MAC cycle after the reset ``mac_time_valid`` is low. When the reset ends, the core sends the pending
 step again, if any, so a replica that is loaded before the step instant applies the step itself, and one that
 is loaded after it takes the new epoch from its load.

@@ -763,6 +763,11 @@ discarded by ``alk_obuf``, and a frame on the wire is cut by ``alk_port_tx``. Af
 resends the state in force and the events ahead, and the unit starts nothing before it is ready (see
 Readiness). ``rst_core`` resets the walker, and the core domain reaches the rest through ``port_rst_core``.
 
+After ``mac_rst`` the core half drains the hold FIFO and the status word before it enters reset, so every
+hold event written into the FIFO is counted. Hold events still pending in the launcher when the MAC half's
+logic is reset are lost, and so is a forced release made within one round trip of the status word (about
+four MAC cycles) before it.
+
 Limits
 ======
 
