@@ -165,3 +165,9 @@ egress_fetch_window_preempt_FILES := dv/egress/tb_egress.f
 egress_fetch_window_preempt_TOP := tb_egress
 egress_fetch_window_preempt_SEED := 39
 egress_fetch_window_preempt_ARGS := +test=fetch_window_preempt
+
+TESTS += port_tx_reset_commit
+port_tx_reset_commit_FILES := dv/egress/tb_port_tx_reset.f
+port_tx_reset_commit_TOP   := tb_port_tx_reset
+port_tx_reset_commit_SEED  := 1
+port_tx_reset_commit_ARGS  :=
