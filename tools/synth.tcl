@@ -120,5 +120,16 @@ foreach clock [all_clocks] {
   report_checks -to [get_clocks [get_full_name $clock]] -path_count $path_count -format end -digits 1
 }
 
+# paths between two clocks, one line per endpoint, for the crossing summary
+foreach source [all_clocks] {
+  foreach target [all_clocks] {
+    if {$source eq $target} {
+      continue
+    }
+    puts "crossing [get_full_name $source] [get_full_name $target]"
+    report_checks -from $source -to $target -path_count 1000000 -format end -digits 1
+  }
+}
+
 puts "estimate"
 report_estimate -path_count 4
