@@ -132,13 +132,12 @@ All layouts use ``syn/alk_unit.sdc``, the constraints of ``make synth-units``.
 
 Every input and output has a maximum delay of a fifth of its clock's period and a minimum delay of 0.
 
-The only timing exception is ``set_clock_groups -asynchronous`` between the core clock and every MAC
-clock, and between MAC clocks. It is there because every crossing goes through the synchronizer,
-handshake and FIFO wrappers of the library, whose own constraints are their synchronizer stages. The
-units with a ``mac_clk`` bus (``alk_time``, ``alk_csr``) time all their ports against the core clock, as
-in ``make synth-units``. Their ports driven or read in a MAC domain are therefore not timed at all, since
-that clock is asynchronous to the core clock. The registers inside these units are timed against their
-own clocks.
+The clock crossings carry the same bounds as in the whole build (see Clock crossings on the Synthesis
+page). The units with a ``mac_clk`` bus (``alk_time``, ``alk_csr``) time all their ports against the core
+clock, as in ``make synth-units``. Paths between their MAC clocks and their ports are false paths, because
+the ports of a MAC domain would otherwise be timed against the edges of an unrelated clock. They are timed in
+the synthesis of the whole build, where they join registers of their own MAC clock. The registers inside
+these units are timed against their own clocks.
 
 Sign-off
 ========
@@ -149,6 +148,12 @@ corner has negative setup or hold slack on any clock. ``syn/layout_report.py`` r
 hold slack per corner and clock on the extracted layout), the router's DRC report
 ``5_route_drc.rpt`` and the ``Elapsed time`` lines of the flow's logs. It fails on a missing report, on a
 line it cannot read, on a missing corner and on a layout that does not pass.
+
+``signoff.txt`` also sorts every path between two clocks by its kind of crossing (synchronizer input, bundle
+words, FIFO words, mark toggle), by the register names of the constraints, and gives per corner the number
+of endpoints and the worst setup and hold slack of each kind. A layout fails on negative slack there, on a
+path between two clocks that lies under no bound or under a bound of no known kind, and on more than one
+clock with no path into a synchronizer.
 
 Equivalence
 ===========

@@ -36,10 +36,64 @@ Constraints
      - 6,400 ps
      - the p-th slice of the receive, transmit, hold, PFC and ``mac_rst`` buses
 
-Every clock is asynchronous to every other one, since each crossing goes through the library's
-synchronizers. Inputs and outputs have a maximum delay of a fifth of their clock period and a minimum delay
-of 0. The fan-out limit of 24 makes synthesis buffer wide nets itself. ``rst_core`` and each ``mac_rst``
-reach only the first register of their reset tree and the port reset, so they are timed as any other input.
+Inputs and outputs have a maximum delay of a fifth of their clock period and a minimum delay of 0. The
+fan-out limit of 24 makes synthesis buffer wide nets itself. ``rst_core`` and each ``mac_rst`` reach only the
+first register of their reset tree and the port reset, so they are timed as any other input.
+
+Clock crossings
+---------------
+
+Every crossing between the core clock and a MAC clock goes through a wrapper of the common library (see
+Crossings on the Common library page), and no path joins two MAC clocks. The clocks are not declared
+asynchronous, because ``set_clock_groups`` would take the crossing paths out of timing altogether. Each kind
+of crossing has a bound of its own instead, and these are the only timing exceptions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Crossing
+     - From, to
+     - Bound
+     - Reason
+   * - Synchronizer input
+     - any register or input of the other clock, to the first stage (``meta_reg``) of ``alk_sync_bit``
+     - 1,875 ps on the data path
+     - The bits of a gray count (FIFO pointers, pulse crossing) must arrive with less skew than one source
+       period, or the far side can see a value that was never sent. The core period is the shorter period
+       on every crossing, so it serves every synchronizer.
+   * - Bundle words
+     - ``hold_reg`` to ``dst_data_reg`` of ``alk_cdc_bundle``
+     - 1,875 ps on the data path
+     - The bundle (up to 291 bits) is copied two target edges after its request toggle has passed the
+       synchronizer, so it must arrive within about one target period.
+   * - FIFO words
+     - ``mem`` of ``alk_async_fifo``, to every register and output of the read clock
+     - 1,875 ps on the data path
+     - The read side takes a word as soon as the synchronized write pointer shows it.
+   * - Mark toggle
+     - any register of a MAC clock, to the mark synchronizer of the time loop (``u_sync_mark``), which only
+       the replica's toggle reaches
+     - 250 ps late and 250 ps early, clock trees included
+     - The loop takes the arrival of the toggle as the marked MAC edge, so the delay of this path less the
+       skew of the two clock trees shifts the replica's time and every stamp taken from it. The bound is a
+       quarter of the 1 ns that the step tests of the Time page allow a replica's time.
+   * - Reset synchronizer
+     - any register or input of the other clock, to the stages of ``alk_sync_reset``
+     - false path
+     - The stages are set at once by their input and leave reset through themselves, so the input has no
+       edge of the target clock to meet.
+
+A bound on the data path counts from the clock pin of the launching register and leaves out both clock
+latencies (``set_max_delay -ignore_clock_latency``). Hold is not checked on these paths, since the two
+clocks have no phase relation to check it against. The mark toggle is bounded with its clock latencies by
+``set_max_delay`` and ``set_min_delay``.
+
+The registers are found by the names that the wrappers give them. Synthesis writes a flat netlist whose
+register names hold the instance path (``g_port[0].u_mark_cross.hold_reg[5]``), keeps every register that a
+constraint names and joins none of them, so the layout finds the same registers. A bundle or FIFO is
+recognised by the name of one of its synchronizer instances (``u_sync_req``, ``u_sync_wr_ptr``,
+``u_sync_rd_ptr``), so that registers of other modules that share a name such as ``hold_reg`` are not
+bounded. Every bound applies only from registers of one clock to registers of the other.
 
 Reports
 =======
@@ -50,6 +104,12 @@ start and end point, from the 1,000 latest endpoints of each clock. The static t
 overstates the delay of nets with a very large fan-out. The layout estimate of synthesis buffers them as
 layout will, and its latest paths are listed last with their module. The estimate is the figure that
 decides whether a build meets its clock.
+
+The summary also sorts every path between two clocks by its kind of crossing, by the register names above,
+and gives the number of endpoints and the worst slack of each kind. It fails on a path between two clocks
+that fits no kind, because such a path is timed against the edges of two unrelated clocks, and on a build
+with more than one clock in which no such path reaches a synchronizer, because its bounds then match
+nothing.
 
 Measured results
 ================

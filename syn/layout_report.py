@@ -12,7 +12,11 @@ SIGNOFF_LINES = {
     "macro": re.compile(r"^macro (\S+) (\d+)$"),
     "unrouted": re.compile(r"^unrouted (\d+)$"),
     "timing": re.compile(r"^timing (\S+) (\S+) setup (none|-?[0-9.]+) hold (none|-?[0-9.]+)$"),
+    "crossing": re.compile(r"^crossing (\S+) (\S+) paths (\d+) setup (none|-?[0-9.]+) hold (none|-?[0-9.]+)$"),
 }
+CROSSING_KINDS = ("synchronizer", "bundle", "fifo", "mark", "other", "unbounded")
+# kinds that no path may have: a bound that no rule of the constraints names, or none at all
+STRAY_KINDS = ("other", "unbounded")
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\.")
 VIOLATION = re.compile(r"^\s*violation type:")
 STEP_LOGS = ("2_1_floorplan.log", "3_3_place_gp.log", "4_1_cts.log", "5_2_route.log", "6_report.log")
@@ -25,7 +29,7 @@ class ReportError(Exception):
 def read_signoff(path):
     if not path.is_file():
         raise ReportError(f"{path}: missing")
-    result = {"macros": {}, "timing": []}
+    result = {"macros": {}, "timing": [], "crossings": {}}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         for key, pattern in SIGNOFF_LINES.items():
             match = pattern.match(line)
@@ -40,6 +44,9 @@ def read_signoff(path):
         elif key == "timing":
             slacks = [None if text == "none" else float(text) for text in match.group(3, 4)]
             result["timing"].append((match.group(1), match.group(2), *slacks))
+        elif key == "crossing":
+            slacks = [None if text == "none" else float(text) for text in match.group(4, 5)]
+            result["crossings"][match.group(1, 2)] = (int(match.group(3)), *slacks)
         elif key == "area":
             result["area"] = float(match.group(1))
         else:
@@ -50,6 +57,10 @@ def read_signoff(path):
     corners = {corner for corner, _, _, _ in result["timing"]}
     if corners != {"WC", "BC"}:
         raise ReportError(f"{path}: corners {sorted(corners)}, not WC and BC")
+    for corner in sorted(corners):
+        for kind in CROSSING_KINDS:
+            if (corner, kind) not in result["crossings"]:
+                raise ReportError(f"{path}: no crossing line for {kind} at {corner}")
     return result
 
 
@@ -107,6 +118,21 @@ def report(folder):
     for corner, clock, setup, hold in signoff["timing"]:
         print(f"{corner:<6} {clock:<18} {slack_text(setup):>8} {slack_text(hold):>8}")
         failing |= any(value is not None and value < 0 for value in (setup, hold))
+    crossings = [(corner, kind, *result) for (corner, kind), result in sorted(signoff["crossings"].items())
+                 if result[0] > 0 or result[2] is not None]
+    if crossings:
+        print("corner crossing            paths    setup     hold   (worst slack, ps)")
+    else:
+        print("no path between two clocks")
+    for corner, kind, count, setup, hold in crossings:
+        print(f"{corner:<6} {kind:<18} {count:>8} {slack_text(setup):>8} {slack_text(hold):>8}")
+        failing |= any(value is not None and value < 0 for value in (setup, hold))
+        failing |= kind in STRAY_KINDS
+    clocks = {clock for _, clock, _, _ in signoff["timing"]}
+    if len(clocks) > 1 and not any(signoff["crossings"][(corner, "synchronizer")][0]
+                                   for corner in ("WC", "BC")):
+        print(f"no path between the {len(clocks)} clocks reaches a synchronizer")
+        failing = True
     print(f"sign-off {'FAIL' if failing else 'PASS'}")
     return not failing
 

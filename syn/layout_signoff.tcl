@@ -61,4 +61,68 @@ foreach corner [sta::corners] {
     puts $out $line
   }
 }
+# crossings by kind: every path between two clocks, which must lie under one of the maximum delays of
+# the constraints, since a path timed against the edges of two unrelated clocks is no check at all
+proc crossing_kind {start end} {
+  if {[string match *.u_sync_mark.meta_reg* $end]} {
+    return mark
+  } elseif {[string match *.meta_reg* $end]} {
+    return synchronizer
+  } elseif {[string match *.hold_reg* $start] && [string match *.dst_data_reg* $end]} {
+    return bundle
+  } elseif {[string match *.mem* $start]} {
+    return fifo
+  }
+  return other
+}
+
+foreach corner [sta::corners] {
+  set corner_name [$corner name]
+  set found {}
+  foreach kind {synchronizer bundle fifo mark other unbounded} {
+    dict set found $kind [list 0 none none]
+  }
+  foreach source [all_clocks] {
+    foreach target [all_clocks] {
+      if {$source eq $target} {
+        continue
+      }
+      foreach {check delay} {setup max hold min} {
+        set paths [find_timing_paths -from $source -to $target -path_delay $delay -corner $corner_name \
+                     -group_path_count 10000000 -endpoint_path_count 1 -unique_paths_to_endpoint]
+        foreach path $paths {
+          if {[$path is_path_delay]} {
+            set kind [crossing_kind [get_full_name [get_property $path startpoint]] \
+                        [get_full_name [get_property $path endpoint]]]
+          } else {
+            set kind unbounded
+          }
+          lassign [dict get $found $kind] count setup hold
+          set slack [get_property $path slack]
+          if {$check eq "setup"} {
+            incr count
+            if {$setup eq "none" || $slack < $setup} {
+              set setup $slack
+            }
+          } elseif {$hold eq "none" || $slack < $hold} {
+            set hold $slack
+          }
+          dict set found $kind [list $count $setup $hold]
+        }
+      }
+    }
+  }
+  dict for {kind result} $found {
+    lassign $result count setup hold
+    set line "crossing $corner_name $kind paths $count"
+    foreach {check value} [list setup $setup hold $hold] {
+      if {$value eq "none"} {
+        append line " $check none"
+      } else {
+        append line [format " %s %.1f" $check $value]
+      }
+    }
+    puts $out $line
+  }
+}
 close $out

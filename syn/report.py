@@ -4,6 +4,7 @@
 import re
 import sys
 from collections import defaultdict
+from fnmatch import fnmatch
 from pathlib import Path
 
 SUMMARY_LINES = {
@@ -20,6 +21,8 @@ ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)$")
 PATH = re.compile(r"^Path from (\S+) to (\S+): starts at -?[0-9.]+, arrives at -?[0-9.]+, "
                   r"is needed at -?[0-9.]+, slack (-?[0-9.]+)$")
 MODULE = re.compile(r"^Module (\S+): ")
+CROSSING = re.compile(r"^crossing (\S+) (\S+)$")
+CROSSING_KINDS = ("synchronizer", "bundle", "fifo", "mark", "other")
 # lines of the estimate that carry no figure this reader reports
 ESTIMATE_TEXT = (
     re.compile(r"^Figures \("),
@@ -44,6 +47,19 @@ def unit_of(name):
                     "tsel", "time", "csr"):
             return unit
     return "top" if not units else units[0]
+
+
+def crossing_kind(start, end):
+    """Kind of a path between two clocks, by the register names of the library's wrappers."""
+    if fnmatch(end, "*.u_sync_mark.meta_reg*"):
+        return "mark"
+    if fnmatch(end, "*.meta_reg*"):
+        return "synchronizer"
+    if fnmatch(start, "*.hold_reg*") and fnmatch(end, "*.dst_data_reg*"):
+        return "bundle"
+    if fnmatch(start, "*.mem*"):
+        return "fifo"
+    return "other"
 
 
 def read_summary(path):
@@ -78,8 +94,11 @@ def read_paths(path, clocks):
     if not path.is_file():
         raise ReportError(f"{path}: missing")
     endpoints = defaultdict(list)
+    crossings = {kind: [] for kind in CROSSING_KINDS}
+    crossing_sections = 0
     estimate = []
     clock = None
+    crossing = False
     module = None
     in_estimate = False
     for number, line in enumerate(path.read_text().splitlines(), 1):
@@ -91,10 +110,22 @@ def read_paths(path, clocks):
         if not in_estimate:
             if line.startswith("clock "):
                 clock = line.split()[1]
+                crossing = False
                 if clock not in clocks:
                     raise ReportError(f"{path}:{number}: clock {clock} not in the summary")
                 continue
+            match = CROSSING.match(line)
+            if match:
+                if not all(name in clocks for name in match.groups()):
+                    raise ReportError(f"{path}:{number}: clocks not in the summary: {line}")
+                crossing = True
+                crossing_sections += 1
+                continue
             match = ENDPOINT.match(line)
+            if match and crossing:
+                kind = crossing_kind(match.group(3), match.group(1))
+                crossings[kind].append(float(match.group(2)))
+                continue
             if match and clock:
                 endpoints[clock].append((float(match.group(2)), match.group(3), match.group(1)))
                 continue
@@ -112,13 +143,16 @@ def read_paths(path, clocks):
         raise ReportError(f"{path}:{number}: unread line: {line}")
     if not estimate:
         raise ReportError(f"{path}: no estimated path")
-    return endpoints, estimate
+    pairs = len(clocks) * (len(clocks) - 1)
+    if crossing_sections != pairs:
+        raise ReportError(f"{path}: {crossing_sections} crossing sections for {pairs} pairs of clocks")
+    return endpoints, crossings, estimate
 
 
 def report(folder):
     folder = Path(folder)
     summary = read_summary(folder / "summary.txt")
-    endpoints, estimate = read_paths(folder / "paths.txt", summary["clocks"])
+    endpoints, crossings, estimate = read_paths(folder / "paths.txt", summary["clocks"])
     print(f"== {summary['top']}, {summary['ports']} ports ({folder})")
     print(f"cells {int(summary['cells'])}, registers {int(summary['registers'])}, "
           f"area {summary['area']:.0f} um2, synthesis {int(summary['seconds'])} s")
@@ -144,6 +178,16 @@ def report(folder):
                 groups.items(), key=lambda item: item[1][0]):
             print(f"  {name}: {start_unit} -> {end_unit} {worst:8.0f} ps x {count}, "
                   f"{example[0]} -> {example[1]}")
+
+    print("paths between clocks by kind (static timing, endpoints, worst slack)")
+    for kind in CROSSING_KINDS:
+        slacks = crossings[kind]
+        worst = f"{min(slacks):8.0f}" if slacks else "    none"
+        print(f"  {kind:<14} {len(slacks):8d} {worst}")
+    if len(summary["clocks"]) > 1 and not crossings["synchronizer"]:
+        raise ReportError(f"{folder}: no path between clocks reaches a synchronizer")
+    if crossings["other"]:
+        raise ReportError(f"{folder}: {len(crossings['other'])} paths between clocks under no crossing bound")
 
     print("latest paths by the layout estimate (slack in ps, module, start -> end)")
     for slack, module, start, end in sorted(estimate)[:12]:
