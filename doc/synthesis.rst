@@ -701,11 +701,13 @@ because a path that misses by far makes synthesis relax the whole clock, so ever
 in a run of the whole unit. The latest paths by the estimate run from the gate list pool into the
 interval sums and the walk's next event time.
 
-Three units were synthesized alone on this revision, with three threads each, one at a time, on the
-machine described under Measured results. Transmission selection, on the RTL before the list timer status
-change, meets the core clock with 113 ps of static slack and the MAC clock with 395 ps. Its path from the
-walker state to the instant of the list timer status, which misses in the 4-port build, has 991 ps to spare
-here, so that miss comes from the wide nets that static timing leaves unbuffered in the whole build. The
+Three units were synthesized alone, one at a time, on the machine described under Measured results: the
+time unit and the policer with three threads each on the revision before the launcher's fit tests of frames
+fetched ahead, and transmission selection with two threads on this revision. Transmission selection meets
+the core clock with 17 ps of static slack and the MAC clock with 384 ps (its own page lists the paths). On
+the RTL before the list timer status change, its path from the walker state to the instant of the list timer
+status, which misses in the 4-port build, had 991 ps to spare, so that miss comes from the wide nets that
+static timing leaves unbuffered in the whole build. The
 time unit with the time step change meets the core clock with 10 ps. There the worst path into the step
 magnitude starts at the unit's reset register, with 772 ps to spare, and the worst into the seconds of the
 step likewise, with 838 ps. Its worst MAC path ran from the fraction of the count through a ripple add of

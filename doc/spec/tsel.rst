@@ -593,10 +593,28 @@ Frame selection
 
 Each launcher looks at the classes on its channel and not waiting to move, from class 7 down. A class is a
 candidate when its credit allows it and either its gate is open and its frame fits after the channel's
-backlog, or its gate is closed and opens within 256 ns (fetched ahead for its opening). The first candidate
-whose status is unknown or shows a frame decides: if it shows a frame, that frame is fetched, and if the
-status is unknown the channel waits. A shaped class is fetched only while its credit is at least zero and
-none of its frames is fetched or on the wire.
+backlog, or its gate is closed, opens within 256 ns and its frame fits the window it is fetched for (fetch
+ahead, below). The first candidate whose status is unknown or shows a frame decides: if it shows a frame,
+that frame is fetched, and if the status is unknown the channel waits. A shaped class is fetched only while
+its credit is at least zero and none of its frames is fetched or on the wire.
+
+A frame fetched ahead for an opening at O is decided in the cycle in which that opening is applied, the
+first with R + 16 >= O, so at an R between O - 16 and O - 10 ns, and it must end before the close C that
+follows the opening. It is fetched only when it fits after the channel's backlog as above and also fits
+when decided at R = O - 16, that is 5 * (C - O) + 80 > 32 * D + 55. No frame that fits in its deciding
+cycle is therefore left out, and a frame that misses its final check by the rounding of R is alone in its
+channel. While the head frame of the channel waits for its opening, a frame is fetched behind it only when
+
+* the head frame fits even when decided at R = O - 10, that is 5 * (C - O) + 50 > 32 * D + 55 with the
+  head frame's own C, O and D, and
+* the candidate fits when decided D + 1 cycles after O - 10, the extra cycle kept in hand as behind any
+  backlog, with its own C and D and the head frame's O and D.
+
+A frame fetched ahead is never returned, so no flush delays the frame fetched behind it for the next
+opening. A GUARD_SKIP frame on the preemptable channel is exempt from the fit tests of its own window, as
+from the guard band. A class that a closing event before its opening closes again (a closed entry between
+two windows of other classes) is fetched ahead only once that event has been applied, because its next
+close then lies before its opening.
 
 A channel fetches when, in addition:
 
@@ -639,7 +657,10 @@ cycle in which:
 The final check of an express frame counts the MAC control frames still ahead of it. The MAC sends express
 frames first. A preemptable frame therefore must also fit after the express channel's backlog (the frame on
 the wire, the fetched express frames and the control frames), it waits while the express channel is busy
-beyond its duration, and it waits while ``tx_hold`` is high and preemption is enabled.
+beyond its duration, and it waits while ``tx_hold`` is high and preemption is enabled. Fetched express
+frames are left out of that backlog while the express head frame's gate is closed and its next opening is
+at or after the preemptable frame's close, because they cannot preempt it. This also holds for the check
+behind a busy channel (Channel flush).
 
 The launch is registered, and the first beat leaves ``alk_port_tx`` in the cycle after the launch. Back to
 back 64-byte frames take nine MAC cycles each with a MAC that is always ready. A frame waiting for its gate
@@ -697,8 +718,9 @@ preempts. The class behind it can then be fetched for its own window without wai
 frame to end. Such a flush waits until ``chan_head_ready`` shows the frame's first beats in the channel,
 and it is not taken when the frame behind is of the same class, which the flush on a free channel then
 handles, because ``alk_obuf`` must have started to read every frame it gets back. A final check fails when an express frame, a stall of the MAC or a
-MAC control frame held the channel longer than predicted, when a new schedule keeps the class closed, or when
-preemption is switched off after a frame was fetched under GUARD_SKIP. The head frame is then flushed,
+MAC control frame held the channel longer than predicted, when a new schedule keeps the class closed, when
+preemption is switched off after a frame was fetched under GUARD_SKIP, or when a frame fetched ahead alone in
+its channel misses its deciding cycle by less than a cycle (Frame selection). The head frame is then flushed,
 together with the frame behind it if that is of the same class, because a class queue can take back only its
 newest fetched frames. The launcher stops fetching while any final check fails, issues the flush once every
 earlier fetch is reflected, counts the flush like a fetch and fetches again once ``alk_obuf`` reflects it. The
@@ -876,6 +898,14 @@ closed, reset to zero with nothing waiting, within hiCredit and loCredit).
      - 30 rounds of a 1518-byte frame on the line and a 624-byte frame behind it, the close swept over
        15 ns around the last instant at which the second one fits when its backlog reaches 32 cycles
      - no flush, 4 of the 30 sent ahead of their close
+   * - ``egress_fetch_window``
+     - 100 cycles of a list of 16 entries of 128 ns alternating class 7 alone and classes 0 to 6, a
+       64-byte class 7 frame waiting for every class 7 opening and best-effort frames of 64 to 80 bytes
+       always waiting, ``alk_obuf`` taking fetches while it still reads the frame before
+     - every class 7 frame of 792 openings started within 2 ns of its opening, no flush
+   * - ``egress_fetch_window_preempt``
+     - the same with preemption and classes 0 to 6 preemptable
+     - every class 7 frame within 2 ns, no flush
    * - ``egress_flush_busy``
      - paced line with preemption, a class 1 frame of 300 to 360 bytes preempted by a 1518-byte express
        frame and a second class 1 frame queued behind it, class 0 waiting for the next window, 16 rounds,
@@ -942,6 +972,9 @@ It counts the forced releases by the rule and compares them with the FORCED fiel
 ``egress_pacing`` with the duration ceil((L + 20) / 8) + 1 (a class 7 frame 8 ns late),
 ``egress_fetch_lead`` without the 16-cycle lead (19 flushes, class 7 up to 38 ns late),
 ``egress_fetch_margin`` without the cycle in hand behind a backlog (2 flushes),
+``egress_fetch_window`` without the fit tests of a frame fetched ahead (167 of 792 class 7 frames late by up
+to 15 ns, 1,183 flushes), ``egress_fetch_window_preempt`` without them (1,330 flushes) or with fetched express frames counted
+ahead of a preemptable frame whose close comes before their opening (1 flush),
 ``egress_control`` without counting the control frames (class 7 up to 30 ns late), ``egress_flush_busy``
 without the flush behind a busy channel (no flush behind the preempted frame) and ``egress_flush_long``
 without the discard of flushed beats at the core side of ``alk_port_tx`` (16 class 0 frames outside their
@@ -973,9 +1006,10 @@ too. Steps, holds and frames are not part of this test.
 
 The unit inside the switch is not covered by these tests.
 
-Synthesis of ``alk_tsel`` alone (``make synth-units``) at the ASAP7 slow corner, with a 1.875 ns core
-clock and a 6.4 ns MAC clock, gives 51,907 cells, 11,605 of them registers. A fifth of each period is taken
-outside the unit on every port. The results are in ps, from one run with one thread.
+Synthesis of ``alk_tsel`` alone (``make synth-unit/alk_tsel``) at the ASAP7 slow corner, with a 1.875 ns
+core clock and a 6.4 ns MAC clock, gives 55,927 cells, 12,271 of them registers. A fifth of each period is
+taken outside the unit on every port. The results are in ps, from one run, the same with one and with two
+threads.
 
 .. list-table::
    :header-rows: 1
@@ -983,24 +1017,25 @@ outside the unit on every port. The results are in ps, from one run with one thr
    * - MAC clock paths
      - Worst static slack
    * - Whole MAC domain, from ``mac_epoch`` to the hold marks of the window
-     - +419
+     - +384
    * - ``flush`` outputs
-     - +578
+     - +627
    * - Launcher registers, from the replica time through the head event of the window (the gate states)
        to the fetch and hold decisions
-     - +1,030
+     - +891
    * - Pause request release (``alk_tsel_control``) and the launch and fetch blocks it drives
-     - above +1,400, not among the 1,000 worst MAC endpoints
+     - +1,436 and above
 
 The guard band takes the times to the next close and opening from registers, as described under Duration and
 guard band, so the replica time reaches a launch decision only through the due comparison of the head event
-and through ``elapsed``. The release stage is an AND of registers and ``chan_first_waiting``, which comes
-from registers of ``alk_port_tx``. The subtraction of the replica time from each window entry works on the
-low 36 bits, because an event of the current epoch is at most 2 us ahead and at most a cycle time and its
-extension old. The core clock is met with +27 ps, on the walker's running sum of intervals, which this
-revision does not change. One run made before the release's pipeline registers were reset missed it by 70 ps
-on the same sum and on the core reset into the walker's change-time adder, and the revision without the
-release met it with +179 ps, so that path moves by some 250 ps with changes elsewhere in the unit.
+and through ``elapsed``. The fit tests of a frame fetched ahead compare the registered times to the close and
+to the opening with each other, without ``elapsed``. The check of a preemptable frame computes its result
+both with and without the fetched express frames, and the gate state of the express head frame picks one
+at the end. The release stage is an AND of registers and ``chan_first_waiting``, which comes from registers
+of ``alk_port_tx``. The subtraction of the replica time from each window entry works on the low 36 bits,
+because an event of the current epoch is at most 2 us ahead and at most a cycle time and its extension old.
+The core clock is met with +17 ps, on the sum of the walker's landing search. That path and the hold marks
+do not pass through the launcher, and their slack moves by some 60 ps with changes elsewhere in the unit.
 
 The egress testbench also runs under Verilator with assertions on. Its line coverage over the seventeen
 ``tb_egress`` tests reaches every line with coverage points of ``alk_tsel_launch``, ``alk_tsel_cbs``,

@@ -95,6 +95,7 @@ Synthesis figures are at the ASAP7 slow corner.
 | Replica error across steps of 1 ns to 2 s both ways at plus and minus 200 ppm | at most 1 ns | 0.80 ns (earlier revision, three seeds) | `make test` (`time_step`) |
 | Start of a frame waiting for its gate, `pfc_req` changing at every MAC cycle from 60 before to 6 after the opening, launcher alone, both modes | within 6.4 ns, no flush | 4 ns worst, no flush | `make test` (`egress_control_sweep`, `egress_control_sweep_preempt`) |
 | The same at top level with PFC traffic, no control-frame allowance | within 6.4 ns | -3.63 ns worst over 87 frames, none late; 2 forced releases, counted | `make test` (`top_gate_pfc`) |
+| Start of a frame waiting for its gate, 128 ns entries alternating class 7 alone and classes 0 to 6, best-effort frames always waiting that two at a time overrun their window, launcher alone, both modes | within 6.4 ns, no flush | 2 ns worst over 792 openings in each mode, no flush | `make test` (`egress_fetch_window`, `egress_fetch_window_preempt`) |
 | Control frame start after a change of the pause request, 2,000 B frames on both channels, every release forced | within 419 MAC cycles (2,709.1 ns, interface specification) | 376 cycles | `make test` (`egress_control_forced`) |
 | Forced releases on a list that meets the schedule condition | none | none, none late | `make test` (`egress_control_conforming`) |
 | Use case 1 with a guard band, 2,000 scheduled frames on 16 loaded ports | within 6.4 ns, no loss | 6.84 ns worst, one frame late (known issue 6), none lost; -3.76 ns and none late before the reset trees | `make test` (`top_uc1_guard16`), `make test-long` |
@@ -115,7 +116,7 @@ Synthesis figures are at the ASAP7 slow corner.
 | MAC table lookups, DA and SA in one bank, 16 ports | 238 Mpps (one frame per 2.24 cycles) | one frame per 2.0 cycles (266 Mpps) | `make test` (`fdb_rate`) |
 | Lossless headroom of one class, 64 B frames flooded to 15 outputs, 100 m link | no loss at the reset levels | 25 descriptors and 473 cells to spare (calculation in the interface specification) | `make test` (`top_pfc` checks XOFF at 224 descriptors) |
 | Mutants killed or shown equivalent | 30 of 30, at most two waived | 26 killed, 4 proved equivalent, none waived | `make mutants`, `make formal` (`formal/mutant-*`) |
-| Worst static slack of units alone, core clock 1.875 ns | no negative slack | transmission selection +113 ps (MAC clock +395 ps, before the list timer status change), time unit +4 ps (MAC clocks +525 ps), policer +11 ps; the other units were not rerun on this revision | `make synth-units` |
+| Worst static slack of units alone, core clock 1.875 ns | no negative slack | transmission selection +17 ps (MAC clock +384 ps), time unit +4 ps (MAC clocks +525 ps), policer +11 ps; the other units were not rerun on this revision | `make synth-units` |
 | Whole builds, core clock 1.875 ns and MAC clocks 6.4 ns | no negative slack | 4 ports: static -145 ps on 96 endpoints, layout estimate +2.1 ps, MAC clocks met with +515 ps (989,483 cells, 787 macros, 4 min 24 s, 3.6 GiB); 16 ports: static -154 ps on 515 endpoints, layout estimate +1.8 ps, every MAC clock met with +388 ps or more (3,837,222 cells, 1,901 macros, 19 min 45 s, 11.2 GiB). Both alone on 8 cores, on this revision | `make synth` (`synth/ports-4`, `synth/ports-16`) |
 | 4-port netlist started from unknown values | every control output known after reset, frames forwarded | every control output known; 168 frames in, 161 forwarded and 7 dropped as the model predicts (earlier revision) | `make gate-sim` |
 | Units of the 4-port build laid out, sign-off at both corners | every net routed, no DRC violation, no negative slack | 10 of 11 units laid out on the RTL of 2026-12-20 (see `doc/layout.rst`); not rerun since | `make pnr` |
@@ -164,7 +165,10 @@ Failing tests kept in the suite (`dv/known_failures.txt`, with their reasons):
    so it is decided one cycle late. The other 249 scheduled frames of the port are fetched 20 to 38 cycles
    ahead, most at the 256 ns fetch-ahead limit. The best-effort frame before it ended 47 cycles before the
    opening, and the gate event, the guard band and the fetch conditions of the launcher act as specified
-   for this frame. Why the frame reaches the output buffer late is not yet found.
+   for this frame. A trace of the port's launcher from 1.1 us before that opening shows no failed check and
+   no flush, and the class 7 frame is fetched in the cycle its status first shows it, so a frame fetched ahead
+   is not involved. The fit tests of frames fetched ahead leave the result unchanged (6.84 ns). Why the frame
+   reaches the output buffer late is not yet found.
 7. `top_meet2_age_period` fails in one of its 36 trials. With `AGE_PERIOD` written from 64 to 32 cycles 68
     cycles after a removal was seen, it measures intervals of 71, 21 and 35 cycles, where the interface
     specification gives 32 to 64 for the first and 32 for the others, and its slack for the delay of the
