@@ -225,6 +225,33 @@ Every test ends with the same accounting:
 A test fails if it checked no frame, and the watchdog fails a test that runs past its limit. ``TEST PASSED``
 is printed only after the accounting.
 
+A failing test is kept in the suite and listed in ``dv/known_failures.txt`` with the reason, so that it
+still guards everything else it checks. Each such test prints, just before its verdict, one line that
+describes its miss by the counts it measured, followed by the total of its errors (for example
+``KNOWN-MISS: late=1 worst_ps=6840 lost=0 errors=1``). Any other failure changes the total, so the line
+also changes. The file holds, beside each test, the text of that line after ``KNOWN-MISS:``, and the test
+counts as a known failure only where its run printed exactly that text and failed in no other way. The
+runner's full rule is part of its description on the Tools page. A change that moves the miss fails the test
+until the line of a new run replaces the listed one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Fields of the line
+   * - ``top_uc1_*``
+     - ``late``, the scheduled frames that start more than 6.4 ns from their gate opening, ``worst_ps``, the
+       largest start error in picoseconds with its sign, and ``lost``, the scheduled frames never seen
+   * - ``top_meet2_age_period``
+     - ``trials``, the changes of ``AGE_PERIOD`` or ``AGE_EN`` made, ``missed``, the trials that raised an
+       error, and ``intervals``, the three intervals in cycles of the first such trial (``none`` where every
+       trial met them)
+   * - ``top_review_age_flood16``
+     - ``aged``, the removals that ``CNT_AGE`` counted during the flood, and ``removed_after_learn_ns`` and
+       ``removed_after_flood_ns``, when the untouched key was found gone after its learn and after the
+       last flood frame. Both are -1 where the key was aged during the flood or was still present 20 us
+       after it.
+
 Tests
 =====
 
@@ -1044,7 +1071,9 @@ A test must not depend on the differences between the two simulators listed belo
 
 The executable has its own main loop (``dv/top/tb_main.cpp``). An error or a failed assertion ends the run
 at the end of its time step, and the run then writes its coverage data and exits with status 1, so a failing
-test still counts its lines. Line and branch counters are placed on ``rtl/`` only
+test still counts its lines. A test whose plusargs raise the error limit (``+verilator+error+limit+N``) runs
+on past its errors to its own end, which a known failure needs for its ``KNOWN-MISS`` line, and still exits
+with status 1. Line and branch counters are placed on ``rtl/`` only
 (``dv/coverage/tb_coverage.vlt``), while the cover properties of the testbench and the checkers stay.
 
 Where a run spends its time

@@ -40,6 +40,9 @@ class alk_env;
   // crossbar slots go here while a test watches them
   alk_slot_observer slot_obs;
 
+  // counts of a known miss as name=value fields, printed with the error total at the end
+  string miss_fields;
+
   function new(int ports, virtual alk_axil_if axil_vif);
     num_ports = ports;
     this.axil_vif = axil_vif;

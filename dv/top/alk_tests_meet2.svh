@@ -507,6 +507,11 @@ class alk_meet2_tests extends alk_meet_tests;
 
   // 6. AGE_PERIOD and AGE_EN while aging runs
 
+  // trials of AGE_PERIOD and AGE_EN changes, and the intervals of the first that failed
+  int period_trials;
+  int period_missed;
+  string missed_intervals = "none";
+
   // Each CNT_AGE read that counts more, with the edge of its handshake.
   task removals(int count, int limit_cycles, ref int edges[$]);
     longint value;
@@ -535,6 +540,7 @@ class alk_meet2_tests extends alk_meet_tests;
   task period_trial(int old_interval, int new_interval, int held, int offset, inout int sweep_set, inout int sweep_edge,
                     inout int unsigned key);
     localparam int Slack = 10;
+    int errors_before = errors;
     int next_set;
     int edges[$];
     int rest[$];
@@ -543,6 +549,7 @@ class alk_meet2_tests extends alk_meet_tests;
     int changed_edge;
     int total;
     string what;
+    period_trials++;
     env.axil.write_ok(ALK_REG_AGE_PERIOD, 1024 * old_interval);
     next_set = sweep_set + (env.axil.edge_now() - sweep_edge) / 16 + 800 / old_interval + 2;
     for (int k = 0; k < 4; k++) begin
@@ -550,7 +557,10 @@ class alk_meet2_tests extends alk_meet_tests;
       key++;
     end
     removals(1, 1024 * 64, edges);
-    if (edges.size() < 1) return;
+    if (edges.size() < 1) begin
+      period_missed++;
+      return;
+    end
     if (held > 0) begin
       env.axil.write_at(ALK_REG_CTRL, 0, edges[0] + old_interval + offset, write_edge);
       env.axil.write_at(ALK_REG_CTRL, 1, write_edge + held, changed_edge);
@@ -559,7 +569,10 @@ class alk_meet2_tests extends alk_meet_tests;
       env.axil.write_at(ALK_REG_AGE_PERIOD, 1024 * new_interval, edges[0] + old_interval + offset, write_edge);
     end
     removals(3, 4 * (old_interval + new_interval) + held + 200, rest);
-    if (rest.size() < 3) return;
+    if (rest.size() < 3) begin
+      period_missed++;
+      return;
+    end
     interval[0] = rest[0] - edges[0];
     interval[1] = rest[1] - rest[0];
     interval[2] = rest[2] - rest[1];
@@ -587,6 +600,11 @@ class alk_meet2_tests extends alk_meet_tests;
           (interval[1] < new_interval - Slack || interval[1] > new_interval + Slack))
         fail($sformatf("%s: the interval after the one running at the write is not the new one", what));
     end
+    if (errors != errors_before) begin
+      period_missed++;
+      if (missed_intervals == "none")
+        missed_intervals = $sformatf("%0d,%0d,%0d", interval[0], interval[1], interval[2]);
+    end
   endtask
 
   // Intervals of 64 and 32 cycles. The sweep position is found first from one planted set.
@@ -611,6 +629,7 @@ class alk_meet2_tests extends alk_meet_tests;
     for (int offset = -6; offset <= 6; offset += 3) period_trial(64, 64, 100, offset, sweep_set, sweep_edge, key);
     env.axil.write_ok(ALK_REG_AGE_PERIOD, 32'h04A81800);
     env.model.set_age_period(32'h04A81800, 1, $realtime);
+    env.miss_fields = $sformatf("trials=%0d missed=%0d intervals=%s", period_trials, period_missed, missed_intervals);
 
     // stations are learned only now, so that their aging never counts as a planted entry's removal
     env.teach(1);

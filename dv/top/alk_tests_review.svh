@@ -132,6 +132,8 @@ class alk_review_tests;
     bit [127:0] entry;
     int captured_before;
     int captured;
+    int removed_after_learn = -1;
+    int removed_after_flood = -1;
 
     if (num_ports != 16) fail("the flood of one station needs fifteen senders");
     if (mac_hash(deleted, 1) != mac_hash(hot, 1) || mac_hash(aged, 1) != mac_hash(hot, 1))
@@ -206,7 +208,13 @@ class alk_review_tests;
       end
       $display("age flood: untouched key %s %.0f ns after its learn, %.0f ns after the last flood frame",
                gone ? "removed" : "still present", $realtime - learner.end_time, $realtime - quiet);
+      if (gone) begin
+        removed_after_learn = int'($realtime - learner.end_time);
+        removed_after_flood = int'($realtime - quiet);
+      end
     end
+    env.miss_fields = $sformatf("aged=%0d removed_after_learn_ns=%0d removed_after_flood_ns=%0d",
+                                aged_after - aged_before, removed_after_learn, removed_after_flood);
     env.drain();
   endtask
 

@@ -1286,6 +1286,7 @@ class alk_sched_tests;
     check_starts(lost);
     $display("use case 1 (%s): %0d scheduled frames, worst start error %.2f ns, %0d late, %0d lost",
              preempt ? "preemption" : "guard band", sched_open.size(), worst_start, sched_late, lost);
+    env.miss_fields = $sformatf("late=%0d worst_ps=%0d lost=%0d", sched_late, int'(worst_start * 1000.0), lost);
     $display("use case 1: %0d best-effort frames offered", be_sent);
     be_utilization(check_start, check_end, utilization);
     if (lossless) report_pfc(streams);

@@ -26,5 +26,7 @@ int main(int argc, char** argv) {
 
     top->final();
     context->coveragep()->write();
-    return context->gotError() ? 1 : 0;
+
+    // +verilator+error+limit lets a run go on past its errors without marking it as failed
+    return (context->gotError() || context->errorCount() > 0) ? 1 : 0;
 }

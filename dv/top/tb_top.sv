@@ -172,6 +172,7 @@ module tb_top;
     tests = new(env);
     $display("test %s on %0d ports", name, NUM_PORTS);
     tests.run(name, errors);
+    if (env.miss_fields != "") $display("KNOWN-MISS: %s errors=%0d", env.miss_fields, errors);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
     $finish;

@@ -555,7 +555,7 @@ TESTS += top_meet2_age_period
 top_meet2_age_period_FILES := $(TOP_TB_FILES)
 top_meet2_age_period_TOP   := tb_top
 top_meet2_age_period_SEED  := 167
-top_meet2_age_period_ARGS  := +test=meet2_age_period
+top_meet2_age_period_ARGS  := +test=meet2_age_period +verilator+error+limit+100000
 
 TESTS += top_meet2_class_limits
 top_meet2_class_limits_FILES := $(TOP_TB_FILES)
@@ -664,7 +664,7 @@ TESTS += top_review_age_flood16
 top_review_age_flood16_FILES := $(TOP_TB_FILES_16)
 top_review_age_flood16_TOP   := tb_top
 top_review_age_flood16_SEED  := 181
-top_review_age_flood16_ARGS  := +test=review_age_flood
+top_review_age_flood16_ARGS  := +test=review_age_flood +verilator+error+limit+100000
 top_review_age_flood16_TIMEOUT := 1800
 
 TESTS += top_review_mac_reset_xoff
