@@ -13,6 +13,7 @@ import threading
 import time
 
 PASS_MARK = "TEST PASSED"
+MISS_MARK = "KNOWN-MISS:"
 FIELDS = 8
 TOP_BUILDS = {"vlt4": "4", "vlt16": "16"}
 UNIT_BUILD = "vlt"
@@ -45,16 +46,34 @@ class Test:
         self.cost = 0.0
 
 
+# an error or fatal report of either simulator with the rest of its line, and one of a program's own
+ERROR_LINE = re.compile(r"^(?:\[[^\]]*\]\s*)?(?:%Error|%Fatal|ERROR|FATAL)[^:\s]*:\s*(.*)$")
+PROGRAM_ERROR = re.compile(r"^\S+: (?:error|fatal): ")
+ERROR_SOURCE = re.compile(r"^([^\s:]+):\d+:")
+ERROR_COUNT = re.compile(r"(?:^|\s)errors=(\d+)(?:\s|$)")
+
+
 def load_known(path):
+    """Each listed test with the signature line of its known miss and the reason it is kept failing."""
     known = {}
-    if path and os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                line = line.strip()
-                if not line or line.startswith("#"):
-                    continue
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
+    if not path:
+        return known
+    if not os.path.exists(path):
+        raise ValueError("%s not found" % path)
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = [field.strip() for field in line.split("|", 2)]
+            name = fields[0]
+            if not name or " " in name or len(fields) != 3 or not fields[2]:
+                raise ValueError("unparsed line, or a test without the signature of its miss: %r" % line)
+            if not ERROR_COUNT.search(fields[1]):
+                raise ValueError("%s: the signature %r has no error count" % (name, fields[1]))
+            if name in known:
+                raise ValueError("%s is listed twice" % name)
+            known[name] = (fields[1], fields[2])
     return known
 
 
@@ -430,6 +449,53 @@ def cpu_note(test):
     return " (cpu %.0fs)" % test.cpu if test.cpu is not None else ""
 
 
+def testbench_sources(test):
+    """Names of the source files beside the test's file list, the testbench's own."""
+    folder = os.path.dirname(test.files) or "."
+    if not os.path.isdir(folder):
+        return set()
+    return set(name for name in os.listdir(folder) if name.endswith((".sv", ".svh", ".v")))
+
+
+def miss_differences(test, text, signature):
+    """What a failing run shows beyond the known miss of its signature, empty where it is exactly that miss.
+
+    The signature counts every error the testbench raised. An error reported from any other file, such as
+    a bound checker's assertion, or by the simulator itself, is counted by none, so it fails the run.
+    """
+    differences = []
+    if test.code != 1:
+        differences.append("exit %s where a failing test ends with 1" % test.code)
+    if re.search(r"watchdog: test still running", text):
+        differences.append("the watchdog ended it")
+    printed = [line.strip()[len(MISS_MARK):].strip() for line in text.splitlines()
+               if line.strip().startswith(MISS_MARK)]
+    if not printed:
+        differences.append("no %s line" % MISS_MARK)
+    elif len(printed) > 1:
+        differences.append("%d %s lines" % (len(printed), MISS_MARK))
+    elif printed[0] != signature:
+        differences.append("printed %r where %r is listed" % (printed[0], signature))
+    listed_errors = ERROR_COUNT.search(signature).group(1)
+    ended = re.findall(r"TEST FAILED with (\d+) errors", text)
+    if not ended:
+        differences.append("no TEST FAILED line")
+    elif ended != [listed_errors]:
+        differences.append("TEST FAILED with %s errors where the signature counts %s" %
+                           (" and ".join(ended), listed_errors))
+    own = testbench_sources(test)
+    outside = []
+    for line in text.splitlines():
+        line = line.strip()
+        match = ERROR_LINE.match(line)
+        source = ERROR_SOURCE.match(match.group(1)) if match else None
+        if PROGRAM_ERROR.match(line) or (match and (not source or os.path.basename(source.group(1)) not in own)):
+            outside.append(line)
+    if outside:
+        differences.append("%d errors that the signature does not count, the first %r" % (len(outside), outside[0]))
+    return differences
+
+
 def report(test, known, counts):
     text = read(test.log)
     ok = test.code == 0 and re.search(r"^" + PASS_MARK + r"\s*$", text, re.M) is not None
@@ -438,14 +504,20 @@ def report(test, known, counts):
         counts["passed"] += 1
         note = " (listed as known failure, now passes)" if test.name in known else ""
         print("PASS test/%s %s %.0fs%s%s" % (test.name, where, test.elapsed, cpu_note(test), note), flush=True)
-    elif test.name in known:
-        counts["known"] += 1
-        print("KNOWN test/%s exit=%s, listed: %s (%s)" % (test.name, test.code, known[test.name], test.log),
-              flush=True)
-    else:
+        return
+    if test.name in known:
+        signature, reason = known[test.name]
+        differences = miss_differences(test, text, signature)
+        if not differences:
+            counts["known"] += 1
+            print("KNOWN test/%s %s, listed: %s (%s)" % (test.name, signature, reason, test.log), flush=True)
+            return
         counts["failed"] += 1
-        print("FAIL test/%s %s exit=%s %.0fs (%s)" % (test.name, where, test.code, test.elapsed, test.log),
-              flush=True)
+        print("FAIL test/%s %s exit=%s %.0fs, not its known miss: %s (%s)" %
+              (test.name, where, test.code, test.elapsed, "; ".join(differences), test.log), flush=True)
+        return
+    counts["failed"] += 1
+    print("FAIL test/%s %s exit=%s %.0fs (%s)" % (test.name, where, test.code, test.elapsed, test.log), flush=True)
 
 
 def load_times(*paths):
@@ -512,9 +584,13 @@ def main():
     root = os.path.dirname(os.path.normpath(opts.out)) or "."
     coverage = os.path.join(root, "coverage")
     os.makedirs(coverage, exist_ok=True)
+    try:
+        known = load_known(opts.known)
+    except ValueError as error:
+        print("FAIL known failures: %s" % error)
+        sys.exit(1)
     for test in tests:
         test.log = os.path.join(opts.out, test.name + ".log")
-    known = load_known(opts.known)
     times_path = os.path.join(opts.out, "times.txt")
     times = load_times(opts.times, times_path)
     for test in tests:
