@@ -244,8 +244,8 @@ until the line of a new run replaces the listed one.
        largest start error in picoseconds with its sign, and ``lost``, the scheduled frames never seen
    * - ``top_meet2_age_period``
      - ``trials``, the changes of ``AGE_PERIOD`` or ``AGE_EN`` made, ``missed``, the trials that raised an
-       error, and ``intervals``, the three intervals in cycles of the first such trial (``none`` where every
-       trial met them)
+       error, and ``intervals``, the three intervals in cycles of the first such trial that measured them
+       (``none`` where there is no such trial)
    * - ``top_review_age_flood16``
      - ``aged``, the removals that ``CNT_AGE`` counted during the flood, and ``removed_after_learn_ns`` and
        ``removed_after_flood_ns``, when the untouched key was found gone after its learn and after the
