@@ -223,6 +223,11 @@ class alk_fwd_model;
     return mac[47:4] == 44'h0180C20000_0;
   endfunction
 
+  // received lengths count up to 65,535 bytes, a longer frame as 65,535
+  static function longint counted_len(alk_frame f);
+    return (f.len() > 65535) ? 65535 : f.len();
+  endfunction
+
   // drop reason from the checks that need no table state
   function int basic_reason(alk_frame f);
     int vid;

@@ -337,11 +337,11 @@ class alk_collide_tests extends alk_sched_tests;
         if (!f.sent) continue;
         if (f.end_time >= swept_at && f.end_time + VerdictMax + UpdateMax < read_at) begin
           least[0]++;
-          least[2] += f.len();
+          least[2] += alk_fwd_model::counted_len(f);
         end
         if (f.end_time + VerdictMax + UpdateMax >= write_at && f.end_time < read_at) begin
           most[0]++;
-          most[2] += f.len();
+          most[2] += alk_fwd_model::counted_len(f);
         end
       end
 

@@ -396,10 +396,10 @@ class alk_psfp_tests;
         r = results[f.id];
         rx_frames[p]++;
         // a runt ends in the receive unit without its length, so it adds no octets
-        if (f.len() >= 64) rx_octets[p] += f.len();
+        if (f.len() >= 64) rx_octets[p] += alk_fwd_model::counted_len(f);
         if (r.reason != 0) begin
           drop_frames[p]++;
-          if (f.len() >= 64) drop_octets[p] += f.len();
+          if (f.len() >= 64) drop_octets[p] += alk_fwd_model::counted_len(f);
           drop_reason[p][r.reason]++;
         end
       end
