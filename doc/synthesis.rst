@@ -63,13 +63,13 @@ of crossing has a bound of its own instead, and these are the only timing except
        on every crossing, so it serves every synchronizer.
    * - Bundle words
      - ``hold_reg`` to ``dst_data_reg`` of ``alk_cdc_bundle``
-     - 1,875 ps on the data path
+     - one period of the target clock on the data path (1,875 ps or 6,400 ps)
      - The bundle (up to 291 bits) is copied two target edges after its request toggle has passed the
        synchronizer, so it must arrive within about one target period.
    * - FIFO words
      - ``mem`` of ``alk_async_fifo``, to every register and output of the read clock
-     - 1,875 ps on the data path
-     - The read side takes a word as soon as the synchronized write pointer shows it.
+     - one period of the read clock on the data path
+     - The read side takes a word two read edges after the write pointer has passed its synchronizer.
    * - Mark toggle
      - any register of a MAC clock, to the mark synchronizer of the time loop (``u_sync_mark``), which only
        the replica's toggle reaches

@@ -83,7 +83,7 @@ if {$mac_bus} {
 # of the library, and each kind gets a bound of its own below. The clocks are not declared asynchronous,
 # because set_clock_groups would take these paths out of timing together with their bounds. Hold is not
 # checked where the clocks have no phase relation to check it against.
-set crossing_delay $core_period
+set stage_delay $core_period
 set mark_delay 250
 
 array set register_clock {}
@@ -150,7 +150,7 @@ set bundles [wrappers $stage_cells u_sync_req]
 set fifos [wrappers $stage_cells {u_sync_wr_ptr u_sync_rd_ptr}]
 
 foreach mac_name $mac_names {
-  foreach {source target} [list clk_core $mac_name $mac_name clk_core] {
+  foreach {source target target_period} [list clk_core $mac_name $mac_period $mac_name clk_core $core_period] {
     set stages {}
     set marks {}
     foreach cell [on_clock $stage_cells $target] {
@@ -164,15 +164,16 @@ foreach mac_name $mac_names {
     # A synchronizer takes a level, a toggle or one bit of a gray count. The bits of a gray count
     # must arrive with less skew than one source period, or the far side can see a value that was
     # never sent. The core period is the shorter one on every crossing, so it bounds them all.
-    bound_crossing $crossing_delay [get_clocks $source] $stages
+    bound_crossing $stage_delay [get_clocks $source] $stages
 
     # A bundle is copied two target edges after its request toggle has passed the synchronizer, so
     # its words must arrive within about a target period.
-    bound_crossing $crossing_delay [on_clock $hold_cells $source $bundles] \
+    bound_crossing $target_period [on_clock $hold_cells $source $bundles] \
       [on_clock $copy_cells $target $bundles]
 
-    # The read side of a FIFO takes a word as soon as the synchronized write pointer shows it.
-    bound_crossing $crossing_delay [on_clock $word_cells $source $fifos] [get_clocks $target]
+    # The read side of a FIFO takes a word two read edges after the write pointer has passed its
+    # synchronizer, so the words must arrive within about a read period too.
+    bound_crossing $target_period [on_clock $word_cells $source $fifos] [get_clocks $target]
 
     # The time loop takes the arrival of a replica's mark toggle as the marked MAC edge, so the delay
     # of this path less the skew of the two clock trees shifts the replica's time and every stamp

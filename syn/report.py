@@ -121,6 +121,8 @@ def read_paths(path, clocks):
                 crossing = True
                 crossing_sections += 1
                 continue
+            if crossing and line == "no path is found":
+                continue
             match = ENDPOINT.match(line)
             if match and crossing:
                 kind = crossing_kind(match.group(3), match.group(1))
