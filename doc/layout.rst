@@ -106,8 +106,11 @@ The pins of the fakeram and fakeregfile macros lie on M4 at every third track al
 to itself, the router reaches them with vias to the M5 track right above that edge, where the wires of
 neighbouring pins break the M5 end-of-line rules. Transmission selection left 614 violations that way,
 the input buffer 7,954 and the policer 3,350. An M5 blockage from 0.1 um outside to 0.1 um inside the pin
-edge of each macro makes the router leave every pin on M4 first. Transmission selection then left 6
-violations and the output buffer 5. A blockage reaching 0.3 um also left 5 in the output buffer.
+edge of each macro, over every pin but power and ground, makes the router leave every pin on M4 first. The
+clock pins must be covered as well. The flow marks them as clock terminals, and a blockage over the signal
+pins alone left them open to a via from M5, whose M4 enclosure broke the spacing to the end of the macro's
+VDD strap beside the pin and to the macro's obstruction. The output buffer left 4 such violations with the
+clock pins open and none with them covered.
 
 Constraints
 ===========

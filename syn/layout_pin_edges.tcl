@@ -1,6 +1,8 @@
 # The macro pins sit at every third M4 track along one edge. The router reaches them with vias to M5
 # tracks right above that edge, where the wires of neighbouring pins break the M5 end-of-line rules.
-# An M5 blockage over the pin edge of each macro makes it leave every pin on M4 first.
+# An M5 blockage over the pin edge of each macro makes it leave every pin on M4 first. The clock pins,
+# which the flow marks as clock terminals, are covered too. Left open, they were reached by a via from M5
+# whose M4 enclosure broke the spacing to the end of the macro's VDD strap and to its obstruction.
 set block [ord::get_db_block]
 set tech [ord::get_db_tech]
 set layer [$tech findLayer M5]
@@ -11,7 +13,7 @@ foreach inst [$block getInsts] {
   }
   set xlo {}
   foreach iterm [$inst getITerms] {
-    if {[[$iterm getMTerm] getSigType] ne "SIGNAL"} {
+    if {[[$iterm getMTerm] getSigType] in {POWER GROUND}} {
       continue
     }
     set box [$iterm getBBox]
