@@ -1,5 +1,6 @@
 `include "alk_tests_psfp.svh"
 `include "alk_tests_gates.svh"
+`include "alk_tests_gate_fit.svh"
 `include "alk_tests_counters.svh"
 `include "alk_tests_tx.svh"
 `include "alk_tests_steps.svh"
@@ -77,6 +78,9 @@ class alk_tests;
         end else if (alk_gate_pfc_tests::known(name)) begin
           alk_gate_pfc_tests gates = new(env);
           gates.run(name, frames);
+        end else if (alk_gate_fit_tests::known(name)) begin
+          alk_gate_fit_tests fit = new(env);
+          fit.run(name, frames);
         end else if (alk_counter_tests::known(name)) begin
           alk_counter_tests counters = new(env);
           counters.run(name, frames);

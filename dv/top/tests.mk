@@ -678,3 +678,15 @@ top_review_meter_writes_FILES := $(TOP_TB_FILES)
 top_review_meter_writes_TOP   := tb_top
 top_review_meter_writes_SEED  := 183
 top_review_meter_writes_ARGS  := +test=review_meter_writes
+
+TESTS += top_gate_fit
+top_gate_fit_FILES := $(TOP_TB_FILES)
+top_gate_fit_TOP   := tb_top
+top_gate_fit_SEED  := 191
+top_gate_fit_ARGS  := +test=gate_fit
+
+TESTS += top_gate_fit_preempt
+top_gate_fit_preempt_FILES := $(TOP_TB_FILES)
+top_gate_fit_preempt_TOP   := tb_top
+top_gate_fit_preempt_SEED  := 192
+top_gate_fit_preempt_ARGS  := +test=gate_fit_preempt
