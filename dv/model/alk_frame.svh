@@ -25,6 +25,7 @@ class alk_frame;
   // ingress record
   bit sent;
   bit aborted;
+  int delivered;
   realtime start_time;
   realtime end_time;
   realtime start_ptp;

@@ -235,6 +235,13 @@ class alk_fwd_model;
     return 0;
   endfunction
 
+  // Octets a verdict adds to CNT_RX_OCTETS, and to CNT_DROP_OCTETS when it drops the frame. A frame
+  // that a reset cut is as long as the bytes it delivered, and a runt reports no length.
+  function longint verdict_octets(alk_frame f);
+    int n = f.aborted ? f.delivered : f.len();
+    return (n < 64) ? 0 : n;
+  endfunction
+
   function bit in_core_reset(realtime t0, realtime t1);
     foreach (core_reset_start[i])
     if (t0 <= core_reset_end[i] && t1 >= core_reset_start[i] - drain_max) return 1;

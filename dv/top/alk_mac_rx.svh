@@ -54,6 +54,16 @@ class alk_mac_rx;
   bit mid_frame;
   int cut_frames;
 
+  // A reset the driver starts itself, right after the edge that accepts the given beat of the next
+  // receive frame or of the next frame the port's MAC takes on transmit, held for cut_cycles edges.
+  int cut_rx_beat;
+  int cut_tx_beat;
+  int cut_cycles = 3;
+  int cuts;
+  bit cut_first;
+  int tx_beat;
+  real tx_first_ptp;
+
   // resets of either domain after which a beat was offered in the very first cycle
   int first_offers;
   int reset_ends;
@@ -141,6 +151,7 @@ class alk_mac_rx;
     int idle;
     bit rst_prev;
     int grace;
+    bit cut_now;
 
     vif.rst <= 0;
     vif.rx_tvalid <= 0;
@@ -216,6 +227,24 @@ class alk_mac_rx;
       end
       rst_prev = vif.rst;
 
+      // the first cycle of a reset already holds tready low
+      if (cut_first && vif.rx_tready === 1'b1) begin
+        $error("rx port %0d: tready high in the first cycle of its reset", port);
+        errors++;
+      end
+      cut_first = 0;
+
+      // beats taken by the transmit MAC of the port
+      if (vif.rst || vif.core_rst) tx_beat = 0;
+      else if (vif.txe_tvalid === 1'b1 && vif.txe_tready === 1'b1 ||
+               vif.txp_tvalid === 1'b1 && vif.txp_tready === 1'b1) begin
+        if (tx_beat == 0) tx_first_ptp = ptp.at(cycle_start);
+        tx_beat++;
+        if (cut_tx_beat > 0 && tx_beat == cut_tx_beat) cut_now = 1;
+        if (vif.txe_tvalid && vif.txe_tready && vif.txe_tlast || vif.txp_tvalid && vif.txp_tready && vif.txp_tlast)
+          tx_beat = 0;
+      end
+
       if (f != null) begin
         if (vif.rx_tvalid && vif.rx_tready) begin
           if (beat == 0) begin
@@ -224,9 +253,11 @@ class alk_mac_rx;
             f.send_seq   = send_seq++;
           end
           beat++;
+          if (cut_rx_beat > 0 && beat == cut_rx_beat) cut_now = 1;
           if (beat == beats) begin
             owed += (f.len() - 8 * (beats - 1)) + 20;
             f.end_time = $realtime;
+            f.delivered = f.len();
             f.sent = 1;
             f = null;
             idle = (idle_max > idle_min) ? $urandom_range(idle_max, idle_min) : idle_min;
@@ -237,6 +268,7 @@ class alk_mac_rx;
           // the MAC loses a frame it cannot deliver
           if (beat > 0) cut_frames++;
           f.aborted = 1;
+          f.delivered = 8 * beat;
           f.sent = 1;
           f.end_time = $realtime;
           if (beat == 0) f.start_time = $realtime;
@@ -244,6 +276,19 @@ class alk_mac_rx;
         end
       end
       owed = (owed > 8) ? owed - 8 : 0;
+
+      if (cut_now) begin
+        cut_now = 0;
+        cut_rx_beat = 0;
+        cut_tx_beat = 0;
+        cuts++;
+        in_reset = 1;
+        reset_start = $realtime;
+        reset_request = cut_cycles - 1;
+        vif.rst <= 1;
+        cut_first = 1;
+        owed = 0;
+      end
 
       if (f == null && !in_reset && owed <= 4) begin
         if (idle > 0) idle--;

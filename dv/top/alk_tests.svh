@@ -12,6 +12,7 @@
 `include "alk_tests_meet2.svh"
 `include "alk_tests_meet3.svh"
 `include "alk_tests_review.svh"
+`include "alk_tests_reset_count.svh"
 
 class alk_tests;
   alk_env env;
@@ -122,6 +123,9 @@ class alk_tests;
         end else if (alk_review_psfp_tests::known(name)) begin
           alk_review_psfp_tests review = new(env);
           review.run(name, frames);
+        end else if (alk_reset_count_tests::known(name)) begin
+          alk_reset_count_tests counting = new(env);
+          counting.run(name, frames);
         end else begin
           $error("unknown test %s", name);
           errors++;

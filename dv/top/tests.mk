@@ -678,3 +678,27 @@ top_review_meter_writes_FILES := $(TOP_TB_FILES)
 top_review_meter_writes_TOP   := tb_top
 top_review_meter_writes_SEED  := 183
 top_review_meter_writes_ARGS  := +test=review_meter_writes
+
+TESTS += top_reset_rx_cut
+top_reset_rx_cut_FILES := $(TOP_TB_FILES)
+top_reset_rx_cut_TOP   := tb_top
+top_reset_rx_cut_SEED  := 191
+top_reset_rx_cut_ARGS  := +test=reset_rx_cut
+
+TESTS += top_reset_tx_cut
+top_reset_tx_cut_FILES := $(TOP_TB_FILES)
+top_reset_tx_cut_TOP   := tb_top
+top_reset_tx_cut_SEED  := 192
+top_reset_tx_cut_ARGS  := +test=reset_tx_cut
+
+TESTS += top_reset_ts_records
+top_reset_ts_records_FILES := $(TOP_TB_FILES)
+top_reset_ts_records_TOP   := tb_top
+top_reset_ts_records_SEED  := 193
+top_reset_ts_records_ARGS  := +test=reset_ts_records
+
+TESTS += top_long_octets
+top_long_octets_FILES := $(TOP_TB_FILES)
+top_long_octets_TOP   := tb_top
+top_long_octets_SEED  := 194
+top_long_octets_ARGS  := +test=long_octets
