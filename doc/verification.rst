@@ -75,8 +75,11 @@ in lane 4 under the deficit idle count of IEEE 802.3 clause 46. One frame of L b
 L + 20 byte times in the long run, and 64-byte frames alternate between 10 and 11 MAC cycles. Tests add random
 idle cycles after each frame to set a lower load.
 
-The receive model checks every cycle that ``s_rx_tready`` is known and high outside reset, and low in every
-cycle after one in which its MAC domain was in reset. Low ready is allowed for 16 MAC cycles after a MAC reset
+The receive model owns its port's ``mac_rst``. A test can have it raise the reset right after the edge that
+accepts a given beat of a receive frame, or of a frame that the port's MAC takes on transmit, and ``tready``
+must then already be low in the first cycle of that reset. The receive model checks every cycle that
+``s_rx_tready`` is known and high outside reset, and low in every cycle after one in which its MAC domain was
+in reset. Low ready is allowed for 16 MAC cycles after a MAC reset
 ends and for 2,000 MAC cycles (12.8 us) after a core reset, which covers the initialization sweep. A frame
 whose ``tready`` falls inside it is abandoned, as a MAC without a receive buffer would do, and the model
 expects it to be dropped.
@@ -166,6 +169,9 @@ is a drop and carries its drop reason.
        ``AGE_PERIOD``.
    * - Class
      - The class is the port's PCP map applied to the frame's PCP.
+   * - Octets
+     - A verdict adds the frame's length to ``CNT_RX_OCTETS``, and to ``CNT_DROP_OCTETS`` when it drops the
+       frame. A frame cut by a reset is as long as the bytes it delivered, and a runt adds nothing.
 
 The scoreboard matches captured frames to offered frames by a sequence tag in the eight bytes before the FCS
 and compares every byte. The congestion test also predicts input buffer admission exactly (see below).
@@ -637,6 +643,44 @@ for the test's rule, and the failure seen without them.
        written value, and ``ID`` is read in the first cycle after the core reset.
      - Each reset alone, an access in the first cycle after it
      - Passes
+   * - ``top_reset_rx_cut``
+     - A 200-byte frame on each port in turn has its port reset right after the edge that accepts beat k, for
+       k from 1 to 8, held for three cycles, while the other ports exchange frames. The frame must count once
+       in ``CNT_RX_FRAMES``, ``CNT_DROP_FRAMES`` and ``CNT_DROP[1]``, add its delivered bytes to both octet
+       counters when they are 64 or more, and leave on no port. Once the port is back, a frame out of it and
+       one into it must pass, and every other counter of the port must move by those two frames alone.
+     - A receive frame cut by a port reset
+     - Fails: a frame cut after its first beat is not counted at all, and one cut after 64 bytes adds no
+       octets
+   * - ``top_reset_tx_cut``
+     - A 400-byte frame into each port in turn has the port reset right after the edge at which its MAC
+       accepted beat k, for k from 1 to 8, with a 64-byte frame of the same input and class behind it for
+       even k. The cut frame must count in ``CNT_TX_FRAMES``, ``CNT_TX_OCTETS`` (400) and the class's
+       transmitted frames and in no discard counter, and must not leave again. The frame behind it must
+       either leave once or count in ``CNT_OBUF_DISCARDS`` and the class's discards. Frames both ways must
+       pass afterwards, and the other counters of the port must not move beyond them.
+     - A transmit frame cut by a port reset, frames waiting in the output buffer
+     - Fails: for k of 1 and 2 the cut frame counts as a discard and not as transmitted
+   * - ``top_reset_ts_records``
+     - PTP event frames of 100 bytes (13 beats) meet a port reset: on receive on ports 0 and 1 after beats
+       2, 6, 8 and 13, on transmit on ports 2 and 3 after beats 1, 4 and 13, and a class 0 frame waiting at
+       port 1 for a gate that its list keeps closed 50 us in every 60 us. A frame whose last beat was
+       accepted before the reset must be forwarded and counted without a drop and have its receive or
+       transmit record. The interface specification does not say whether a frame cut by a reset leaves a
+       record, so a cut frame may have one, but only with its own sequence ID, message type and stamp, and a
+       receive record never comes before the sequence ID was received. The waiting frame must be discarded
+       and counted, have no transmit record and never leave. A PTP frame after each reset must have its
+       records, and every record popped must belong to a frame.
+     - Time stamp records at a port reset
+     - Fails: the receive and transmit records of a frame finished at the reset are lost, the received one
+       is dropped with 96 of its 100 bytes, and the transmit cut after beat 1 counts as a discard
+   * - ``top_long_octets``
+     - Too-long frames of 2,001 to 65,535 bytes (2,047, 2,048, 2,049, 2,100, 4,095 to 4,097, 8,191, 8,192,
+       9,000, 9,216 and 65,535 among them) on ports 0 and 2, port 2 with ``PORT_MAX_LEN`` at 2,047, among ordinary frames on
+       every port. Each port's frame, drop and octet counters must move by the model's verdicts, each frame
+       adding its whole length, and each port's transmit counters by its captured frames.
+     - Octet counts of frames longer than 2,047 bytes
+     - Fails: each frame over 2,047 bytes adds 2,047 to ``CNT_RX_OCTETS`` and ``CNT_DROP_OCTETS``
 
 Requests that meet
 ------------------

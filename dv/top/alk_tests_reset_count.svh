@@ -319,13 +319,14 @@ class alk_reset_count_tests extends alk_sched_tests;
     alk_frame next;
     alk_frame out_frame;
     alk_frame in_frame;
-    string what = $sformatf("transmit cut after beat %0d on port %0d%s", k, o, behind ? " with a frame behind" : "");
+    string what = $sformatf("transmit cut after beat %0d on port %0d", k, o);
     int q = other_port(o);
     int cuts = env.rx[o].cuts;
     int partial = env.tx[o].partial_dropped;
     int next_out;
     bit done;
 
+    if (behind) what = {what, " with a frame behind"};
     snapshot(o, 0, old_counts);
     side_traffic(o, 2);
     cut = env.make(q, env.station(o, 0), env.station(q, 0), 400);
@@ -605,11 +606,11 @@ class alk_reset_count_tests extends alk_sched_tests;
 
   // octets of long frames
 
-  // Too-long frames around and far above 2,047 bytes on ports 0 and 2, port 2 with the widest
-  // PORT_MAX_LEN, between ordinary frames on every port. Each port's frame, drop and octet counters
+  // Too-long frames around and far above 2,047 bytes, up to 65,535 bytes, on ports 0 and 2, port 2 with
+  // the widest PORT_MAX_LEN, between ordinary frames on every port. Each port's frame, drop and octet counters
   // must move by the model's verdicts, and each output's transmit counters by its captures.
   task long_octets(int rounds);
-    int lengths[$] = '{2001, 2047, 2048, 2049, 2100, 4095, 4096, 4097, 8191, 8192, 9000, 9216};
+    int lengths[$] = '{2001, 2047, 2048, 2049, 2100, 4095, 4096, 4097, 8191, 8192, 9000, 9216, 65535};
     int long_ports[2] = '{0, 2};
     alk_port_counts old_counts[16];
     alk_port_counts new_counts[16];
