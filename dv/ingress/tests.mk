@@ -60,3 +60,9 @@ ingress_long_FILES := $(INGRESS_TB_FILES)
 ingress_long_TOP   := tb_ingress
 ingress_long_SEED  := 10
 ingress_long_ARGS  := +test=long +frames=60
+
+TESTS += port_rx_reset_cut
+port_rx_reset_cut_FILES := dv/ingress/tb_port_rx_reset.f
+port_rx_reset_cut_TOP   := tb_port_rx_reset
+port_rx_reset_cut_SEED  := 1
+port_rx_reset_cut_ARGS  :=
