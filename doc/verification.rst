@@ -599,6 +599,18 @@ for the test's rule, and the failure seen without them.
      - Control frames against gates, transmit pacing
      - Passes (87 class 7 frames, worst start error -3.63 ns, none late, 2 forced releases, no channel
        flush, no control frame ahead of a frame decided before its release, 52 rounds checked for XON)
+   * - ``top_gate_fit``, ``top_gate_fit_preempt``
+     - Port 0 runs a gate list of sixteen 128 ns entries that alternate class 7 alone and classes 0 to 6,
+       with its base time in the past. Input 1 keeps 16 to 20 class 7 frames of 64 bytes in flight to port 0,
+       and inputs 2 and 3 keep 8 to 12 best-effort frames of 64 to 80 bytes each, so a best-effort window
+       holds one such frame but never two. Over 600 class 7 openings, every opening at which a class 7 frame
+       waits must see a class 7 start within 6.4 ns of it. A frame counts as waiting when its last beat was
+       received at least 1 us before the opening and it has not started before it, because the interface
+       gives no latency into the output buffer. No frame may start with its gate closed, and every frame
+       must be decided (two MAC cycles before its first beat was offered) so that it ends 11 ns before its
+       close by the duration rule. The second test makes classes 0 to 6 preemptable.
+     - Guard band and start bound with frames fetched ahead into short windows
+     - Both pass (599 openings with a frame waiting, none late, worst start error -1.33 ns and -3.73 ns)
    * - ``top_counter_latency``, ``top_counter_latency16``
      - 64 B frames at line rate on all 4 or 16 ports, each on a metered stream of its own, while stream and meter
        counters are read at random through the counter window. Every low-word read is timed from the address

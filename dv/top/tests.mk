@@ -682,7 +682,7 @@ top_review_meter_writes_ARGS  := +test=review_meter_writes
 TESTS += top_gate_fit
 top_gate_fit_FILES := $(TOP_TB_FILES)
 top_gate_fit_TOP   := tb_top
-top_gate_fit_SEED  := 191
+top_gate_fit_SEED  := 194
 top_gate_fit_ARGS  := +test=gate_fit
 
 TESTS += top_gate_fit_preempt
