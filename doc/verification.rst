@@ -171,7 +171,8 @@ is a drop and carries its drop reason.
      - The class is the port's PCP map applied to the frame's PCP.
    * - Octets
      - A verdict adds the frame's length to ``CNT_RX_OCTETS``, and to ``CNT_DROP_OCTETS`` when it drops the
-       frame. A frame cut by a reset is as long as the bytes it delivered, and a runt adds nothing.
+       frame. A frame cut by a reset is as long as the bytes it delivered, a runt adds nothing, and a frame
+       longer than 65,535 bytes adds 65,535.
 
 The scoreboard matches captured frames to offered frames by a sequence tag in the eight bytes before the FCS
 and compares every byte. The congestion test also predicts input buffer admission exactly (see below).
@@ -650,8 +651,8 @@ for the test's rule, and the failure seen without them.
        counters when they are 64 or more, and leave on no port. Once the port is back, a frame out of it and
        one into it must pass, and every other counter of the port must move by those two frames alone.
      - A receive frame cut by a port reset
-     - Fails: a frame cut after its first beat is not counted at all, and one cut after 64 bytes adds no
-       octets
+     - Passes. Before the drain of the port reset a frame cut after its first beat was not counted at
+       all, and one cut after 64 bytes added no octets.
    * - ``top_reset_tx_cut``
      - A 400-byte frame into each port in turn has the port reset right after the edge at which its MAC
        accepted beat k, for k from 1 to 8, with a 64-byte frame of the same input and class behind it for
@@ -660,27 +661,30 @@ for the test's rule, and the failure seen without them.
        either leave once or count in ``CNT_OBUF_DISCARDS`` and the class's discards. Frames both ways must
        pass afterwards, and the other counters of the port must not move beyond them.
      - A transmit frame cut by a port reset, frames waiting in the output buffer
-     - Fails: for k of 1 and 2 the cut frame counts as a discard and not as transmitted
+     - Passes. Before the drain of the port reset the frame cut after beat 1 or 2 counted as a discard and
+       not as transmitted.
    * - ``top_reset_ts_records``
      - PTP event frames of 100 bytes (13 beats) meet a port reset: on receive on ports 0 and 1 after beats
        2, 6, 8 and 13, on transmit on ports 2 and 3 after beats 1, 4 and 13, and a class 0 frame waiting at
        port 1 for a gate that its list keeps closed 50 us in every 60 us. A frame whose last beat was
        accepted before the reset must be forwarded and counted without a drop and have its receive or
-       transmit record. The interface specification does not say whether a frame cut by a reset leaves a
-       record, so a cut frame may have one, but only with its own sequence ID, message type and stamp, and a
-       receive record never comes before the sequence ID was received. The waiting frame must be discarded
-       and counted, have no transmit record and never leave. A PTP frame after each reset must have its
-       records, and every record popped must belong to a frame.
+       transmit record, with its own sequence ID, message type and stamp. A cut frame must leave no record
+       in the direction it was cut, and a cut transmit frame still counts as transmitted. The waiting frame
+       must be discarded and counted, have no transmit record and never leave. A PTP frame after each reset
+       must have its records, and every record popped must belong to a frame.
      - Time stamp records at a port reset
-     - Fails: the receive and transmit records of a frame finished at the reset are lost, the received one
-       is dropped with 96 of its 100 bytes, and the transmit cut after beat 1 counts as a discard
+     - Passes. Before the drain of the port reset the records of a frame finished at the reset were lost,
+       the received one was dropped with 96 of its 100 bytes, and the transmit cut after beat 1 counted as
+       a discard.
    * - ``top_long_octets``
-     - Too-long frames of 2,001 to 65,535 bytes (2,047, 2,048, 2,049, 2,100, 4,095 to 4,097, 8,191, 8,192,
-       9,000, 9,216 and 65,535 among them) on ports 0 and 2, port 2 with ``PORT_MAX_LEN`` at 2,047, among ordinary frames on
-       every port. Each port's frame, drop and octet counters must move by the model's verdicts, each frame
-       adding its whole length, and each port's transmit counters by its captured frames.
+     - Too-long frames of 2,001 to 70,000 bytes (2,047, 2,048, 2,049, 2,100, 4,095 to 4,097, 8,191, 8,192,
+       9,000, 9,216 and 65,535 to 65,536 among them) on ports 0 and 2, port 2 with ``PORT_MAX_LEN`` at 2,047,
+       among ordinary frames on every port. Each port's frame, drop and octet counters must move by the
+       model's verdicts, each frame adding its length up to 65,535, and each port's transmit counters by its
+       captured frames.
      - Octet counts of frames longer than 2,047 bytes
-     - Fails: each frame over 2,047 bytes adds 2,047 to ``CNT_RX_OCTETS`` and ``CNT_DROP_OCTETS``
+     - Passes. Before the receive length grew to 16 bits each frame over 2,047 bytes added 2,047 to
+       ``CNT_RX_OCTETS`` and ``CNT_DROP_OCTETS``.
 
 Requests that meet
 ------------------

@@ -236,10 +236,14 @@ class alk_fwd_model;
   endfunction
 
   // Octets a verdict adds to CNT_RX_OCTETS, and to CNT_DROP_OCTETS when it drops the frame. A frame
-  // that a reset cut is as long as the bytes it delivered, and a runt reports no length.
+  // that a reset cut is as long as the bytes it delivered, a runt reports no length, and lengths are
+  // measured up to rx_length_max.
+  int rx_length_max = 65535;
+
   function longint verdict_octets(alk_frame f);
     int n = f.aborted ? f.delivered : f.len();
-    return (n < 64) ? 0 : n;
+    if (n < 64) return 0;
+    return (n > rx_length_max) ? rx_length_max : n;
   endfunction
 
   function bit in_core_reset(realtime t0, realtime t1);

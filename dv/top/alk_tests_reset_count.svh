@@ -380,11 +380,9 @@ class alk_reset_count_tests extends alk_sched_tests;
 
   // time stamp records
 
-  // A PTP event frame of port p cut after beat k of its 100 or, at its last beat, just finished. A
+  // A PTP event frame of port p cut after beat k of its 13 or, at its last beat, just finished. A
   // finished frame is received whole: it is forwarded, counted without a drop and has its receive
-  // record. The specification does not say whether a frame dropped as errored leaves a receive record,
-  // so a cut frame may have one, but only a record with its own sequence ID, message type and stamp,
-  // and never before its sequence ID has arrived (beat 6).
+  // record. A cut frame is dropped as errored and leaves no receive record.
   task rx_stamp_trial(int p, int k);
     alk_port_counts old_counts;
     alk_port_counts new_counts;
@@ -395,7 +393,6 @@ class alk_reset_count_tests extends alk_sched_tests;
     int q = other_port(p);
     int cuts = env.rx[p].cuts;
     int beats;
-    int records;
     bit whole;
     bit done;
     string what;
@@ -433,11 +430,7 @@ class alk_reset_count_tests extends alk_sched_tests;
     expect_copies(f, q, whole, what);
     expect_copies(next, q, 1, what);
     if (whole) expect_stamp(f, p, 0, f.start_ptp, what);
-    else begin
-      records = stamps_of(f, p, 0, f.start_ptp, what);
-      if (records != 0 && k < 6) fail($sformatf("%s: a record before the sequence ID was received", what));
-      $display("%s: %0d receive records", what, records);
-    end
+    else expect_no_stamp(f, p, 0, what);
     expect_stamp(next, p, 0, next.start_ptp, what);
     c = capture_of(f, q);
     if (c != null) expect_stamp(f, q, 1, c.first_ptp, what);
@@ -447,9 +440,8 @@ class alk_reset_count_tests extends alk_sched_tests;
   endtask
 
   // A PTP event frame of 100 bytes into port o whose MAC took beat k, or its last beat, right before
-  // the reset. It counts as transmitted either way. A finished frame leaves with its transmit record.
-  // The specification ties the transmit stamp to the first accepted beat and does not say whether a
-  // frame cut after it leaves a record, so a cut frame may have one, but only its own.
+  // the reset. It counts as transmitted either way. A finished frame leaves with its transmit record,
+  // and a cut one leaves no record.
   task tx_stamp_trial(int o, int k);
     alk_port_counts old_counts;
     alk_port_counts new_counts;
@@ -460,7 +452,6 @@ class alk_reset_count_tests extends alk_sched_tests;
     int q = other_port(o);
     int cuts = env.rx[o].cuts;
     int beats;
-    int records;
     bit whole;
     bit done;
     real first_ptp;
@@ -499,7 +490,7 @@ class alk_reset_count_tests extends alk_sched_tests;
     c = capture_of(next, o);
     if (c != null) expect_stamp(next, o, 1, c.first_ptp, what);
     if (whole) expect_stamp(f, o, 1, first_ptp, what);
-    else $display("%s: %0d transmit records", what, stamps_of(f, o, 1, first_ptp, what));
+    else expect_no_stamp(f, o, 1, what);
     trials++;
   endtask
 
@@ -606,11 +597,11 @@ class alk_reset_count_tests extends alk_sched_tests;
 
   // octets of long frames
 
-  // Too-long frames around and far above 2,047 bytes, up to 65,535 bytes, on ports 0 and 2, port 2 with
-  // the widest PORT_MAX_LEN, between ordinary frames on every port. Each port's frame, drop and octet counters
+  // Too-long frames around and far above 2,047 bytes, and around the longest measured length, on ports 0
+  // and 2, port 2 with the widest PORT_MAX_LEN, between ordinary frames on every port. Each port's frame, drop and octet counters
   // must move by the model's verdicts, and each output's transmit counters by its captures.
   task long_octets(int rounds);
-    int lengths[$] = '{2001, 2047, 2048, 2049, 2100, 4095, 4096, 4097, 8191, 8192, 9000, 9216, 65535};
+    int lengths[$] = '{2001, 2047, 2048, 2049, 2100, 4095, 4096, 4097, 8191, 8192, 9000, 9216, 65535, 65536, 70000};
     int long_ports[2] = '{0, 2};
     alk_port_counts old_counts[16];
     alk_port_counts new_counts[16];
