@@ -291,28 +291,36 @@ module alk_drain_chk #(
   int pushed;
   int taken;
   int mac_reset_cycles;
+  bit armed;
 
   always_ff @(posedge mac_clk) begin
     if (push === 1'b1) pushed <= pushed + 1;
   end
 
+  // The counts are compared only after both halves were once in reset together, which clears the
+  // crossing, so that a start from random values is not taken for a loss.
+  initial armed = 1'b0;
+
   always_ff @(posedge clk_core) begin
     if (mac_rst !== 1'b1) mac_reset_cycles <= 0;
     else mac_reset_cycles <= mac_reset_cycles + 1;
 
-    // both halves in reset clear the crossing
-    if (core_rst === 1'b1 && mac_rst === 1'b1) taken <= pushed;
-    else if (take === 1'b1) taken <= taken + 1;
+    if (core_rst === 1'b1 && mac_rst === 1'b1) begin
+      taken <= pushed;
+      armed <= 1'b1;
+    end else if (take === 1'b1) begin
+      taken <= taken + 1;
+    end
   end
 
   a_taken_before_reset :
-  assert property (@(posedge clk_core) $rose(core_rst) && mac_reset_cycles >= DRAIN |->
-      taken == pushed)
+  assert property (@(posedge clk_core)
+      armed && $rose(core_rst) && mac_reset_cycles >= DRAIN |-> taken == pushed)
   else $error("%0d words written by the mac half lost when the core half entered reset",
               pushed - taken);
 
   a_no_extra_words :
-  assert property (@(posedge clk_core) taken <= pushed)
+  assert property (@(posedge clk_core) armed |-> pushed - taken >= 0)
   else $error("the core half took %0d words more than the mac half wrote", taken - pushed);
 
 endmodule

@@ -162,6 +162,9 @@ module alk_time_drain_chk #(
     int   pushed;
     int   taken;
     int   mac_reset_cycles;
+    bit   armed;
+
+    initial armed = 1'b0;
 
     always_ff @(posedge mac_clk[p]) begin
       mac_local <= port_rst_mac[p];
@@ -171,12 +174,17 @@ module alk_time_drain_chk #(
     always_ff @(posedge clk_core) begin
       if (mac_local !== 1'b1) mac_reset_cycles <= 0;
       else mac_reset_cycles <= mac_reset_cycles + 1;
-      if (core_local[p] === 1'b1 && mac_local === 1'b1) taken <= pushed;
-      else if (tx_cross_valid[p] === 1'b1) taken <= taken + 1;
+      if (core_local[p] === 1'b1 && mac_local === 1'b1) begin
+        taken <= pushed;
+        armed <= 1'b1;
+      end else if (tx_cross_valid[p] === 1'b1) begin
+        taken <= taken + 1;
+      end
     end
 
     a_records_taken :
-    assert property (@(posedge clk_core) $rose(core_local[p]) && mac_reset_cycles >= DRAIN |->
+    assert property (@(posedge clk_core)
+        armed && $rose(core_local[p]) && mac_reset_cycles >= DRAIN |->
         taken == pushed)
     else $error("port %0d: %0d egress time stamp records lost when the core half entered reset", p,
                 pushed - taken);

@@ -339,7 +339,8 @@ class alk_meet2_tests extends alk_meet_tests;
     int idle_edge;
     bit first_in_reset;
     env.rx[2].reset_request = 12;
-    env.mac_cycles(2, 4);
+    // the core half enters reset after the drain, up to 21 core cycles into the MAC reset
+    env.mac_cycles(2, 8);
     config_at(first, 0, write_edge, first_in_reset);
     if (!first_in_reset) fail("a write during the MAC reset read IN_RESET clear");
     while (env.rx[2].in_reset) env.mac_cycles(2, 1);
