@@ -548,6 +548,17 @@ cycles where the order matters.
        until a later frame learns it again. A learn never changes a static entry, and a key is never stored
        twice. A WRITE by index of a valid entry whose key an earlier learn has placed in another way of the
        set is refused (``CODE`` 3) and changes nothing.
+   * - A learn and the lookups of later frames to the learned address
+     - A lookup that reads the set before the learn writes it finds the entry as it was, so its frame is
+       flooded or sent to the port learned before. With the MAC table otherwise idle and the learning
+       frame not metered, a frame whose 64th byte is accepted 71.3 ns or more after the last beat of the
+       learning frame uses the learned entry, and one whose 64th byte comes less than 63.7 ns after that
+       beat does not. Otherwise the learn waits in its bank's queue of 16 behind the learns, the table
+       command and the aging visits that are ahead of it, for bank cycles that lookups leave free. With the
+       bank saturated by lookups at 238 Mpps, the entry is in use within 1.3 us of the last beat when
+       aging is off or ``AGE_PERIOD`` is at least 19,456 cycles. With a shorter period the visits, which go
+       first, can hold the learn back for as long as the bank stays saturated. A learn that finds its queue full is dropped and counted in
+       ``CNT_LEARN_DROPS``.
    * - An aging visit and a learn of the same entry
      - Carried out in turn. The entry exists afterwards in either order, kept with its activity bit cleared
        when the learn came first and learned again when the visit removed it.

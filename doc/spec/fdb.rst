@@ -250,7 +250,9 @@ table access command is first counted in the cycle it reaches the bank, against 
 bank's learn queue or being pushed into it, and it is picked only once that many learns have been picked.
 A learn that reached the bank before a command is therefore carried out before it, and one that arrives
 later waits for it. With the queue full and the bank saturated by lookups, the 17 learns ahead of a command
-take at most two free bank cycles each, far inside the 4,095-cycle time-out of the register block. The
+take at most two free bank cycles each, inside the 4,095-cycle time-out of the register block as long as
+the sweep visits, which go first, leave free cycles. That holds for I of 19 cycles or more. With a smaller
+I a saturated bank can hold the learns and the command back until the time-out. The
 bound checker keeps the arrival time of every queued learn and asserts that no command is picked ahead of
 a learn that arrived before it.
 

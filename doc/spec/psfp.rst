@@ -180,7 +180,7 @@ Tail phase
 ==========
 
 A round-robin arbiter picks one port among those whose tail report and queued result were both present in
-the cycle before, takes both, and the verdict, statistics record and learn request leave twelve cycles
+the cycle before, takes both, and the verdict, statistics record and learn request leave thirteen cycles
 later. The requests are formed a cycle ahead, so a port whose frame was taken asks again two cycles
 later. The join takes one frame per cycle in total. A frame whose filter names a meter is joined only in
 every second cycle and only while no earlier frame of the same meter is still in the meter pipeline, so

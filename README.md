@@ -111,7 +111,7 @@ Synthesis figures are at the ASAP7 slow corner.
 | Policed 64 B frames at line rate on every port, all metered | no frame lost | none lost | `make test` (`top_psfp_line_rate`), `make test-long` (`top_psfp_line_rate16`) |
 | Counter read latency with a statistics record in every cycle | bounded | port and class 11 cycles, stream and meter 10 | `make test` (`csr_counter_latency`) |
 | Stream and meter counter reads with policing at line rate on every port | bounded | 10 cycles in each of 117 reads (4 ports) | `make test` (`top_counter_latency`), `make test-long` (`top_counter_latency16`) |
-| Requests that meet on one register, table entry or FIFO, in the same and neighbouring cycles | the outcome of the interface specification | every outcome as stated in 28 of 29 tests; `top_meet2_age_period` fails on one trial of 36 (known issue 7) | `make test` (`top_meet_*`, `top_meet2_*`, `top_meet3_*`) |
+| Requests that meet on one register, table entry or FIFO, in the same and neighbouring cycles | the outcome of the interface specification | every outcome as stated in 28 of 29 tests; `top_meet2_age_period` fails on one trial of 23 (known issue 7) | `make test` (`top_meet_*`, `top_meet2_*`, `top_meet3_*`) |
 | Matched pairs per slot, every VOQ full, 16 ports | close to 16 | 15.95 | `make test` (`sched_full`) |
 | MAC table lookups, DA and SA in one bank, 16 ports | 238 Mpps (one frame per 2.24 cycles) | one frame per 2.0 cycles (266 Mpps) | `make test` (`fdb_rate`) |
 | Lossless headroom of one class, 64 B frames flooded to 15 outputs, 100 m link | no loss at the reset levels | 25 descriptors and 473 cells to spare (calculation in the interface specification) | `make test` (`top_pfc` checks XOFF at 224 descriptors) |
@@ -157,24 +157,18 @@ Not run, not set up, or missed:
 Failing tests kept in the suite (`dv/known_failures.txt`, with their reasons):
 
 6. `top_uc1_guard16`: one scheduled frame of 2,000 (frame 10859 on port 7) starts 6.84 ns after its gate
-   opening, 0.44 ns over the requirement, since the pipelined reset trees. The run passed before them at
-   -3.76 ns, and reverting the replica and commit crossing changes of the same work did not remove it. The
-   frame was due at its input 1,450 ns before its opening, but it enters the head status of its output
-   buffer only 99 ns before the opening. Transmission selection fetches it in the cycle in which the status
-   shows it, 7 MAC cycles ahead, and its first beats reach the channel one cycle after the opening cycle,
-   so it is decided one cycle late. The other 249 scheduled frames of the port are fetched 20 to 38 cycles
-   ahead, most at the 256 ns fetch-ahead limit. The best-effort frame before it ended 47 cycles before the
-   opening, and the gate event, the guard band and the fetch conditions of the launcher act as specified
-   for this frame. A trace of the port's launcher from 1.1 us before that opening shows no failed check and
-   no flush, and the class 7 frame is fetched in the cycle its status first shows it, so a frame fetched ahead
-   is not involved. The fit tests of frames fetched ahead leave the result unchanged (6.84 ns). Why the frame
-   reaches the output buffer late is not yet found.
-7. `top_meet2_age_period` fails in one of its 36 trials. With `AGE_PERIOD` written from 64 to 32 cycles 68
-    cycles after a removal was seen, it measures intervals of 71, 21 and 35 cycles, where the interface
+   opening, 0.44 ns over the requirement. The frame was due at its input 1,450 ns before its opening, but it
+   enters the head status of its output buffer only 99 ns before the opening. Transmission selection
+   fetches it in the cycle in which the status shows it, 7 MAC cycles ahead, and its first beats reach the
+   channel one cycle after the opening cycle. The other 249 scheduled frames of the port are fetched 20 to
+   38 cycles ahead. A trace of the port's launcher from 1.1 us before that opening shows no failed check and
+   no flush, so no frame fetched ahead is involved. Why the frame reaches the output buffer late is not yet
+   found.
+7. `top_meet2_age_period` fails in one of its 23 trials. With `AGE_PERIOD` written from 64 to 32 cycles 68
+    cycles after a removal was seen, it measures intervals of 70, 21 and 35 cycles, where the interface
     specification gives 32 to 64 for the first and 32 for the others, and its slack for the delay of the
     `CNT_AGE` reads that see the removals is 10 cycles. Whether that delay or the visit is late is not yet
-    found. The test first counted the aging of the stations it had learned as removals of its own entries,
-    which gave the larger misses seen before, and it now learns them after its trials.
+    found.
 8. `top_review_age_flood16`: while fifteen ports flood one station at line rate, an untouched dynamic key
     of that station's set is not aged out. It goes 0.7 us after the flood ends, 17.5 us after its learn,
     where the interface specification allows 7.7 us at the test's aging interval. The specification allows
@@ -211,5 +205,10 @@ Weaknesses found by tests, proofs, review or reasoning:
     output buffer specification asks that a class's minimum change only while the class holds no cells).
 18. The Verilator build is slower than the simulator for the 16-port tests, so `make test` runs them in the
     simulator and `make test-long` runs them again in the 16-port Verilator build.
+19. Aging visits go before learns and table commands in a bank. With `AGE_PERIOD` below 19,456 cycles and a
+    bank saturated by lookups, the visits can hold the learns back for as long as the saturation lasts, and
+    a MAC table command behind them can end in its time-out. This was found by reading and by runs of the
+    MAC table testbench in which, with the aging interval I at 1 and 8 cycles, the last queued learn was not
+    written within 3,000 cycles. No test of the suite covers it.
 
 The block is not yet released: the conditions above hold it back.
