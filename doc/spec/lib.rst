@@ -361,6 +361,10 @@ Tests
      - One-cycle and long pulses on each side, random mixtures, and a MAC clock faster than the core. A
        ``mac_rst`` shorter than a MAC cycle lands just after each MAC edge of a core-led reset, and a
        one-cycle ``rst_core`` follows the release after 0 to 8 core cycles.
+   * - ``lib_port_drain``
+     - A MAC-side writer feeds a beat crossing and a record crossing through ``alk_port_reset`` with the
+       reset trees of the top, under ``mac_rst`` pulses at random phases, second pulses inside the drain
+       and core resets. Every word written before a ``mac_rst`` reaches the core half, 300 resets in all.
    * - ``lib_port_reset_random_init``
      - The same checks from a random state of every flop of the module, with only ``rst_core`` asserted at
        power-up.

@@ -652,6 +652,11 @@ port's replica time and is checked in every header. Each test ends with no frame
        random frames per port
      - 249 frames, every tail and verdict length as predicted (19 frames over 2,047 bytes, 3 reported as
        65,535), no stream blocked by a too-long frame
+   * - ``port_rx_reset_cut``
+     - A 200-byte PTP event frame into ``alk_port_rx`` cut by a three-cycle ``mac_rst`` after each of its
+       25 beats, three rounds at a random MAC phase
+     - 75 cuts, each frame ended once, errored and without a time stamp record when cut, as a runt below
+       64 bytes and with the bytes handed over above, and whole with its record when its last beat was in
    * - ``ingress_line_rate``
      - Frames of 64 to 72 bytes with a one-cycle gap, fdb stalls of 20 to 120 cycles
      - 1,600 frames, at most 4 header and 4 tail entries queued, verdicts in up to 9 consecutive cycles

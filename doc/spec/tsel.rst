@@ -911,6 +911,10 @@ closed, reset to zero with nothing waiting, within hiCredit and loCredit).
    * - ``egress_fetch_window_preempt``
      - the same with preemption and classes 0 to 6 preemptable
      - every class 7 frame within 2 ns, no flush
+   * - ``port_tx_reset_commit``
+     - A 400-byte frame out of ``alk_port_tx`` cut by a three-cycle ``mac_rst`` right after the MAC
+       accepts beat 1 to 10, three rounds
+     - 30 cuts, each leaving exactly one commit with the frame's length of 400 bytes and no flush
    * - ``egress_flush_busy``
      - paced line with preemption, a class 1 frame of 300 to 360 bytes preempted by a 1518-byte express
        frame and a second class 1 frame queued behind it, class 0 waiting for the next window, 16 rounds,
