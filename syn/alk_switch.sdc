@@ -166,5 +166,15 @@ foreach mac_name $mac_names {
   }
 }
 
+# mac_rst clears the drain request of its port reset at once. The request's next value is held at its
+# reset value from the rise of mac_rst until two core edges after its fall, through the synchronized copy,
+# so the release of the clear has no core edge to meet.
+set request_cells [get_cells -quiet *.u_port_reset.req_reg*]
+foreach mac_name $mac_names {
+  if {[llength $request_cells] > 0} {
+    set_false_path -from [get_clocks $mac_name] -to $request_cells
+  }
+}
+
 # wide nets are buffered in synthesis already, so its timing is close to the layout's
 set_max_fanout 24 [current_design]
