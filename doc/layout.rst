@@ -104,13 +104,10 @@ clock tree repeats the repair with a larger share.
 
 The pins of the fakeram and fakeregfile macros lie on M4 at every third track along one side edge. Left
 to itself, the router reaches them with vias to the M5 track right above that edge, where the wires of
-neighbouring pins break the M5 end-of-line rules. Transmission selection left 614 violations that way,
-the input buffer 7,954 and the policer 3,350. An M5 blockage from 0.1 um outside to 0.1 um inside the pin
-edge of each macro, over every pin but power and ground, makes the router leave every pin on M4 first. The
-clock pins must be covered as well. The flow marks them as clock terminals, and a blockage over the signal
-pins alone left them open to a via from M5, whose M4 enclosure broke the spacing to the end of the macro's
-VDD strap beside the pin and to the macro's obstruction. The output buffer left 4 such violations with the
-clock pins open and none with them covered.
+neighbouring pins break the M5 end-of-line rules. An M5 blockage from 0.1 um outside to 0.1 um inside the
+pin edge of each macro, over every pin but power and ground, makes the router leave every pin on M4 first.
+The blockage covers the clock pins too, which the flow marks as clock terminals, because a via from M5
+onto one breaks the M4 spacing to the end of the macro's VDD strap beside it.
 
 Constraints
 ===========
@@ -183,101 +180,83 @@ frame. The scoreboard and the reference model check every frame as in ``make tes
 Results
 =======
 
-The runs below took the RTL of this revision on a shared machine, with three threads or fewer. Cells are
-those of the layout without fill and taps, and slacks are the worst of the extracted layout in ps. Every
-routed netlist listed was proved equivalent to its RTL.
+The runs below took the RTL and constraints of this revision, two units at a time with three threads
+each. Cells are those of the layout without fill and taps, and slacks are the worst of the extracted
+layout in ps. Every unit passes sign-off with no DRC violation and no unrouted net, and every routed
+netlist was proved equivalent to its RTL.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells, area (um2), macros
-     - DRC, unrouted
      - WC setup, hold
      - BC setup, hold
      - Flow
-     - Sign-off
    * - ``alk_xbar``
-     - 3,956, 431, none
-     - 0, 0
-     - core +1,136, +52
-     - core +1,327, +22
-     - 0.3 min
-     - pass
+     - 3,825, 426, none
+     - core +1,161, +51
+     - core +1,339, +20
+     - 0.2 min
    * - ``alk_port_rx``
-     - 21,814, 3,015, none
-     - 0, 0
-     - core +513, +59; MAC +3,542, +60
-     - core +1,072, +26; MAC +3,702, +26
-     - 0.6 min
-     - pass
+     - 21,483, 3,054, none
+     - core +428, +58; MAC +3,718, +63
+     - core +1,073, +26; MAC +3,785, +28
+     - 0.4 min
    * - ``alk_port_tx``
-     - 24,516, 3,420, none
-     - 0, 0
-     - core +696, +51; MAC +3,400, +52
-     - core +912, +21; MAC +3,621, +22
-     - 0.7 min
-     - pass
+     - 25,245, 3,753, none
+     - core +795, +50; MAC +3,380, +58
+     - core +1,178, +23; MAC +3,619, +26
+     - 0.5 min
    * - ``alk_obuf``
-     - 31,778, 17,458, 4 of 256x256 and 8 register files
-     - 5, 0
-     - core +81, +78
-     - core +718, +20
-     - 7.3 min
-     - fails on DRC
+     - 31,422, 17,447, 4 of 256x256 and 8 register files
+     - core +48, +73
+     - core +639, +23
+     - 1.0 min
+   * - ``alk_ibuf``
+     - 49,205, 45,711, 8 of 256x256 and 64 register files
+     - core +36, +51; MAC +4,952, +66
+     - core +898, +13; MAC +5,035, +22
+     - 2.0 min
    * - ``alk_tsel``
-     - 66,870, 9,927, 4 register files
-     - 6, 0
-     - core +36, +50; MAC +785, +53
-     - core +743, +19; MAC +2,368, +22
-     - 8.5 min
-     - fails on DRC
-   * - ``alk_csr``
-     - 96,485, 27,285, 56 register files
-     - 41, 0
-     - core +84, +48; MAC above +6,000, +63
-     - core +868, +13; MAC above +6,000, +28
-     - 16.8 min
-     - fails on DRC
-   * - ``alk_fdb``
-     - 109,597, 45,557, 180 of 512x8
-     - 0, 0
-     - core +241, +43
-     - core +715, +13
-     - 34.9 min
-     - pass
-   * - ``alk_psfp``
-     - 143,514, 59,686, 103 SRAMs and 34 register files
-     - 19, 0
-     - core +33, +44
-     - core +736, +18
-     - 16.5 min
-     - fails on DRC
+     - 70,139, 10,544, 4 register files
+     - core +79, +52; MAC +789, +54
+     - core +831, +21; MAC +2,362, +24
+     - 1.1 min
    * - ``alk_sched``
-     - 40,418, 10,701, 8 of 256x64
-     - 0, 0
-     - core +193, +52
-     - core +872, +22
-     - 9.3 min
-     - pass
+     - 53,556, 12,424, 8 of 256x64
+     - core +129, +50
+     - core +860, +21
+     - 0.8 min
+   * - ``alk_csr``
+     - 104,116, 43,316, 110 register files
+     - core +139, +37; MAC +6,058 to +6,103, +63
+     - core +921, +11; MAC +6,240 to +6,257, +29
+     - 4.5 min
+   * - ``alk_fdb``
+     - 112,774, 46,037, 180 of 512x8
+     - core +352, +49
+     - core +885, +9
+     - 2.3 min
    * - ``alk_time``
-     - 145,748, 19,932, none
-     - 0, 0
-     - core +49, +40; MAC +1,201 to +1,404, +57
-     - core +850, +19; MAC +3,887, +22
-     - 21.9 min
-     - pass
+     - 142,056, 20,238, none
+     - core +123, +50; MAC +1,392 to +1,443, +55
+     - core +198, +22; MAC +3,929 to +3,959, +25
+     - 2.7 min
+   * - ``alk_psfp``
+     - 145,469, 60,175, 103 SRAMs and 34 register files
+     - core +121, +42
+     - core +859, +14
+     - 4.3 min
 
-The violations left in the output buffer, the register block, the policer and transmission selection all
-lie between a clock net and the VDD pin or the body of a macro beside its clock pins.
+Every crossing of the units with a MAC clock meets its bound at both corners. The mark toggles of the
+time unit, bounded at 250 ps both ways, keep +134 ps of setup and +224 ps of hold slack at the slow
+corner. Of the other crossings the synchronizer inputs of the input buffer keep the least, +486 ps against
+one core period.
 
-The policer meets the core clock after layout, although the static timing of its synthesis missed it by
-645 ps. That miss lies on the address nets of the gate-list pool, which synthesis leaves unbuffered and
-layout buffers.
-
-The input buffer was laid out once, before the pin edge blockage, and left 7,954 violations, after which
-the flow stopped at the extraction. It was not laid out again. A variant of the blockage that left M5 open at the clock pins gave more
-of them in the output buffer (10 against 5), so it was not kept.
+The input buffer, the time unit and the register block miss the core clock in the static timing of their
+own synthesis (by 56, 83 and 42 ps) and meet it after layout, where the flow resizes and buffers their
+paths.
 
 ``make gate-sim`` passes. The 4-port netlist of this revision (943,986 cells) leaves reset with every
 control output known, and the ``unicast`` test on seed 11 passes on it: 168 frames in, 161 forwarded, 7

@@ -119,7 +119,7 @@ Synthesis figures are at the ASAP7 slow corner.
 | Worst static slack of units alone, core clock 1.875 ns | no negative slack | transmission selection +17 ps (MAC clock +384 ps), time unit +4 ps (MAC clocks +525 ps), policer +11 ps; the other units were not rerun on this revision | `make synth-units` |
 | Whole builds, core clock 1.875 ns and MAC clocks 6.4 ns | no negative slack | 4 ports: static -145 ps on 96 endpoints, layout estimate +2.1 ps, MAC clocks met with +515 ps (989,483 cells, 787 macros, 4 min 24 s, 3.6 GiB); 16 ports: static -154 ps on 515 endpoints, layout estimate +1.8 ps, every MAC clock met with +388 ps or more (3,837,222 cells, 1,901 macros, 19 min 45 s, 11.2 GiB). Both alone on 8 cores, on this revision | `make synth` (`synth/ports-4`, `synth/ports-16`) |
 | 4-port netlist started from unknown values | every control output known after reset, frames forwarded | every control output known; 168 frames in, 161 forwarded and 7 dropped as the model predicts (earlier revision) | `make gate-sim` |
-| Units of the 4-port build laid out, sign-off at both corners | every net routed, no DRC violation, no negative slack | 10 of 11 units laid out on the RTL of 2026-12-20 (see `doc/layout.rst`); not rerun since | `make pnr` |
+| Units of the 4-port build laid out, sign-off at both corners | every net routed, no DRC violation, no negative slack | all 11 units pass: no DRC violation, no unrouted net, no negative setup or hold slack at either corner, every clock crossing within its bound, every routed netlist proved equivalent to its RTL; worst core setup slack +36 ps (input buffer, slow corner). The whole build is not laid out (known issue 3) | `make pnr` |
 
 `doc/synthesis.rst` lists the paths that were closed and those still failing, and `doc/layout.rst` the
 figures of each layout.
@@ -141,8 +141,9 @@ Not run, not set up, or missed:
    scheduler walk context, the master clock's increment and the cycle-start calculator, the policer's tail,
    the landing search of the gate list walker, the scheduler table's init flag and, in the 16-port build,
    a reset tree register of transmission selection on its list timer's adder) have had no attempt yet.
-3. The whole 4-port build (about 989,000 cells and 787 macros) is not laid out, because it would need about
-   28 GB. `make pnr` was not rerun on this revision, and the release is not made.
+3. The whole 4-port build (about 983,000 cells and 787 macros) is not laid out, because it would need about
+   28 GB. Its units are laid out one by one, so the paths between units, `alk_port_reset` and the glue of
+   the top are timed only in synthesis. The release is not made.
 4. `make formal` needs more than its share of processor time. The base case of the gate proof (`tsel_gate`)
    took 1,353 s of processor time and 2,331 s of wall time, so its limit is one hour, and the walker proof
    (`resv_walk`) grew with the second walk context (base case 891 s of processor time, limit one hour). The
