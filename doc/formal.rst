@@ -442,7 +442,10 @@ The FIFO proofs leave data, valid and ready free. The asynchronous FIFO proof ru
 input changing only at an edge of its own clock. Its two halves are reset by an ``alk_port_reset`` instance
 as in every port crossing, both reset inputs are held for the first 4 edges of each clock, and either can
 pulse at any time after. Checks start once both halves have first left reset and hold while both are out
-of reset. The port reset proof runs both clocks free with the same rule for its inputs.
+of reset. The port reset proof runs both clocks free and takes each reset input from a register of its own
+clock, so that it changes only at an edge of that clock. The MAC side of that proof takes a core half in
+reset with ``rst_core`` high as part of a core reset, because ``port_rst_core`` follows ``rst_core`` before
+any core edge has sampled it.
 
 The transmission selection proof takes the event window and the launchers of one port and leaves every
 input of the MAC domain free in every cycle, except as listed below. The gate states that the invariant
@@ -615,7 +618,9 @@ Results
      - An earlier handshake let the MAC half raise a second acknowledge for one request after a local MAC
        reset, and the next episode then ended without the overlap. The proof found it with counterexamples
        of 57 to 70 steps from power-up. The acknowledge now follows the request alone and both handshake
-       flops are cleared by the MAC reset, which both halves see.
+       flops are cleared by the MAC reset, which both halves see. A later harness held its reset inputs
+       through a global clock that the front end does not build, so they changed between clock edges, and
+       it failed on a ``rst_core`` that changed between two core edges.
 
 Not proved
 ==========

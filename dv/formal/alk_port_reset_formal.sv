@@ -1,8 +1,8 @@
 module alk_port_reset_formal (
     input logic clk_core,
-    input logic rst_core,
+    input logic rst_core_next,
     input logic mac_clk,
-    input logic mac_rst
+    input logic mac_rst_next
 );
 
   localparam int OVERLAP = 2;
@@ -12,6 +12,16 @@ module alk_port_reset_formal (
   logic port_rst_core;
   logic port_rst_mac;
 
+  // Each reset is a register of its own clock, so that it changes only on that clock's edge.
+  // The front end ignores the gclk attribute, which leaves no global clock to hold a free input
+  // between edges.
+  logic rst_core = 1'b1;
+  logic mac_rst = 1'b1;
+
+  always @(posedge clk_core) rst_core <= rst_core_next;
+
+  always @(posedge mac_clk) mac_rst <= mac_rst_next;
+
   alk_port_reset dut (
       .clk_core     (clk_core),
       .rst_core     (rst_core),
@@ -20,28 +30,6 @@ module alk_port_reset_formal (
       .port_rst_core(port_rst_core),
       .port_rst_mac (port_rst_mac)
   );
-
-  (* gclk *) logic global_clk;
-
-  // each reset input changes only on the edge of its own clock
-  logic prev_clk_core;
-  logic prev_mac_clk;
-  logic prev_rst_core;
-  logic prev_mac_rst;
-  logic started = 1'b0;
-
-  always @(posedge global_clk) begin
-    started       <= 1'b1;
-    prev_clk_core <= clk_core;
-    prev_mac_clk  <= mac_clk;
-    prev_rst_core <= rst_core;
-    prev_mac_rst  <= mac_rst;
-  end
-
-  always @* begin
-    if (started && !(clk_core && !prev_clk_core)) assume (rst_core == prev_rst_core);
-    if (started && !(mac_clk && !prev_mac_clk)) assume (mac_rst == prev_mac_rst);
-  end
 
   // power-up holds both resets for a few edges of each clock, after which either can pulse
   // at any time
@@ -73,6 +61,16 @@ module alk_port_reset_formal (
   logic       draining = 1'b0;
   logic       core_episode = 1'b1;
   logic       core_at_mac = 1'b1;
+  logic       core_reset_at_mac = 1'b1;
+
+  // A mac_rst pulse can fall between two core edges, so the drain is counted from a copy that
+  // mac_rst sets at once, as the synchronizer of the port reset is set.
+  logic       mac_rst_caught = 1'b1;
+
+  always @(posedge clk_core or posedge mac_rst) begin
+    if (mac_rst) mac_rst_caught <= 1'b1;
+    else mac_rst_caught <= 1'b0;
+  end
 
   always @(posedge clk_core) begin
     last_core     <= port_rst_core;
@@ -85,7 +83,7 @@ module alk_port_reset_formal (
     if (port_rst_core || rst_core) begin
       draining     <= 1'b0;
       drain_cycles <= 5'd0;
-    end else if (mac_rst || draining) begin
+    end else if (mac_rst_caught || draining) begin
       draining <= 1'b1;
       if (drain_cycles != 5'd31) drain_cycles <= drain_cycles + 5'd1;
     end
@@ -93,32 +91,32 @@ module alk_port_reset_formal (
     else if (!port_rst_core && !port_rst_mac) core_episode <= 1'b0;
   end
 
+  // port_rst_core follows rst_core before a core edge has set core_episode, so the MAC side
+  // samples rst_core as well
   always @(posedge mac_clk) begin
-    core_at_mac  <= port_rst_core;
-    last_mac     <= port_rst_mac;
-    last_mac_rst <= mac_rst;
+    core_at_mac       <= port_rst_core;
+    core_reset_at_mac <= rst_core || core_episode;
+    last_mac          <= port_rst_mac;
+    last_mac_rst      <= mac_rst;
     if (!port_rst_mac) mac_overlap <= 2'd0;
     else if (port_rst_core && mac_overlap != 2'd3) mac_overlap <= mac_overlap + 2'd1;
   end
 
   always @(posedge clk_core) begin
-    if (started) begin
-      a_core_follows_input : assert (!rst_core || port_rst_core);
-      a_core_sees_mac : assert (core_wait < 5'(SEE_CYCLES));
-      a_core_drains : assert (!(!last_core && port_rst_core && !rst_core && !last_rst_core && draining)
-                              || drain_cycles >= 5'(DRAIN));
-      a_core_release : assert (!(last_core && !port_rst_core) || (!last_rst_core && !last_mac_rst_at_core));
-      a_core_overlap : assert (!(last_core && !port_rst_core) || core_overlap >= 2'(OVERLAP));
-    end
+    a_core_follows_input : assert (!rst_core || port_rst_core);
+    a_core_sees_mac : assert (core_wait < 5'(SEE_CYCLES));
+    a_core_drains : assert (!(!last_core && port_rst_core && !rst_core && !last_rst_core && draining)
+                            || drain_cycles >= 5'(DRAIN));
+    a_core_release : assert (!(last_core && !port_rst_core) || (!last_rst_core && !last_mac_rst_at_core));
+    a_core_overlap : assert (!(last_core && !port_rst_core) || core_overlap >= 2'(OVERLAP));
   end
 
   always @(posedge mac_clk) begin
-    if (started) begin
-      a_mac_follows_input : assert (!mac_rst || port_rst_mac);
-      a_mac_release : assert (!(last_mac && !port_rst_mac) || !last_mac_rst);
-      a_mac_after_core : assert (!(last_mac && !port_rst_mac) || !core_at_mac || core_episode);
-      a_mac_overlap : assert (!(last_mac && !port_rst_mac) || mac_overlap >= 2'(OVERLAP));
-    end
+    a_mac_follows_input : assert (!mac_rst || port_rst_mac);
+    a_mac_release : assert (!(last_mac && !port_rst_mac) || !last_mac_rst);
+    a_mac_after_core : assert (!(last_mac && !port_rst_mac) || !core_at_mac || core_reset_at_mac ||
+                               core_episode);
+    a_mac_overlap : assert (!(last_mac && !port_rst_mac) || mac_overlap >= 2'(OVERLAP));
   end
 
   // a mac reset alone, both halves back out of reset
