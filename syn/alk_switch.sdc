@@ -167,7 +167,7 @@ foreach mac_name $mac_names {
 }
 
 # mac_rst clears the drain request of its port reset at once. The request's next value is held at its
-# reset value from the rise of mac_rst until two core edges after its fall, through the synchronized copy,
+# reset value from the rise of mac_rst until the synchronized copy falls, three core edges after mac_rst,
 # so the release of the clear has no core edge to meet.
 set request_cells [get_cells -quiet *.u_port_reset.req_reg*]
 foreach mac_name $mac_names {

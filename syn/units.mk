@@ -12,17 +12,19 @@ SYN_UNIT_LIST_alk_tsel  := rtl/tsel/tsel.f
 SYN_UNIT_LIST_alk_port_tx := rtl/port_tx/port_tx.f
 
 # transmission selection and the transmit port are built once per port: no NUM_PORTS, one mac_clk,
-# resets of their own, and ports in the MAC domain that the constraints time against mac_clk
+# resets of their own, and ports in the MAC domain, the MAC reset among them, that the constraints time
+# against mac_clk
 SYN_UNIT_SINGLE := alk_tsel alk_port_tx
 
 SYN_UNIT_RESETS_alk_psfp    := rst
 SYN_UNIT_RESETS_alk_tsel    := rst_core port_rst_core port_rst_mac
 SYN_UNIT_RESETS_alk_port_tx := port_rst_core port_rst_mac
 
-SYN_UNIT_MAC_PORTS_alk_tsel    := mac_sched_ns* mac_epoch* mac_step_pending mac_step_at* mac_time_valid \
-                                  mac_pause_req* pfc_req* mac_cfg* launch* launch_len* flush* flush_frames* \
-                                  chan_head_ready* chan_frame_done* chan_busy* chan_first_waiting* tx_hold
-SYN_UNIT_MAC_PORTS_alk_port_tx := mac_time* launch* launch_len* flush flush[*] flush_frames* \
+SYN_UNIT_MAC_PORTS_alk_tsel    := port_rst_mac mac_sched_ns* mac_epoch* mac_step_pending mac_step_at* \
+                                  mac_time_valid mac_pause_req* pfc_req* mac_cfg* launch* launch_len* flush* \
+                                  flush_frames* chan_head_ready* chan_frame_done* chan_busy* chan_first_waiting* \
+                                  tx_hold
+SYN_UNIT_MAC_PORTS_alk_port_tx := port_rst_mac mac_time* launch* launch_len* flush flush[*] flush_frames* \
                                   chan_head_ready* chan_frame_done* chan_busy* chan_first_waiting* m_txe_* \
                                   m_txp_* m_txts_*
 
