@@ -211,5 +211,10 @@ Weaknesses found by tests, proofs, review or reasoning:
     a MAC table command behind them can end in its time-out. This was found by reading and by runs of the
     MAC table testbench in which, with the aging interval I at 1 and 8 cycles, the last queued learn was not
     written within 3,000 cycles. No test of the suite covers it.
+20. The proof of the asynchronous FIFO takes its global clock from an attribute that the formal reader
+    ignores, so the rule that each input changes only at an edge of its own clock is not enforced there
+    (the port reset proof now clocks its inputs itself). The port reset proof asks for a drain of 16 core
+    cycles, where the design drains 19, so a drain shortened by up to three cycles would still prove, and
+    its cover of a MAC reset alone is reached by a trace in which a core reset follows.
 
 The block is not yet released: the conditions above hold it back.
