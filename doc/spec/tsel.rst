@@ -715,9 +715,10 @@ if it started right after what is ahead of it on the line: the rest of the frame
 express backlog (express frames and control frames) for the preemptable channel or the control frames for
 the express channel. This covers a preemptable frame fetched behind a frame that an express frame then
 preempts. The class behind it can then be fetched for its own window without waiting for the preempted
-frame to end. Such a flush waits until ``chan_head_ready`` shows the frame's first beats in the channel,
-and it is not taken when the frame behind is of the same class, which the flush on a free channel then
-handles, because ``alk_obuf`` must have started to read every frame it gets back. A final check fails when an express frame, a stall of the MAC or a
+frame to end. Such a flush waits until ``chan_head_ready`` shows the frame's first beats in the channel.
+A frame of the same class behind it is flushed with it, since it cannot end before the same close either.
+``alk_obuf`` has then started to read both frames, because the flush waits until every earlier fetch is
+reflected and a fetch is accepted only once the frame before it on the channel has been read. A final check fails when an express frame, a stall of the MAC or a
 MAC control frame held the channel longer than predicted, when a new schedule keeps the class closed, when
 preemption is switched off after a frame was fetched under GUARD_SKIP, or when a frame fetched ahead alone in
 its channel misses its deciding cycle by less than a cycle (Frame selection). The head frame is then flushed,

@@ -373,8 +373,7 @@ module alk_tsel_launch (
       // A frame that can no longer end before its close after everything ahead of it on the line
       // is flushed at once, even behind a frame still on the wire, so that a class queued behind it
       // can meet its window. obuf sends the beats of every flushed frame, so this waits until the
-      // frame's first beats are in the channel, and leaves a pair of frames of one class to the
-      // flush on a free channel.
+      // frame's first beats are in the channel. A frame of the same class behind it goes with it.
       wire [BW-1:0] ahead_of_head = {{(BW - DW) {1'b0}}, remaining[ch]}
           + ((ch == 0) ? {{(BW - XW) {1'b0}}, control_reg} : backlog[0]);
       wire [BW-1:0] ahead_of_line = {{(BW - DW) {1'b0}}, remaining[ch]} + express_line;
@@ -396,8 +395,7 @@ module alk_tsel_launch (
 
       assign chan_room[ch] = head_room && next_room;
 
-      wire busy_fail = queued && !free && chan_head_ready[ch] && (flush_frames[ch*2+:2] == 2'd1)
-          && !prefetch[hc] && late;
+      wire busy_fail = queued && !free && chan_head_ready[ch] && !prefetch[hc] && late;
 
       if (ch == 0) begin : g_express
         assign start[ch] = ready_to_go && chan_head_ready[ch] && gate_ok && credit_ok[hc]
