@@ -80,37 +80,38 @@ tools behind these targets and their versions are listed in `tools/README.rst`.
 ## Measured results
 
 Every figure below was measured by the named make target, in simulation by the named test on its fixed seed.
-Simulation figures come from the runs of 2026-12-21 on the landed RTL unless the row says otherwise.
+Simulation figures come from the `make test` run of 2026-12-22 on the RTL of this revision, apart from the
+launcher change that came after it, unless the row says otherwise.
 Synthesis figures are at the ASAP7 slow corner.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores and 75 on 2, under 100 minutes of processor time | 32.2 minutes on 8 cores, 236.5 minutes of processor time (test 9,930 s, formal 3,934 s, lint 161 s, mutants 134 s, coverage 15 s, elab 8 s), 345 passed, 1 failed, 3 known failures, on 2026-12-21. The failure was mutant M31, whose line had moved by eight lines; the table was corrected after the run and `make mutants` then passed alone. Two cores not measured | `.ci/run` |
 | Line and branch coverage of `rtl/`, 4-port build and unit testbenches in Verilator | 90% of lines and of branches, every test plan cover point | 98.9% of Verilator's line points and 97.8% of its branch points, every test plan cover point hit; of the checkers' other cover points, the full intake queue of the transmit channel and a cut flush range were not hit | `make coverage` in `make ci` |
-| Egress utilization, 64 B frames at line rate, a random derangement of the outputs each round, 4 ports | at least 99%, no drops | 99.95% worst port, no drops (earlier revision, simulator) | `make test` (`top_line_rate`) |
-| The same, 16 ports | at least 99%, no drops | 99.80% worst port, 99.91% mean, no drops | `make test` (`top_line_rate16`) |
-| Hotspot: four outputs overloaded, lossless class, partners answering within the worst response, 16 ports | no lossless loss | none lost, 12 of 12 hot inputs raised PFC, hot outputs 99.70% worst and 99.73% mean | `make test` (`top_hotspot16`) |
+| Egress utilization, 64 B frames at line rate, a random derangement of the outputs each round, 4 ports | at least 99%, no drops | 99.96% worst port, no drops | `make test` (`top_line_rate`) |
+| The same, 16 ports | at least 99%, no drops | 99.81% worst port, 99.92% mean, no drops | `make test` (`top_line_rate16`) |
+| Hotspot: four outputs overloaded, lossless class, partners answering within the worst response, 16 ports | no lossless loss | none lost, 12 of 12 hot inputs raised PFC, hot outputs 99.72% worst and 99.74% mean | `make test` (`top_hotspot16`) |
 | 15 inputs flooding 64 B lossless frames to every port, partners at the worst response, 16 ports | no lossless loss | none of 1,500 frames (22,500 copies) lost, PFC raised on every input, utilization 99.93% worst | `make test` (`top_flood15_lossless`) |
-| Receive and transmit time stamp error against the ideal clock | at most 1.875 ns | 0.522 ns and 0.524 ns (earlier revision) | `make test` (`top_ptp_timestamps`) |
-| Replica error across steps of 1 ns to 2 s both ways at plus and minus 200 ppm | at most 1 ns | 0.80 ns (earlier revision, three seeds) | `make test` (`time_step`) |
+| Receive and transmit time stamp error against the ideal clock | at most 1.875 ns | 0.527 ns receive and 0.521 ns transmit | `make test` (`top_ptp_timestamps`) |
+| Replica error across steps of 1 ns to 2 s both ways at plus and minus 200 ppm | at most 1 ns | 0.78 ns (three seeds) | `make test` (`time_step`) |
 | Start of a frame waiting for its gate, `pfc_req` changing at every MAC cycle from 60 before to 6 after the opening, launcher alone, both modes | within 6.4 ns, no flush | 4 ns worst, no flush | `make test` (`egress_control_sweep`, `egress_control_sweep_preempt`) |
-| The same at top level with PFC traffic, no control-frame allowance | within 6.4 ns | -3.63 ns worst over 87 frames, none late; 2 forced releases, counted | `make test` (`top_gate_pfc`) |
+| The same at top level with PFC traffic, no control-frame allowance | within 6.4 ns | -3.69 ns worst over 92 frames, none late, no forced release | `make test` (`top_gate_pfc`) |
 | Start of a frame waiting for its gate, 128 ns entries alternating class 7 alone and classes 0 to 6, best-effort frames always waiting that two at a time overrun their window, launcher alone, both modes | within 6.4 ns, no flush | 2 ns worst over 792 openings in each mode, no flush | `make test` (`egress_fetch_window`, `egress_fetch_window_preempt`) |
-| Control frame start after a change of the pause request, 2,000 B frames on both channels, every release forced | within 419 MAC cycles (2,709.1 ns, interface specification) | 376 cycles | `make test` (`egress_control_forced`) |
+| Control frame start after a change of the pause request, 2,000 B frames on both channels, releases forced | within 419 MAC cycles (2,709.1 ns, interface specification) | 399 cycles, 15 of 16 releases forced | `make test` (`egress_control_forced`) |
 | Forced releases on a list that meets the schedule condition | none | none, none late | `make test` (`egress_control_conforming`) |
-| Use case 1 with a guard band, 2,000 scheduled frames on 16 loaded ports | within 6.4 ns, no loss | 6.84 ns worst, one frame late (known issue 6), none lost; -3.76 ns and none late before the reset trees | `make test` (`top_uc1_guard16`), `make test-long` |
-| Use case 1 with preemption, the same load | within 6.4 ns, no loss | -3.75 ns worst, none late or lost (earlier revision) | `make test` (`top_uc1_preempt16`), `make test-long` |
+| Use case 1 with a guard band, 2,000 scheduled frames on 16 loaded ports | within 6.4 ns, no loss | 6.84 ns worst, one frame late (known issue 6), none lost | `make test` (`top_uc1_guard16`), `make test-long` |
+| Use case 1 with preemption, the same load | within 6.4 ns, no loss | -3.73 ns worst, none late or lost | `make test` (`top_uc1_preempt16`), `make test-long` |
 | Use case 1 at 4 ports, 400 scheduled frames, a lossless class paused and released by the partner throughout | within 6.4 ns, no loss | -3.71 ns worst in both modes, none late or lost | `make test` (`top_uc1_pfc_guard`, `top_uc1_pfc_preempt`) |
-| All 15 other inputs bursting into one output as its reserved window opens, 16 ports | every slot, within 6.4 ns | every slot, class 7 worst -3.60 ns, none late or lost (earlier revision) | `make test` (`top_burst_open16`) |
-| XOFF behind a preempted frame held through an express window | within 254 MAC cycles (1,625.6 ns) of the change | 198.4 ns worst of 24 control frames | `make test` (`top_control_held`) |
+| All 15 other inputs bursting into one output as its reserved window opens, 16 ports | every slot, within 6.4 ns | every slot, class 7 worst -2.84 ns, none late or lost | `make test` (`top_burst_open16`) |
+| XOFF behind a preempted frame held through an express window | within 254 MAC cycles (1,625.6 ns) of the change | 140.8 ns worst of 25 control frames, 24 of them behind a held frame | `make test` (`top_control_held`) |
 | Slots after a step landing in window 1,023 of a full table of 1,024 windows of 32 ns, forward and backward | every slot in its window | every slot, landing window ready 8,168 ns before the step | `make test` (`sched_walk_step_deep_forward`, `sched_walk_step_deep_back`) |
 | Gate events after a step landing at either end of full 256-entry lists, 16 ports | at least 1.5 us ahead | first event 1,922 ns, later events 1,893 ns ahead, none lost | `make test` (`walker_step_deep`) |
 | The same at top level, 4 ports: steps landing in window 1,023 and window 0 of a full table, and on entry 255 and entry 0 of full gate lists, forward and backward | every slot in its window, every frame within 6.4 ns of its opening | no slot of 800 watched each way in a wrong window; worst frame start -3.55 ns forward and -2.69 ns backward | `make test` (`top_step_full_resv_*`, `top_step_full_gates_*`) |
 | Windows after a step inside an open window, plus and minus 200 ppm | no window lost, doubled or shortened | none | `make test` (`top_resv_step`) |
-| Shaped class with a 1.5 Gb/s idle slope at 10 Gb/s | 15% of the line | 15.19% (earlier revision) | `make test` (`top_cbs`) |
+| Shaped class with a 1.5 Gb/s idle slope at 10 Gb/s | 15% of the line | 15.19% | `make test` (`top_cbs`) |
 | Policed 64 B frames at line rate on every port, all metered | no frame lost | none lost | `make test` (`top_psfp_line_rate`), `make test-long` (`top_psfp_line_rate16`) |
 | Counter read latency with a statistics record in every cycle | bounded | port and class 11 cycles, stream and meter 10 | `make test` (`csr_counter_latency`) |
-| Stream and meter counter reads with policing at line rate on every port | bounded | 10 cycles in each of 117 reads (4 ports) | `make test` (`top_counter_latency`), `make test-long` (`top_counter_latency16`) |
+| Stream and meter counter reads with policing at line rate on every port | bounded | 10 cycles in each of 119 reads (4 ports) | `make test` (`top_counter_latency`), `make test-long` (`top_counter_latency16`) |
 | Requests that meet on one register, table entry or FIFO, in the same and neighbouring cycles | the outcome of the interface specification | every outcome as stated in 28 of 29 tests; `top_meet2_age_period` fails on one trial of 23 (known issue 7) | `make test` (`top_meet_*`, `top_meet2_*`, `top_meet3_*`) |
 | Matched pairs per slot, every VOQ full, 16 ports | close to 16 | 15.95 | `make test` (`sched_full`) |
 | MAC table lookups, DA and SA in one bank, 16 ports | 238 Mpps (one frame per 2.24 cycles) | one frame per 2.0 cycles (266 Mpps) | `make test` (`fdb_rate`) |
@@ -180,8 +181,8 @@ Weaknesses found by tests, proofs, review or reasoning:
 
 9. A schedule without a gap of at least 102 ns free of gate events after the last frame in every 150 MAC
    cycles (960 ns) leaves no room for a control frame, so a change of `pfc_req` is released by force and the
-   frame at the next opening can start late (`egress_control_packed`: 16 of 197 frames late, up to 513 ns;
-   `top_gate_pfc`: 2 forced releases). Forced releases are counted with an interrupt. Such a schedule cannot
+   frame at the next opening can start late (`egress_control_packed`: 16 of 197 frames late, up to 513 ns).
+   Forced releases are counted with an interrupt. Such a schedule cannot
    meet both the 6.4 ns start and a bounded XOFF delay, and the choice between them is open (design review
    case R12).
 10. The launcher's opening test and guard band see only the events in its window, which the gate walker
