@@ -181,7 +181,7 @@ Results
 =======
 
 The runs below took the RTL and constraints of this revision, two units at a time with three threads
-each. Cells are those of the layout without fill and taps, and slacks are the worst of the extracted
+each. Transmission selection was laid out again alone after the last change of its launcher. Cells are those of the layout without fill and taps, and slacks are the worst of the extracted
 layout in ps. Every unit passes sign-off with no DRC violation and no unrouted net, and every routed
 netlist was proved equivalent to its RTL.
 
@@ -219,9 +219,9 @@ netlist was proved equivalent to its RTL.
      - core +898, +13; MAC +5,035, +22
      - 2.0 min
    * - ``alk_tsel``
-     - 70,139, 10,544, 4 register files
-     - core +79, +52; MAC +789, +54
-     - core +831, +21; MAC +2,362, +24
+     - 71,088, 10,606, 4 register files
+     - core +122, +50; MAC +1,084, +56
+     - core +846, +20; MAC +2,503, +24
      - 1.1 min
    * - ``alk_sched``
      - 53,556, 12,424, 8 of 256x64

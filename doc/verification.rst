@@ -531,9 +531,9 @@ the model's gate states and earliest start. The policing tests run the policing 
        within 6.4 ns and none may be lost, no lossless frame may be lost, and each scheduled output must
        pause and release class 3 at least twice. The interrupt must agree with the forced release counters.
      - Use case 1 with PFC on the scheduled ports
-     - Both pass. Guard band: worst start error -3.71 ns, none late or lost, ports 1 and 3 paused class 3
-       53 and 45 times, one forced release. Preemption: -3.71 ns, none late or lost, 47 and 39 pauses, no
-       forced release.
+     - The preemption run passes (worst start error -3.71 ns, none late or lost). The guard band run is a
+       known failure: one frame starts 11.81 ns late behind an XON that found no room before its opening and
+       was released by force 65 ns before it, as the transmit pacing rule allows (review case R12).
    * - ``top_gate_guard``
      - A 1,518 B best-effort frame that would overlap a window, held back by the guard band, and with
        preemption started and preempted through hold.
@@ -542,9 +542,11 @@ the model's gate states and earliest start. The policing tests run the policing 
    * - ``top_gate_flush``
      - A preemptable frame whose gate closes while an express frame holds the line. Each class 0 frame must
        start in the first class 0 window, its own or a later one, in which the frames already on the line
-       leave it room by the launcher's rules.
+       leave it room by the launcher's rules, and no later than the gate rule lets it start in that window
+       (R + 6.4 D + 11 < C, with its first beat two MAC cycles after the decision and 2 ns for the replica's
+       error).
      - Review case R1
-     - Passes (6 of 16 class 0 frames in a later window, none late)
+     - Passes (8 channel flushes, every class 0 frame in its own window, none late)
    * - ``top_control_held``
      - Port 1 holds its MAC for 8 us in every 12 us with a 1518-byte class 0 frame cut and held, express
        frames and changes of ``pfc_req`` in the hold. Every control frame must start within 194 MAC cycles

@@ -1427,7 +1427,8 @@ class alk_sched_tests;
       if (skipped > 0) windows_blocked++;
       sched_port[class0_ids[i]] = 1;
       sched_open[class0_ids[i]] = open_at;
-      sched_latest[class0_ids[i]] = open_at + 1000.0 - alk_sched_model::frame_cycles(256) * 6.4;
+      // decided by R + 6.4 D + 11 < C, two MAC cycles before its first beat, within the 2 ns above
+      sched_latest[class0_ids[i]] = open_at + 1000.0 - alk_sched_model::frame_cycles(256) * 6.4 - 11.0 + 12.8 + 2.0;
     end
     check_starts(lost);
     $display("flush: %0d channel flushes, class 0 worst start error %.2f ns, %0d late, %0d lost, %0d of 16 sent in a later window because the line was taken",

@@ -628,7 +628,7 @@ TESTS += top_uc1_pfc_guard
 top_uc1_pfc_guard_FILES := $(TOP_TB_FILES)
 top_uc1_pfc_guard_TOP   := tb_top
 top_uc1_pfc_guard_SEED  := 92
-top_uc1_pfc_guard_ARGS  := +test=uc1_pfc_guard +frames=400
+top_uc1_pfc_guard_ARGS  := +test=uc1_pfc_guard +frames=400 +verilator+error+limit+100000
 
 TESTS += top_uc1_pfc_preempt
 top_uc1_pfc_preempt_FILES := $(TOP_TB_FILES)

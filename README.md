@@ -101,7 +101,7 @@ Synthesis figures are at the ASAP7 slow corner.
 | Forced releases on a list that meets the schedule condition | none | none, none late | `make test` (`egress_control_conforming`) |
 | Use case 1 with a guard band, 2,000 scheduled frames on 16 loaded ports | within 6.4 ns, no loss | 6.84 ns worst, one frame late (known issue 6), none lost | `make test` (`top_uc1_guard16`), `make test-long` |
 | Use case 1 with preemption, the same load | within 6.4 ns, no loss | -3.73 ns worst, none late or lost | `make test` (`top_uc1_preempt16`), `make test-long` |
-| Use case 1 at 4 ports, 400 scheduled frames, a lossless class paused and released by the partner throughout | within 6.4 ns, no loss | -3.71 ns worst in both modes, none late or lost | `make test` (`top_uc1_pfc_guard`, `top_uc1_pfc_preempt`) |
+| Use case 1 at 4 ports, 400 scheduled frames, a lossless class paused and released by the partner throughout | within 6.4 ns, no loss | -3.71 ns worst with preemption, none late or lost; with the guard band 11.81 ns worst, one frame late behind a forced release (known issue 9), none lost | `make test` (`top_uc1_pfc_guard`, `top_uc1_pfc_preempt`) |
 | All 15 other inputs bursting into one output as its reserved window opens, 16 ports | every slot, within 6.4 ns | every slot, class 7 worst -2.84 ns, none late or lost | `make test` (`top_burst_open16`) |
 | XOFF behind a preempted frame held through an express window | within 254 MAC cycles (1,625.6 ns) of the change | 140.8 ns worst of 25 control frames, 24 of them behind a held frame | `make test` (`top_control_held`) |
 | Slots after a step landing in window 1,023 of a full table of 1,024 windows of 32 ns, forward and backward | every slot in its window | every slot, landing window ready 8,168 ns before the step | `make test` (`sched_walk_step_deep_forward`, `sched_walk_step_deep_back`) |
@@ -177,42 +177,47 @@ Failing tests kept in the suite (`dv/known_failures.txt`, with their reasons):
     late removal only while a bank is saturated by lookups, and the flood takes about 61% of that bank's
     cycles by the specification's hash. The cause is not yet found.
 
+9. `top_uc1_pfc_guard`: one scheduled frame of 400 (frame 242 on port 3) starts 11.81 ns after its gate
+   opening. The XON that follows an XOFF finds no room for its control frame before that opening and is
+   released by force after 150 MAC cycles, 65 ns before it, as the transmit pacing rule allows (known
+   issue 10). The preemption run of the same load passes.
+
 Weaknesses found by tests, proofs, review or reasoning:
 
-9. A schedule without a gap of at least 102 ns free of gate events after the last frame in every 150 MAC
-   cycles (960 ns) leaves no room for a control frame, so a change of `pfc_req` is released by force and the
-   frame at the next opening can start late (`egress_control_packed`: 16 of 197 frames late, up to 513 ns).
-   Forced releases are counted with an interrupt. Such a schedule cannot
-   meet both the 6.4 ns start and a bounded XOFF delay, and the choice between them is open (design review
-   case R12).
-10. The launcher's opening test and guard band see only the events in its window, which the gate walker
+10. A schedule without a gap of at least 102 ns free of gate events after the last frame in every 150 MAC
+    cycles (960 ns) leaves no room for a control frame, so a change of `pfc_req` is released by force and the
+    frame at the next opening can start late (`egress_control_packed`: 16 of 197 frames late, up to 513 ns;
+    `top_uc1_pfc_guard`, known issue 9). Forced releases are counted with an interrupt. Such a schedule cannot
+    meet both the 6.4 ns start and a bounded XOFF delay, and the choice between them is open (design review
+    case R12).
+11. The launcher's opening test and guard band see only the events in its window, which the gate walker
     fills about 1.4 us ahead after a list change with extension. A frame of up to 2,000 bytes whose close is
     not yet in the window can be decided and overrun its close, and a control frame can delay a frame at an
     opening not yet seen (design review case R15, not built). The proposed fix, a horizon sent by the walker
     below which every event has been sent, was reviewed and stalls or hangs a port in four cases that the
     design review lists, so it is not built until they are closed.
-11. The block never refreshes a pause. A lossless class held in XOFF longer than the partner's pause time
+12. The block never refreshes a pause. A lossless class held in XOFF longer than the partner's pause time
     (65,535 quanta, 3.355 ms at 10 Gb/s) is resumed by the partner and can lose frames.
-12. A reserved class is protected from the per-output first-cell lock by its own guaranteed output buffer
+13. A reserved class is protected from the per-output first-cell lock by its own guaranteed output buffer
     space. This holds only under the configuration that the scheduler specification states (review case R6).
-13. Within a time set's lead, windows and gates are not guaranteed. Commits, steps and sets refuse each other,
+14. Within a time set's lead, windows and gates are not guaranteed. Commits, steps and sets refuse each other,
     so no change falls in that span.
-14. The gate list walker restarts at a step by time, so a walker held behind (its ring full while its sender
+15. The gate list walker restarts at a step by time, so a walker held behind (its ring full while its sender
     is held) could drop events before the step. `walker_step_deep` shows none lost in normal operation.
-15. After a port reset, first cells that arrive at the output buffer within 32 cycles of the release are
+16. After a port reset, first cells that arrive at the output buffer within 32 cycles of the release are
     discarded and counted, because they may have been granted while the port was held.
-16. A receive time stamp record is not produced while the port's replica is not locked.
-17. These meetings have no stated outcome and no test yet: the transmission selection words written while
+17. A receive time stamp record is not produced while the port's replica is not locked.
+18. These meetings have no stated outcome and no test yet: the transmission selection words written while
     the port transmits, and `OBUF_MIN` written while the output buffer reserves space for a frame (the
     output buffer specification asks that a class's minimum change only while the class holds no cells).
-18. The Verilator build is slower than the simulator for the 16-port tests, so `make test` runs them in the
+19. The Verilator build is slower than the simulator for the 16-port tests, so `make test` runs them in the
     simulator and `make test-long` runs them again in the 16-port Verilator build.
-19. Aging visits go before learns and table commands in a bank. With `AGE_PERIOD` below 19,456 cycles and a
+20. Aging visits go before learns and table commands in a bank. With `AGE_PERIOD` below 19,456 cycles and a
     bank saturated by lookups, the visits can hold the learns back for as long as the saturation lasts, and
     a MAC table command behind them can end in its time-out. This was found by reading and by runs of the
     MAC table testbench in which, with the aging interval I at 1 and 8 cycles, the last queued learn was not
     written within 3,000 cycles. No test of the suite covers it.
-20. The proof of the asynchronous FIFO takes its global clock from an attribute that the formal reader
+21. The proof of the asynchronous FIFO takes its global clock from an attribute that the formal reader
     ignores, so the rule that each input changes only at an edge of its own clock is not enforced there
     (the port reset proof now clocks its inputs itself). The port reset proof asks for a drain of 16 core
     cycles, where the design drains 19, so a drain shortened by up to three cycles would still prove, and
