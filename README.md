@@ -117,7 +117,7 @@ Synthesis figures are at the ASAP7 slow corner.
 | MAC table lookups, DA and SA in one bank, 16 ports | 238 Mpps (one frame per 2.24 cycles) | one frame per 2.0 cycles (266 Mpps) | `make test` (`fdb_rate`) |
 | Lossless headroom of one class, 64 B frames flooded to 15 outputs, 100 m link | no loss at the reset levels | 25 descriptors and 473 cells to spare (calculation in the interface specification) | `make test` (`top_pfc` checks XOFF at 224 descriptors) |
 | Mutants killed or shown equivalent | 30 of 30, at most two waived | 26 killed, 4 proved equivalent, none waived | `make mutants`, `make formal` (`formal/mutant-*`) |
-| Worst static slack of units alone, core clock 1.875 ns | no negative slack | scheduler +88 ps, register block +113 ps (MAC clocks +1,708 ps), policer +21 ps, transmission selection +87 ps (MAC clock +476 ps), transmit port +147 ps (MAC clock +1,587 ps); the time unit misses by 79 ps on 15 endpoints of the cycle-start calculator (known issue 2, MAC clocks +309 ps). Every crossing within its bound | `make synth-units` |
+| Worst static slack of units alone, core clock 1.875 ns | no negative slack | scheduler +88 ps, register block +113 ps (MAC clocks +1,708 ps), policer +21 ps, transmit port +147 ps (MAC clock +1,587 ps). Transmission selection misses by 9 ps on 20 endpoints of the gate list walker's landing search (MAC clock +273 ps) and the time unit by 79 ps on 15 endpoints of the cycle-start calculator (MAC clocks +309 ps), both paths of known issue 2. Every crossing within its bound | `make synth-units` |
 | Whole builds, core clock 1.875 ns and MAC clocks 6.4 ns | no negative slack | 4 ports: static -145 ps on 96 endpoints, layout estimate +2.1 ps, MAC clocks met with +515 ps (989,483 cells, 787 macros, 4 min 24 s, 3.6 GiB); 16 ports: static -154 ps on 515 endpoints, layout estimate +1.8 ps, every MAC clock met with +388 ps or more (3,837,222 cells, 1,901 macros, 19 min 45 s, 11.2 GiB). Both alone on 8 cores, on this revision | `make synth` (`synth/ports-4`, `synth/ports-16`) |
 | 4-port netlist started from unknown values | every control output known after reset, frames forwarded | every control output known; 168 frames in, 161 forwarded and 7 dropped as the model predicts (earlier revision) | `make gate-sim` |
 | Units of the 4-port build laid out, sign-off at both corners | every net routed, no DRC violation, no negative slack | all 11 units pass: no DRC violation, no unrouted net, no negative setup or hold slack at either corner, every clock crossing within its bound, every routed netlist proved equivalent to its RTL; worst core setup slack +36 ps (input buffer, slow corner). The whole build is not laid out (known issue 3) | `make pnr` |
