@@ -80,8 +80,8 @@ tools behind these targets and their versions are listed in `tools/README.rst`.
 ## Measured results
 
 Every figure below was measured by the named make target, in simulation by the named test on its fixed seed.
-Simulation figures come from the `make test` run of 2026-12-22 on the RTL of this revision, apart from the
-launcher change that came after it, unless the row says otherwise.
+Simulation figures come from the `make test` run inside `.ci/run` of 2026-12-22 on the RTL of this revision,
+unless the row says otherwise.
 Synthesis figures are at the ASAP7 slow corner.
 
 | Figure | Target | Measured | Make target (test) |
