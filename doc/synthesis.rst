@@ -114,10 +114,9 @@ nothing.
 Measured results
 ================
 
-Both builds were synthesized with the settings of ``make synth`` on the RTL of this revision, one build at a
-time and alone on the eight-core machine, with ``make synth/ports-4 SYN_THREADS=8 SYN_PATHS=4000`` and
-``make synth/ports-16 SYN_THREADS=8 SYN_PATHS=4000``, which list 4,000 endpoints of each clock. Slacks are in
-ps.
+Both builds were synthesized with the settings of ``make synth`` on the RTL of this revision, on the
+eight-core machine while other runs shared it: the 16-port build with ``make synth SYN_THREADS=4`` and the
+4-port build with ``make synth/ports-4 SYN_THREADS=4``. Slacks are in ps.
 
 .. list-table::
    :header-rows: 1
@@ -129,37 +128,33 @@ ps.
      - Core clock, static (failing endpoints)
      - MAC clocks, worst static (failing endpoints)
      - Layout estimate, core clock
-     - Synthesis step, whole target, peak memory
+     - Synthesis step
    * - 4 ports
-     - 989,483, 235,518
-     - 464,274
+     - 983,562, 236,050
+     - 464,970
      - 787: 50 of 256x256, 26 of 256x32, 1 of 256x128, 12 of 256x64, 250 of 512x8, 448 register files
        128x64
-     - -145 (96)
-     - +515, none failing
-     - met, 2.1 ps to spare
-     - 235 s, 4 min 24 s, 3.6 GiB
+     - -207 (164)
+     - +426 on port 0, none failing
+     - met, 9.6 ps to spare
+     - 557 s
    * - 16 ports
-     - 3,837,222, 893,400
-     - 1,523,723
+     - 3,810,264, 895,195
+     - 1,527,928
      - 1,901: 194 of 256x256, 26 of 256x32, 1 of 256x128, 4 of 256x64, 310 of 512x8, 1,366 register
        files 128x64
-     - -154 (515)
-     - +388 on port 15, none failing
-     - met, 1.8 ps to spare
-     - 867 s, 19 min 45 s, 11.2 GiB
+     - -133 (100)
+     - +440 on port 11, none failing
+     - met, 35 ps to spare
+     - 451 s
 
-The 4-port run before the last changes to the transmit channel and the aging sweep, with three threads at a
-load of 35 to 50, had 988,627 cells, -164 ps on 107 endpoints and missed the layout estimate by 15 ps. Its
-latest path by the layout estimate is now the carry of the master clock's increment, followed by the read
-word of a small FIFO, the cell links of the reassembly and the done flag of the input buffer's descriptor
-pool, each with 2 to 8 ps to spare.
+In the 4-port build every path between two clocks lies under the bound of its kind and meets it: 584
+synchronizer inputs with +1,230 ps or more, 3,916 bundle words with +1,685 ps, 16,056 FIFO words with
++120 ps and the 4 mark toggles with +110 ps. No failing endpoint starts at ``rst_core``, at ``mac_rst`` or at a
+register of a reset tree. The latest path by the layout estimate is the carry of the master clock's
+increment.
 
-Every reset reaches the logic through its reset tree, a register at the top of the block and one in each
-unit or port slice (see Clocks and resets in the interface specification). No failing endpoint of the
-4-port run starts at ``rst_core``, at ``mac_rst`` or at a register of a reset tree.
-
-The failing endpoints of the core clock in the 4-port build, all of which were listed:
+The failing endpoints of the core clock in the 4-port build, by start and end unit:
 
 .. list-table::
    :header-rows: 1
@@ -167,71 +162,54 @@ The failing endpoints of the core clock in the 4-port build, all of which were l
    * - Start and end
      - Worst
      - Endpoints
-     - Cause
-   * - ``alk_sched_walk_ctx`` state to the offset of the from time into the cycle
-     - -145
-     - 24
-     - a 32-bit difference written in one state of the walk context, which did not fail before the second
-       walk context and was not changed
-   * - ``alk_time`` increment to the carry of the master clock
-     - -116
-     - 10
-     - not examined
-   * - ``alk_psfp_tail`` stream gate stage to the tail's gate flags
-     - -73
-     - 7
-     - the gate flags and budgets of the tail
-   * - ``alk_obuf_reasm`` class of the first cell to the guaranteed space counts
-     - -56
-     - 25
-     - a reservation: the class select of the available count, the split between the guaranteed part and
-       the shared pool and the add into the count, behind the reassembly's first cell
-   * - ``alk_tsel_walker_exec`` entry data to the running sum of the landing search
-     - -41
-     - 30
-     - the landing search of the gate list walker, which did not fail before it was built and was not
-       changed
+     - Path
+   * - ``alk_time``
+     - -207
+     - 82
+     - seconds of a timed step to the seconds of the jump
+   * - ``alk_tsel``
+     - -143
+     - 49
+     - entry data of the gate list walker to the running sum of its landing search
+   * - ``alk_csr``
+     - -71
+     - 2
+     - drop flag of a verdict to the accumulators of the port counter walk
+   * - ``alk_sched``
+     - -60
+     - 3
+     - status of the list timer
+   * - ``alk_port_rx``
+     - -55
+     - 3
+     - first-beat flag to the beat's error flag
+   * - ``alk_psfp``
+     - -35
+     - 5
+     - stage 6 to stage 7 of the meter calculation
+   * - ``alk_obuf``
+     - -26
+     - 18
+     - class of the first cell to the guaranteed space counts
+   * - ``alk_tsel`` to ``alk_obuf``
+     - -20
+     - 1
+     - read pointer of the fetch crossing to the unfetched count
+   * - ``alk_obuf`` to ``alk_port_tx``
+     - -5
+     - 1
+     - egress stage count to the discard flag of the transmit channel
 
-The failing endpoints of the core clock in the 16-port build, by start and end unit:
+The figures of the 16-port build come from its summary. Its report of every path between two clocks, which
+``make synth`` writes after the summary, had not finished after 80 minutes on the shared machine, so its
+failing endpoints by unit and its crossings are not listed for this revision.
 
-.. list-table::
-   :header-rows: 1
+Paths changed in earlier revisions
+----------------------------------
 
-   * - Start and end
-     - Worst
-     - Endpoints
-     - Cause
-   * - ``alk_time`` cycle-start calculator, cycle time to the remainder
-     - -154
-     - 31
-     - not examined
-   * - ``alk_sched_table`` init flag to the row register of a table RAM's tiles
-     - -138
-     - 7
-     - the init flag's load on the RAM wrapper
-   * - ``alk_tsel`` reset stage of port 0 to the change adder of the gate list walker's list timer
-     - -123
-     - 281
-     - the reset tree register of the unit's slice on the enables of the adder's operands
-   * - ``alk_obuf_reasm`` first flag to the guaranteed space counts
-     - -98
-     - 187
-     - the reservation path of the 4-port table
-   * - ``alk_psfp_tail`` stream gate stage to the tail's budget
-     - -62
-     - 9
-     - as in the 4-port build
-
-Every MAC clock now meets in the 16-port build, where the revision before missed on ports 5 and 13 in
-the replica's seconds of a step. One failing group of the 16-port build starts at a reset tree register,
-in transmission selection.
-
-Paths changed in this revision
-------------------------------
-
-Each path below had one attempt in the revision before, and this is the second. The figures before are
-those of the runs of the revision before, and the figures after are those of the 4-port run above or, where
-it says so, of a unit synthesized alone (see Units alone). No timing exception was added.
+Each path below had two attempts in earlier revisions. The figures before and after are those of the runs
+of those revisions, of the 4-port build or, where it says so, of a unit synthesized alone. No timing
+exception was added.
 
 .. list-table::
    :header-rows: 1
@@ -295,12 +273,10 @@ it says so, of a unit synthesized alone (see Units alone). No timing exception w
      - 16 ports not rerun, and in the unit alone from +399 to +1,884 ps on the same endpoint, with the
        unit's worst MAC path at +525 ps
 
-Paths changed in the revision before
-------------------------------------
+Paths changed before those
+--------------------------
 
-The figures before are those of the revision before it, and those after of the runs of the revision before
-(the 16-port run above and the 4-port run it was compared with). The 4-port run of this revision shows none
-of these paths.
+The figures before and after are those of the runs of the revisions in which these paths were changed.
 
 
 .. list-table::
@@ -344,7 +320,7 @@ showed in the 16-port build, was not among the latest paths of that run's estima
 Units alone
 -----------
 
-The figures of this section were measured on earlier revisions, except those of its last paragraph.
+The figures of this section were measured on earlier revisions, except those of the table at its end.
 
 The scheduler, the register block and the time unit are also synthesized each as its own top with
 ``make synth-units`` (``syn/units.mk``), in the 16-port build with the macro RAMs and the libraries of
@@ -359,10 +335,10 @@ against ``mac_clk``, again with a fifth of its period outside the unit, and the 
 are named there as well. The policer's run before already kept its octet budgets in a RAM, without which it
 does not synthesize.
 
-The runs before took the RTL before the changes below, and the runs after took the RTL of this revision,
+The runs before took the RTL before the changes below, and the runs after took the RTL with them,
 with those paths pipelined or restructured. All ran with four threads on a shared machine, except the
 runs after of the time unit, the register block and the policer, which ran with two. The time unit's worst
-MAC clock path at this revision is in the replica of one port, which varies by about 170 ps from run to
+MAC clock path after them is in the replica of one port, which varies by about 170 ps from run to
 run. Slacks are the
 worst static slack of the netlist, in ps, with the number of failing endpoints.
 
@@ -738,14 +714,14 @@ tens of ps with any change of the netlist.
      - stream counter RAM, middle part of the add behind the select of the update just ahead
 
 The best static figure is that of run 4 and the best estimate that of run 3, whose single static miss run 4
-removed. The slack of run 4 is that of the RTL of this revision.
+removed. The RTL of run 4 was kept.
 
 The list timer paths were then restructured as listed above, and the scheduler meets the core clock with
 65 ps of static slack. Transmission selection meets both clocks. Its guard band first ran from the
 replica time through the distance to the next close to the launch decision, in about 3.8 ns, and its static
 slack moved between -68 and +274 ps across runs with small changes elsewhere in the unit, with a fifth of
 the 6,400 ps period taken on each side. The gate window now registers the times to the next close and
-opening ahead of the decision. At this revision the worst MAC path of the unit has +538 ps, from the epoch
+opening ahead of the decision. In that run the worst MAC path of the unit has +538 ps, from the epoch
 input to the hold marks of the window, the launcher's registers have +938 ps, from the replica time through
 the due comparison of the window's head event. Paths that start at the registered times to the next close
 have +3,335 ps or more, and paths from the launcher's own registers +2,661 ps or more. Five runs, with one
@@ -761,21 +737,42 @@ because a path that misses by far makes synthesis relax the whole clock, so ever
 in a run of the whole unit. The latest paths by the estimate run from the gate list pool into the
 interval sums and the walk's next event time.
 
-Three units were synthesized alone, one at a time, on the machine described under Measured results: the
-time unit and the policer with three threads each on the revision before the launcher's fit tests of frames
-fetched ahead, and transmission selection with two threads on this revision. Transmission selection meets
-the core clock with 17 ps of static slack and the MAC clock with 384 ps (its own page lists the paths). On
-the RTL before the list timer status change, its path from the walker state to the instant of the list timer
-status, which misses in the 4-port build, had 991 ps to spare, so that miss comes from the wide nets that
-static timing leaves unbuffered in the whole build. The
-time unit with the time step change meets the core clock with 10 ps. There the worst path into the step
-magnitude starts at the unit's reset register, with 772 ps to spare, and the worst into the seconds of the
-step likewise, with 838 ps. Its worst MAC path ran from the fraction of the count through a ripple add of
-48 bits into the seconds of a step, with 399 ps. With the replica change the same endpoint has 1,884 ps and
-the worst MAC path, 525 ps on port 5, ends at the replica's distance to the step instant. The core clock then
-has 4 ps. The policer with the meter change meets the core clock with 11 ps, at the meter's earned tokens,
-and its products have 797 ps. The time halves that the meter now forms behind its RAM are not among its
-1,000 latest endpoints, which end at +422 ps.
+The six units of ``make synth-units`` on the RTL of this revision, each with two threads on the shared
+machine. Slacks are the worst static slack of the netlist in ps, with the number of failing endpoints, and
+every path between two clocks of each unit lies under the bound of its kind and meets it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Core clock
+     - MAC clocks
+     - Failing paths
+   * - ``alk_sched``
+     - +88 (0)
+     - none
+     -
+   * - ``alk_csr``
+     - +113 (0)
+     - +1,708 or more
+     -
+   * - ``alk_time``
+     - -79 (15)
+     - +309 or more
+     - the cycle-start calculator's difference to its remainder (14), the master clock's increment to its
+       carry (1)
+   * - ``alk_psfp``
+     - +21 (0)
+     - none
+     -
+   * - ``alk_tsel``
+     - -9 (20)
+     - +273
+     - the running sum of the gate list walker's landing search
+   * - ``alk_port_tx``
+     - +147 (0)
+     - +1,587
+     -
 
 Continuous integration
 ======================
