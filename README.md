@@ -140,7 +140,7 @@ Not run, not set up, or missed:
    clock meets. The failing paths of the 4-port build, listed on the Synthesis page, are in the seconds of a
    timed step, the landing search of the gate list walker, the port counter walk, the list timer status of
    the scheduler, the receive beat's error flag, the meter calculation, the output buffer's guaranteed space
-   counts and two paths between units. Only the guaranteed space counts have had two attempts. The 16-port
+   counts and two paths between units. The Synthesis page lists the paths that had two attempts. The 16-port
    run's report of paths between clocks did not finish on the shared machine, so its failing paths and
    crossings are not listed.
 3. The whole 4-port build (about 983,000 cells and 787 macros) is not laid out, because it would need about
