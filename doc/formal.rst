@@ -365,9 +365,10 @@ The time limits of the tasks are wall time, so on a loaded machine a task can fa
 ``sched`` reached its limit of 540 s and ``tsel_gate`` ``cover`` its limit of 1,500 s, both since raised,
 while the other proofs passed (``async_fifo`` ``rx_bmc`` took 160 s of wall
 time, ``obuf_space`` ``base`` 188 s). The limits are 3,600 s for ``tsel_gate`` and ``resv_walk``, 1,800 s
-for ``sched``, 900 s for ``async_fifo``, ``port_reset`` and ``ibuf_voq``, 420 s for ``obuf_space`` and 120 s
-for ``xbar`` and ``fifo``. The two limits of an hour exceed the 15 minutes allowed to one task, which
-``tsel_gate`` ``base`` needs on a loaded machine.
+for ``sched`` and ``async_fifo``, 900 s for ``port_reset`` and ``ibuf_voq``, 420 s for ``obuf_space`` and 120 s
+for ``xbar`` and ``fifo``. The limits above 900 s exceed the 15 minutes allowed to one task. ``tsel_gate``
+``base`` needs an hour on a loaded machine, and the bounded runs of ``async_fifo`` reached step 66 of 70 in
+900 s on a loaded machine, since the port reset drain lengthened the reset sequence that they include.
 
 Assumptions
 ===========
@@ -562,9 +563,8 @@ Results
        tied high or the count raised on a push that meets a pop.
    * - ``async_fifo``
      - bounded, 60 steps
-     - With the port reset handshake as it is now, the cover statements reach a full FIFO at step 48, a
-       read after a second reset at step 49 and a tracked entry leaving at step 53, so the bound covers
-       them with a margin of 7 steps. Fails with the full compare on one gray bit, a binary
+     - With the port reset drain, the cover statements reach a read after a second reset at step 39, and a
+       full FIFO and a tracked entry leaving at step 42, so the bound covers them with a margin of 18 steps. Fails with the full compare on one gray bit, a binary
        write pointer, or the head read at the gray read pointer.
    * - ``resv_walk``
      - bounded, 66 cycles

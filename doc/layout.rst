@@ -181,9 +181,10 @@ Results
 =======
 
 The runs below took the RTL and constraints of this revision, two units at a time with three threads
-each. Transmission selection was laid out again alone after the last change of its launcher. Cells are those of the layout without fill and taps, and slacks are the worst of the extracted
-layout in ps. Every unit passes sign-off with no DRC violation and no unrouted net, and every routed
-netlist was proved equivalent to its RTL.
+each. Transmission selection was laid out again alone after the last change of its launcher. Cells are
+those of the layout without fill and taps, and slacks are the worst of the extracted layout in ps. Every
+unit passes sign-off with no DRC violation and no unrouted net, and every routed netlist was proved
+equivalent to its RTL.
 
 .. list-table::
    :header-rows: 1
@@ -258,24 +259,22 @@ The input buffer, the time unit and the register block miss the core clock in th
 own synthesis (by 56, 83 and 42 ps) and meet it after layout, where the flow resizes and buffers their
 paths.
 
-``make gate-sim`` passes. The 4-port netlist of this revision (943,986 cells) leaves reset with every
-control output known, and the ``unicast`` test on seed 11 passes on it: 168 frames in, 161 forwarded, 7
-dropped as the model predicts, 177 copies out, no error, and 36 to 51 frames sent on each port. With the
-netlist of ``make synth`` kept (``GATE_KEEP_NETLIST=1``) the simulation took 5 minutes and 2.1 GB on a
-shared machine. Before, the core half of ``alk_port_reset`` had no reset on its state register, so
-``port_rst_core`` and ``port_rst_mac`` stayed unknown in the netlist and ``tx_hold`` and ``s_rx_tready``
-with them. ``rst_core`` now sets that state, as the Port reset section of the Common library page describes.
+``make gate-sim`` passes on the 4-port netlist of this revision (983,562 cells), taken from
+``make synth/ports-4`` with ``GATE_KEEP_NETLIST=1``. It leaves reset with every control output known, and
+the ``unicast`` test on seed 11 passes on it: 168 frames in, 161 forwarded, 7 dropped as the model
+predicts, 177 copies out, no error, and 36 to 51 frames sent on each port.
 
 Scope
 =====
 
-The whole 4-port build was not laid out. Synthesis of this revision gives it 943,986 cells and 787 macros,
-and the policer alone (110,558 cells, 137 macros) peaked at 3.3 GB in the flow, so the whole build would
+The whole 4-port build was not laid out. Synthesis of this revision gives it 983,562 cells and 787 macros,
+and the policer alone (137 macros) peaked at 3.3 GB in the flow of an earlier revision, so the whole build would
 need some 28 GB, more than the 24 GiB of the machine that also runs simulations. The requirements allow
 a build past 40,000 cells to be laid out unit by unit.
 
 The paths between units are therefore timed only in the synthesis of the whole build (``make synth``),
 never on a layout. So are ``alk_port_reset`` and the glue of ``alk_switch``, which belong to no unit.
-In the synthesis of the whole 4-port build of this revision the core clock misses by 138 ps in static
-timing and meets by the layout estimate, and no failing endpoint runs between units except from the core
-reset input, as the Measured results of the Synthesis page list. Every MAC clock meets.
+In the synthesis of the whole 4-port build of this revision the core clock misses by 207 ps in static
+timing and meets by the layout estimate. Two failing endpoints run between units, from transmission
+selection into the output buffer (-20 ps) and from the output buffer into the transmit port (-5 ps), as the
+Measured results of the Synthesis page list. Every MAC clock meets.

@@ -119,7 +119,7 @@ Synthesis figures are at the ASAP7 slow corner.
 | Mutants killed or shown equivalent | 30 of 30, at most two waived | 26 killed, 4 proved equivalent, none waived | `make mutants`, `make formal` (`formal/mutant-*`) |
 | Worst static slack of units alone, core clock 1.875 ns | no negative slack | scheduler +88 ps, register block +113 ps (MAC clocks +1,708 ps), policer +21 ps, transmit port +147 ps (MAC clock +1,587 ps). Transmission selection misses by 9 ps on 20 endpoints of the gate list walker's landing search (MAC clock +273 ps) and the time unit by 79 ps on 15 endpoints of the cycle-start calculator (MAC clocks +309 ps), both paths of known issue 2. Every crossing within its bound | `make synth-units` |
 | Whole builds, core clock 1.875 ns and MAC clocks 6.4 ns | no negative slack | 4 ports: static -207 ps on 164 endpoints, layout estimate +9.6 ps, MAC clocks met with +426 ps, every clock crossing within its bound (983,562 cells, 787 macros); 16 ports: static -133 ps on 100 endpoints, layout estimate +35 ps, every MAC clock met with +440 ps or more (3,810,264 cells, 1,901 macros), its report of paths between clocks not finished. Both with four threads on a shared machine, on this revision | `make synth` (`synth/ports-4`, `synth/ports-16`) |
-| 4-port netlist started from unknown values | every control output known after reset, frames forwarded | every control output known; 168 frames in, 161 forwarded and 7 dropped as the model predicts (earlier revision) | `make gate-sim` |
+| 4-port netlist started from unknown values | every control output known after reset, frames forwarded | every control output known; 168 frames in, 161 forwarded and 7 dropped as the model predicts, on the netlist of this revision | `make gate-sim` |
 | Units of the 4-port build laid out, sign-off at both corners | every net routed, no DRC violation, no negative slack | all 11 units pass: no DRC violation, no unrouted net, no negative setup or hold slack at either corner, every clock crossing within its bound, every routed netlist proved equivalent to its RTL; worst core setup slack +36 ps (input buffer, slow corner). The whole build is not laid out (known issue 3) | `make pnr` |
 
 `doc/synthesis.rst` lists the paths that were closed and those still failing, and `doc/layout.rst` the
@@ -146,14 +146,16 @@ Not run, not set up, or missed:
 3. The whole 4-port build (about 983,000 cells and 787 macros) is not laid out, because it would need about
    28 GB. Its units are laid out one by one, so the paths between units, `alk_port_reset` and the glue of
    the top are timed only in synthesis. The release is not made.
-4. `make formal` needs more than its share of processor time. The base case of the gate proof (`tsel_gate`)
-   took 1,353 s of processor time and 2,331 s of wall time, so its limit is one hour, and the walker proof
-   (`resv_walk`) grew with the second walk context (base case 891 s of processor time, limit one hour). The
-   scheduler proof now closes by induction of length 4 (about 100 s in all, from about 600). The second
-   invariant is not proved (`ibuf_voq` is not in `make formal`), the proof of the scheduler with its walker
-   and the crossbar (`resv_fabric`) is bounded at 72 cycles and runs only in `make formal-long`, and its
-   cover task reached two of its three cover statements (a reserved cell carried through the crossbar was
-   not reached in 99 minutes). The gate proof with steps (`tsel_step`) does not finish.
+4. `make formal` needs more than its share of processor time. The bounded runs of the asynchronous FIFO proof
+   (`async_fifo`) reached step 66 of 70 within their old limit of 900 s in CI and now have 1,800 s. The base
+   case of the gate proof (`tsel_gate`) took 1,353 s of processor time and 2,331 s of wall time, so its limit
+   is one hour, and the walker proof (`resv_walk`) grew with the second walk context (base case 891 s of
+   processor time, limit one hour). The scheduler proof now closes by induction of length 4 (about 100 s in
+   all, from about 600). The second invariant is not proved (`ibuf_voq` is not in `make formal`), the proof of
+   the scheduler with its walker and the crossbar (`resv_fabric`) is bounded at 72 cycles and runs only in
+   `make formal-long`, and its cover task reached two of its three cover statements (a reserved cell carried
+   through the crossbar was not reached in 99 minutes). The gate proof with steps (`tsel_step`) does not
+   finish.
 5. Tests from a random start state and tests with their own parameters run in the simulator only, so
    their lines count in no coverage figure.
 
