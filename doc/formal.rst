@@ -195,7 +195,8 @@ Proofs
        cycles and, after a MAC reset alone, not before 16 cycles of drain, the core half is released only
        with both inputs low, the MAC half only with the MAC reset low and after the core half unless a core
        reset took part, and both halves overlap in reset for at least 2 cycles of each clock before either
-       is released.
+       is released. The core half is released no earlier than its third edge after the MAC half has been
+       in reset with it for 3 MAC edges without a break.
      - Full proof by property directed reachability.
    * - ``tsel_gate``
      - ``alk_tsel_gate`` with ``alk_tsel_launch``, one port, MAC domain
@@ -297,7 +298,7 @@ runs with a load average between 13 and 28, except where noted. The second colum
      - ``base`` 22 s, ``step`` 29 s, ``cover`` 50 s (induction of length 4)
    * - ``port_reset``
      - ``prove`` 17 s, ``cover`` 630 s of wall time at a load near 30
-     - unchanged
+     - ``prove`` 11 s, ``cover`` 12 s at a load near 7
    * - ``async_fifo``
      - ``rx_bmc`` 78 s, ``tx_bmc`` 22 s, ``rx_cover`` 45 s
      - unchanged

@@ -8,6 +8,7 @@ module alk_port_reset_formal (
   localparam int OVERLAP = 2;
   localparam int SEE_CYCLES = 24;
   localparam int DRAIN = 16;
+  localparam int AFTER = 2;
 
   logic port_rst_core;
   logic port_rst_mac;
@@ -72,6 +73,27 @@ module alk_port_reset_formal (
     else mac_rst_caught <= 1'b0;
   end
 
+  // Both halves in reset without a break, counted on each clock. A half leaving reset clears the
+  // other clock's count at once, because it can leave and return between two edges of that clock.
+  logic [1:0] mac_joint = 2'd0;
+  logic [1:0] core_after = 2'd0;
+  logic [1:0] last_core_after = 2'd0;
+
+  always @(posedge mac_clk or negedge port_rst_core) begin
+    if (!port_rst_core) mac_joint <= 2'd0;
+    else if (!port_rst_mac) mac_joint <= 2'd0;
+    else if (mac_joint != 2'd3) mac_joint <= mac_joint + 2'd1;
+  end
+
+  // core edges once the MAC half has been in reset with the core half for three of its edges
+  always @(posedge clk_core or negedge port_rst_mac) begin
+    if (!port_rst_mac) core_after <= 2'd0;
+    else if (!port_rst_core || mac_joint != 2'd3) core_after <= 2'd0;
+    else if (core_after != 2'd3) core_after <= core_after + 2'd1;
+  end
+
+  always @(posedge clk_core) last_core_after <= core_after;
+
   always @(posedge clk_core) begin
     last_core     <= port_rst_core;
     last_rst_core <= rst_core;
@@ -109,6 +131,7 @@ module alk_port_reset_formal (
                             || drain_cycles >= 5'(DRAIN));
     a_core_release : assert (!(last_core && !port_rst_core) || (!last_rst_core && !last_mac_rst_at_core));
     a_core_overlap : assert (!(last_core && !port_rst_core) || core_overlap >= 2'(OVERLAP));
+    a_core_after_mac : assert (!(last_core && !port_rst_core) || last_core_after >= 2'(AFTER));
   end
 
   always @(posedge mac_clk) begin
