@@ -455,7 +455,7 @@ invariant holds for the events themselves. One pushed event, chosen freely by th
 with the event after it, which covers every event. D is computed in the wrapper from the length that the
 status showed when the frame was fetched. The bounded tasks run Bitwuzla through ``smtbmc``, which reached these
 depths where the bit-level ``abc bmc3`` stalled at step 16, Yices had not finished step 18 of ``base`` after
-5 minutes and Boolector step 16 after 10. The cover task runs Yices, which reaches the five cover statements
+5 minutes and Boolector step 16 after 10. The cover task runs Yices, which reaches four of the cover statements
 at the same steps as Bitwuzla in about 40 s instead of 16 minutes. Reads of the 17-entry register arrays beyond
 their end, which the units never make, read as zero.
 
@@ -596,9 +596,14 @@ Results
        of a 64-byte frame (12 cycles) started then, and the first 13 cycles of any longer frame. Every
        event due within the bound must come from the burst after the reset, since later events lie
        1,900 ns ahead. The cover statements reach a launch on each channel, a flush, a start whose gate
-       closes within 40 ns after its span and a preemptable frame across a close that holds the MAC, all
-       by step 15. The invariant fails at step 24 with the guard band of
-       the fit check set to zero, and the gate state check fails at step 13 with the window's lead set to
+       closes within 40 ns after its span and a preemptable frame across a close that holds the MAC. All
+       but the tight start are reached by step 15. A frame must fit at its fetch after a lead of 16
+       cycles (5 * (C - R) > 32 * (D + 16) + 55), so a tight start waits at least 10 cycles after its
+       fetch. Task ``tight`` covers it alone, checks only steps 24 and 25, and pins the inputs that it
+       does not need (one 64-byte class 7 frame, express only, the state in force and one more event).
+       It reaches the start at step 25, 12 cycles after the fetch, in about 60 s, and steps 22 to 24
+       are unreachable with those inputs. The full cover task had not passed step 19 after 50 minutes.
+       The invariant fails at step 24 with the guard band of the fit check set to zero, and the gate state check fails at step 13 with the window's lead set to
        10 ns.
    * - ``tsel_step``
      - not decided

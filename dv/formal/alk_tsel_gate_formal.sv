@@ -233,6 +233,27 @@ module alk_tsel_gate_formal (
     end
   end
 
+`ifdef ALK_PROOF_TIGHT
+  // A tight start comes at least 10 cycles after its fetch, since the fit at the fetch keeps a lead
+  // of 16 cycles. Its task pins every input that it does not need, to keep steps 24 and 25 within a
+  // minute: one 64-byte class 7 frame, the state in force and one more event.
+  logic [1:0] push_count;
+
+  always @(posedge clk) begin
+    if (rst) push_count <= 2'd0;
+    else if (push && push_count != 2'd2) push_count <= push_count + 2'd1;
+  end
+
+  always @* begin
+    assume (!mac_cfg_in[`ALK_MACCFG_PREEMPT_EN] && !guard_skip_in);
+    assume (mac_time_valid && cfg_ready && fetch_ready && hold_evt_ready);
+    assume (chan_busy == 2'b00 && chan_frame_done == 2'b00);
+    assume (status_valid && status_data[NC*LW+:NC] == {1'b1, {(NC - 1) {1'b0}}});
+    assume (status_data[(NC-1)*LW+:LW] == LEN_MIN);
+    if (push_count == 2'd2) assume (!s_gev_valid);
+  end
+`endif
+
   // hold state after each pushed event, in time order
   logic held_run;
   wire  held_next = (push_op == `ALK_GOP_HOLD) || ((push_op != `ALK_GOP_RELEASE) && held_run);
@@ -327,14 +348,17 @@ module alk_tsel_gate_formal (
 
   always @(posedge clk) begin
     if (started && !rst) begin
-      c_launch_express : cover (launch[0]);
-      c_launch_preempt : cover (launch[1]);
+`ifdef ALK_PROOF_TIGHT
       c_tight_fit :
       cover (start[0] && close_valid[u_launch.head_class[0]] &&
           18'(close_in[u_launch.head_class[0]*SW+:SW]) * 18'd5 <=
           18'(u_launch.head_duration[0]) * 18'd32 + 18'd255);
+`else
+      c_launch_express : cover (launch[0]);
+      c_launch_preempt : cover (launch[1]);
       c_span_held : cover ((span_shut & span_skip) != 4'h0 && in_force && watch_held);
       c_flush : cover (flush != 2'b00);
+`endif
     end
   end
 

@@ -10,7 +10,7 @@ obuf_space_TASKS := base cover
 fifo_TASKS       := prove cover
 async_fifo_TASKS := rx_bmc tx_bmc rx_cover
 port_reset_TASKS := prove cover
-tsel_gate_TASKS  := base model cover
+tsel_gate_TASKS  := base model cover tight
 resv_walk_TASKS  := base cover
 
 # proofs too long for CI, run by make formal-long
