@@ -182,7 +182,7 @@ Proofs
      - No overflow or underflow of the real occupancy, both pointers gray coded and changing by at most one
        bit per edge, no read from empty, no write to full, and every entry leaves in write order with its
        data, in both directions (write side in the MAC domain and in the core domain).
-     - Bounded, 60 steps of the global clock.
+     - Full proof by property directed reachability in each direction.
    * - ``tsel_step``
      - As ``tsel_gate``, with a step, two epochs and configuration changes, and at most six events in the
        window
@@ -368,8 +368,8 @@ while the other proofs passed (``async_fifo`` ``rx_bmc`` took 160 s of wall
 time, ``obuf_space`` ``base`` 188 s). The limits are 3,600 s for ``tsel_gate`` and ``resv_walk``, 1,800 s
 for ``sched`` and ``async_fifo``, 900 s for ``port_reset`` and ``ibuf_voq``, 420 s for ``obuf_space`` and 120 s
 for ``xbar`` and ``fifo``. The limits above 900 s exceed the 15 minutes allowed to one task. ``tsel_gate``
-``base`` needs an hour on a loaded machine, and the bounded runs of ``async_fifo`` reached step 66 of 70 in
-900 s on a loaded machine, since the port reset drain lengthened the reset sequence that they include.
+``base`` needs an hour on a loaded machine, and each proof of ``async_fifo`` took about 10 minutes of wall
+time with other runs on the machine.
 
 Assumptions
 ===========
@@ -563,10 +563,10 @@ Results
      - Fails with the read pointer replaced by the write pointer, ``wr_ready`` tied high, ``rd_valid``
        tied high or the count raised on a push that meets a pop.
    * - ``async_fifo``
-     - bounded, 60 steps
-     - With the port reset drain, the cover statements reach a read after a second reset at step 39, and a
-       full FIFO and a tracked entry leaving at step 42, so the bound covers them with a margin of 18 steps. Fails with the full compare on one gray bit, a binary
-       write pointer, or the head read at the gray read pointer.
+     - proved
+     - The cover statements reach a read after a second reset at step 39, and a full FIFO and a tracked
+       entry leaving at step 42. The bounded check that this proof replaced failed with the full compare on
+       one gray bit, a binary write pointer, or the head read at the gray read pointer.
    * - ``resv_walk``
      - bounded, 66 cycles
      - The first cycle is handed over at cycle 13 and is in force 96 ns later at the earliest, so the first

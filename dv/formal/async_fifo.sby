@@ -1,21 +1,19 @@
 [tasks]
-rx_bmc rx
-tx_bmc tx
+rx_prove rx
+tx_prove tx
 rx_cover rx
 
 [options]
 multiclock on
-timeout 900
-rx_bmc: mode bmc
-tx_bmc: mode bmc
-rx_bmc: depth 70
-tx_bmc: depth 70
+timeout 1800
+rx_prove: mode prove
+tx_prove: mode prove
 rx_cover: mode cover
 rx_cover: depth 80
 
 [engines]
-rx_bmc: abc bmc3
-tx_bmc: abc bmc3
+rx_prove: abc pdr
+tx_prove: abc pdr
 rx_cover: smtbmc boolector
 
 [script]

@@ -8,7 +8,7 @@ sched_TASKS      := base step cover
 xbar_TASKS       := prove cover
 obuf_space_TASKS := base cover
 fifo_TASKS       := prove cover
-async_fifo_TASKS := rx_bmc tx_bmc rx_cover
+async_fifo_TASKS := rx_prove tx_prove rx_cover
 port_reset_TASKS := prove cover
 tsel_gate_TASKS  := base model cover tight
 resv_walk_TASKS  := base cover
@@ -27,7 +27,7 @@ MUTANT_CHECKS := $(addprefix formal/mutant-,$(FORMAL_MUTANTS))
 # Every task of every proof is a job of its own. The proofs with the longest tasks start first,
 # so that they do not end the run alone.
 FORMAL_JOBS  ?= $(shell nproc)
-FORMAL_FIRST := tsel_gate resv_walk
+FORMAL_FIRST := tsel_gate resv_walk async_fifo
 FORMAL_ORDER  = $(foreach proof,$(FORMAL_FIRST),$(filter $(proof),$(FORMAL_PROOFS))) $(filter-out $(FORMAL_FIRST),$(FORMAL_PROOFS))
 
 .PHONY: formal formal-long $(FORMAL_CHECKS) $(MUTANT_CHECKS)

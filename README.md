@@ -146,10 +146,11 @@ Not run, not set up, or missed:
 3. The whole 4-port build (about 983,000 cells and 787 macros) is not laid out, because it would need about
    28 GB. Its units are laid out one by one, so the paths between units, `alk_port_reset` and the glue of
    the top are timed only in synthesis. The release is not made.
-4. `make formal` needs more than its share of processor time. The bounded runs of the asynchronous FIFO proof
-   (`async_fifo`) reached step 66 of 70 within their old limit of 900 s in CI and now have 1,800 s. The base
-   case of the gate proof (`tsel_gate`) took 1,353 s of processor time and 2,331 s of wall time, so its limit
-   is one hour, and the walker proof (`resv_walk`) grew with the second walk context (base case 891 s of
+4. `make formal` needs more than its share of processor time. The asynchronous FIFO is now proved in full by
+   property directed reachability, about 10 minutes for each direction, where its bounded check of 70 steps no
+   longer finished within its limit once the port reset drain lengthened the resets it includes. The base case
+   of the gate proof (`tsel_gate`) took 1,353 s of processor time and 2,331 s of wall time, so its limit is
+   one hour, and the walker proof (`resv_walk`) grew with the second walk context (base case 891 s of
    processor time, limit one hour). The scheduler proof now closes by induction of length 4 (about 100 s in
    all, from about 600). The second invariant is not proved (`ibuf_voq` is not in `make formal`), the proof of
    the scheduler with its walker and the crossbar (`resv_fabric`) is bounded at 72 cycles and runs only in
@@ -225,5 +226,10 @@ Weaknesses found by tests, proofs, review or reasoning:
     (the port reset proof now clocks its inputs itself). The port reset proof asks for a drain of 16 core
     cycles, where the design drains 19, so a drain shortened by up to three cycles would still prove, and
     its cover of a MAC reset alone is reached by a trace in which a core reset follows.
+
+22. A core reset that comes while the core half of a port reset withdraws its request might, with a MAC clock
+    faster than the core, let the core half clear its FIFO pointers after the MAC half has left reset. This
+    was found by reasoning while the FIFO proof's reset model was examined, and is neither confirmed nor
+    excluded by a run.
 
 The block is not yet released: the conditions above hold it back.
