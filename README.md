@@ -226,7 +226,6 @@ Weaknesses found by tests, proofs, review or reasoning:
     (the port reset proof now clocks its inputs itself). The port reset proof asks for a drain of 16 core
     cycles, where the design drains 19, so a drain shortened by up to three cycles would still prove, and
     its cover of a MAC reset alone is reached by a trace in which a core reset follows.
-
 22. A core reset that comes while the core half of a port reset withdraws its request might, with a MAC clock
     faster than the core, let the core half clear its FIFO pointers after the MAC half has left reset. This
     was found by reasoning while the FIFO proof's reset model was examined, and is neither confirmed nor
