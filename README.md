@@ -86,7 +86,7 @@ Synthesis figures are at the ASAP7 slow corner.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores and 75 on 2, under 100 minutes of processor time | 32.2 minutes on 8 cores, 236.5 minutes of processor time (test 9,930 s, formal 3,934 s, lint 161 s, mutants 134 s, coverage 15 s, elab 8 s), 345 passed, 1 failed, 3 known failures, on 2026-12-21. The failure was mutant M31, whose line had moved by eight lines; the table was corrected after the run and `make mutants` then passed alone. Two cores not measured | `.ci/run` |
+| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores and 75 on 2, under 100 minutes of processor time | 18.8 minutes on 8 cores, 142.0 minutes of processor time (test 5,831 s, formal 2,521 s, lint 92 s, mutants 60 s, coverage 7 s, elab 5 s), 360 passed, 0 failed, 4 known failures, on 2026-12-22. Two cores not measured | `.ci/run` |
 | Line and branch coverage of `rtl/`, 4-port build and unit testbenches in Verilator | 90% of lines and of branches, every test plan cover point | 98.9% of Verilator's line points and 97.8% of its branch points, every test plan cover point hit; of the checkers' other cover points, the full intake queue of the transmit channel and a cut flush range were not hit | `make coverage` in `make ci` |
 | Egress utilization, 64 B frames at line rate, a random derangement of the outputs each round, 4 ports | at least 99%, no drops | 99.96% worst port, no drops | `make test` (`top_line_rate`) |
 | The same, 16 ports | at least 99%, no drops | 99.81% worst port, 99.92% mean, no drops | `make test` (`top_line_rate16`) |
@@ -129,12 +129,12 @@ figures of each layout.
 
 Not run, not set up, or missed:
 
-1. CI misses its time targets: 236.5 minutes of processor time against 100, 32.2 minutes on eight cores
-   against 30, and about 120 minutes on two cores by that processor time against 75 (not measured). The
-   largest parts are the 70 tests of the 4-port Verilator build (a third of a short test is the 40 us of
-   quiet at its end, in which a late or repeated frame would be caught), the 16-port tests in the
-   simulator (about half of each is the bound checkers), the gate and reservation walker proofs (2,372 s
-   of processor time between their base cases) and the unit Verilator builds.
+1. CI misses its processor time target: 142.0 minutes against 100, so two cores would need about 71 minutes
+   or more against 75 (not measured). It meets 30 minutes on eight cores with 18.8. The largest parts are the
+   tests of the 4-port Verilator build (a third of a short test is the 40 us of quiet at its end, in which a
+   late or repeated frame would be caught), the 16-port tests in the simulator (about half of each is the
+   bound checkers), the base cases of the gate and reservation walker proofs, the proofs of the
+   asynchronous FIFO (about 17 minutes of processor time together) and the unit Verilator builds.
 2. `make synth` misses the core clock in static timing: -207 ps on 164 endpoints in the 4-port build and
    -133 ps on 100 endpoints in the 16-port build, while both meet it by the layout estimate and every MAC
    clock meets. The failing paths of the 4-port build, listed on the Synthesis page, are in the seconds of a
