@@ -87,7 +87,7 @@ Synthesis figures are at the ASAP7 slow corner.
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores and 75 on 2, under 100 minutes of processor time | 18.8 minutes on 8 cores, 142.0 minutes of processor time (test 5,831 s, formal 2,521 s, lint 92 s, mutants 60 s, coverage 7 s, elab 5 s), 360 passed, 0 failed, 4 known failures, on 2026-12-22. Two cores not measured | `.ci/run` |
-| Line and branch coverage of `rtl/`, 4-port build and unit testbenches in Verilator | 90% of lines and of branches, every test plan cover point | 98.9% of Verilator's line points and 97.8% of its branch points, every test plan cover point hit; of the checkers' other cover points, the full intake queue of the transmit channel and a cut flush range were not hit | `make coverage` in `make ci` |
+| Line and branch coverage of `rtl/`, 4-port build and unit testbenches in Verilator | 90% of lines and of branches, every test plan cover point | 98.9% of Verilator's line points and 97.8% of its branch points, every test plan cover point hit; of the checkers' other cover points, a cut flush range was not hit | `make coverage` in `make ci` |
 | Egress utilization, 64 B frames at line rate, a random derangement of the outputs each round, 4 ports | at least 99%, no drops | 99.96% worst port, no drops | `make test` (`top_line_rate`) |
 | The same, 16 ports | at least 99%, no drops | 99.81% worst port, 99.92% mean, no drops | `make test` (`top_line_rate16`) |
 | Hotspot: four outputs overloaded, lossless class, partners answering within the worst response, 16 ports | no lossless loss | none lost, 12 of 12 hot inputs raised PFC, hot outputs 99.72% worst and 99.74% mean | `make test` (`top_hotspot16`) |
