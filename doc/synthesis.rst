@@ -46,7 +46,8 @@ Clock crossings
 Every crossing between the core clock and a MAC clock goes through a wrapper of the common library (see
 Crossings on the Common library page), and no path joins two MAC clocks. The clocks are not declared
 asynchronous, because ``set_clock_groups`` would take the crossing paths out of timing altogether. Each kind
-of crossing has a bound of its own instead, and these are the only timing exceptions.
+of crossing has a bound of its own instead, and these and the false paths below are the only timing
+exceptions.
 
 .. list-table::
    :header-rows: 1
@@ -82,6 +83,13 @@ of crossing has a bound of its own instead, and these are the only timing except
      - false path
      - The stages are set at once by their input and leave reset through themselves, so the input has no
        edge of the target clock to meet.
+   * - Drain request of ``alk_port_reset`` (whole build only)
+     - ``mac_rst`` of the port, to ``req_reg``, which it clears
+     - false path
+     - The request's next value stays at its reset value until the synchronized copy of ``mac_rst`` falls,
+       three core edges after ``mac_rst``, so the release of the clear has no core edge to meet.
+
+The bounds are written once, in ``syn/alk_crossings.tcl``, which both constraint files read.
 
 A bound on the data path counts from the clock pin of the launching register and leaves out both clock
 latencies (``set_max_delay -ignore_clock_latency``). Hold is not checked on these paths, since the two
