@@ -66,6 +66,13 @@ value before the reset is released.
    * - ``mac_rst[p]``
      - MAC domain p, which is also held by the port reset below
      - 2 cycles of ``mac_clk[p]``
+   * - ``rst_core``
+     - MAC half of every port
+     - The held outputs below from the third or fourth edge of ``mac_clk[p]`` after the second core edge that
+       samples ``rst_core`` high, by how the synchronizer resolves (at most 29.4 ns after ``rst_core``
+       rises), and the logic 3 cycles of ``mac_clk[p]`` later. A MAC half that is leaving a port reset
+       when ``rst_core`` rises leaves it first, and the count starts at the latest at the fourth core edge
+       after it left.
    * - ``mac_rst[p]`` alone, entry
      - core half of port p
      - 20 or 21 core cycles, after the drain described under Resets
