@@ -746,8 +746,7 @@ reset). A beat offered on ``s_rx_tvalid[p]`` from the first cycle after the rese
 ``rst_core`` is released waits for the sweep and then completes normally.
 
 Under a core reset the core side enters reset first. Beats and records that a MAC side accepts before its
-port's MAC side sees the reset, up to three cycles of ``mac_clk`` after ``rst_core`` is asserted, are
-discarded and not counted.
+port's MAC half follows, within the latency of the reset table, are discarded and not counted.
 
 Internal cell format
 ====================

@@ -113,8 +113,8 @@ writes finds the core half running.
      - ``port_rst_core`` is high while ``rst_core`` is high. After ``mac_rst`` alone it is first sampled
        high at the 19th or 20th core edge after the first edge that samples ``mac_rst`` high, by how
        its synchronizer resolves, and not sooner.
-       ``port_rst_mac`` is high while ``mac_rst`` is high and within four MAC cycles of the core half
-       entering reset for ``rst_core``.
+       ``port_rst_mac`` is high while ``mac_rst`` is high, and for ``rst_core`` from the third or fourth
+       MAC edge after the core edge that follows the core half entering reset.
    * - Drain
      - Every word that the MAC half writes into a crossing towards the core before its logic is reset is
        taken by the core half before ``port_rst_core`` rises, unless ``rst_core`` comes first.
