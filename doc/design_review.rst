@@ -11,7 +11,8 @@ counters with the mirror RAMs of the stream and meter groups, the stream gates a
 transmit pacing of the MAC with its control frames and the launcher's frame duration. The release of
 ``pfc_req`` by the launcher, the second walk context of the reservation walker and the outcomes of requests
 that meet were reviewed the same way, which added cases R12 to R23, and so was the drain of the crossings at
-a port reset, which added cases R24 to R27. Every fix below is
+a port reset, which added cases R24 to R27, and the port handshake formed inside the port units, which
+added cases R28 to R30. Every fix below is
 part of the architecture. The last column names the test or run that covers the case, or says that it does
 not exist yet.
 
@@ -383,3 +384,27 @@ not exist yet.
      - The documents give the analysed bounds. The interface specification keeps its bound of 16 MAC
        cycles.
      - The reset tests, with ideal synchronizers only. A run with random synchronizer delays does not exist.
+   * - R28
+     - The port handshake is formed inside the receive and transmit port units with ``mac_reset_busy``. A
+       ``mac_rst`` lands mid-frame. If the transmit channel masks its own ``tvalid``, the channel's bound
+       checker sees ``tvalid`` fall in the first cycle of the reset, a cycle before the unit's reset stage
+       disables it, and reports a gap inside the frame.
+     - major
+     - The mask is applied to ``tready`` on its way into the channels and to ``tvalid`` at the unit's
+       outputs, so a channel keeps its beat and accepts, reloads and counts only where the port transferred
+       a beat.
+     - ``port_tx_reset_commit`` and ``egress_reset`` with the channel checker bound.
+   * - R29
+     - Neither unit reset testbench offers a transfer in the first cycle of a reset (the partner drops
+       ``tvalid`` or ``tready`` with ``mac_rst``), so a handshake formed without ``mac_reset_busy`` passes.
+     - minor
+     - The partners keep offering through the reset: the next beat, the last beat and a held first beat on
+       receive, and ``tready`` high with a reset in the cycle of the first offered beat on transmit.
+     - ``port_rx_reset_offer``, ``port_tx_reset_offer``, and at top level ``top_reset_rx_offer`` and
+       ``top_reset_tx_offer``.
+   * - R30
+     - The receive port page gives ``s_rx_tready`` rising in the MAC cycle in which ``port_rst_mac`` falls,
+       where the unit's own reset stage holds it one cycle longer.
+     - minor
+     - The page gives the cycle after ``port_rst_mac`` falls, with ``mac_reset_busy`` low.
+     - ``port_rx_reset_offer`` measures the first accepted beat after the release.

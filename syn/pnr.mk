@@ -29,7 +29,7 @@ PNR_RESETS_alk_time    := rst_core port_rst_core port_rst_mac
 PNR_RESETS_alk_csr     := rst_core port_rst_core port_rst_mac
 
 # ports of the single MAC domain of a unit, timed against mac_clk; the MAC reset belongs to it as well
-PNR_MAC_PORTS_alk_port_rx := port_rst_mac mac_time* mac_time_valid mac_sched_ns* mac_epoch* s_rx_*
+PNR_MAC_PORTS_alk_port_rx := port_rst_mac mac_reset_busy mac_time* mac_time_valid mac_sched_ns* mac_epoch* s_rx_*
 PNR_MAC_PORTS_alk_ibuf    := port_rst_mac pause_req*
 PNR_MAC_PORTS_alk_tsel    := $(SYN_UNIT_MAC_PORTS_alk_tsel)
 PNR_MAC_PORTS_alk_port_tx := $(SYN_UNIT_MAC_PORTS_alk_port_tx)

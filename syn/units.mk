@@ -24,7 +24,7 @@ SYN_UNIT_MAC_PORTS_alk_tsel    := port_rst_mac mac_sched_ns* mac_epoch* mac_step
                                   mac_time_valid mac_pause_req* pfc_req* mac_cfg* launch* launch_len* flush* \
                                   flush_frames* chan_head_ready* chan_frame_done* chan_busy* chan_first_waiting* \
                                   tx_hold
-SYN_UNIT_MAC_PORTS_alk_port_tx := port_rst_mac mac_time* launch* launch_len* flush flush[*] flush_frames* \
+SYN_UNIT_MAC_PORTS_alk_port_tx := port_rst_mac mac_reset_busy mac_time* launch* launch_len* flush flush[*] flush_frames* \
                                   chan_head_ready* chan_frame_done* chan_busy* chan_first_waiting* m_txe_* \
                                   m_txp_* m_txts_*
 

@@ -34,6 +34,10 @@ Ports
      - in
      - 1
      - MAC clock and the port reset in the MAC domain.
+   * - ``mac_reset_busy``
+     - in
+     - 1
+     - A port reset is on its way to the MAC domain or in it (MAC domain, from the top).
    * - ``mac_time``, ``mac_time_valid``
      - in
      - 80, 1
@@ -95,11 +99,12 @@ Ports
 MAC side
 ========
 
-``s_rx_tready`` is high unless ``port_rst_mac`` is asserted, ``core_ready`` (through a two-flop
-synchronizer) is low, or the crossing FIFO is full. The last condition never occurs once the port is out of
-reset, and a bound checker asserts it. Each accepted beat is written into the FIFO together with its keep,
-last, error and express bits, the current ``mac_time`` and ``mac_time_valid``. The core side takes the time
-of the first beat of each frame as the frame's ingress time stamp.
+``s_rx_tready`` is high unless ``mac_reset_busy`` or ``port_rst_mac`` is asserted, ``core_ready`` (through a
+two-flop synchronizer) is low, or the crossing FIFO is full. The last condition never occurs once the port is
+out of reset, and a bound checker asserts it. Exactly the beats transferred at the port are written into the
+FIFO, each together with its keep, last, error and express bits, the current ``mac_time`` and
+``mac_time_valid``. The core side takes the time of the first beat of each frame as the frame's ingress time
+stamp.
 
 The first beat accepted after a port reset starts a frame. The MAC is reset with the port when the reset
 comes from ``mac_rst``. A MAC that is not reset with the port (a core reset) must restart at a frame
@@ -236,8 +241,9 @@ average. Runts take no entry, so no run of them can fill either FIFO.
    * - Last beat on ``m_beat_*`` to ``m_tail_valid`` and ``m_rxts_valid``
      - 1 core cycle, when the tail FIFO is empty
    * - Reset end to ``s_rx_tready``
-     - The MAC cycle in which ``port_rst_mac`` falls, or 2 MAC cycles after ``core_ready`` rises. The core side
-       is out of reset by then.
+     - The MAC cycle in which ``mac_reset_busy`` has fallen and the unit's own stage of ``port_rst_mac`` has
+       seen it low (the cycle after ``port_rst_mac`` falls), or 2 MAC cycles after ``core_ready`` rises,
+       whichever is later. The core side is out of reset by then.
 
 Reset
 =====

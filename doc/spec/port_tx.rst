@@ -30,6 +30,11 @@ Ports
      - 1
      - MAC
      - MAC clock and MAC half of the port reset.
+   * - ``mac_reset_busy``
+     - in
+     - 1
+     - MAC
+     - A port reset is on its way to the MAC domain or in it, from the top.
    * - ``mac_time``
      - in
      - 80
@@ -194,17 +199,19 @@ first, on ``m_txts_*``. ``alk_time`` queues them per port.
 Reset
 =====
 
-``port_rst_core`` and ``port_rst_mac`` reset both halves of every crossing (data, token, commit) together,
-and the drop counts. After ``mac_rst`` the MAC half is reset first, and the core side keeps reading the
-commit FIFO until ``alk_port_reset`` ends its drain, so the commit of every frame whose first beat the MAC
-accepted, and every flush written before the reset, reaches ``alk_obuf``. The top holds ``tvalid`` low from
-the cycle in which ``mac_rst`` is high, and the MAC accepts one first beat per cycle, so every commit is
+``port_rst_core`` and ``port_rst_mac`` reset both halves of every crossing (data, token, commit) together, and
+the drop counts. After ``mac_rst`` the MAC half is reset first, and the core side keeps reading the commit
+FIFO until ``alk_port_reset`` ends its drain, so the commit of every frame whose first beat the MAC accepted,
+and every flush written before the reset, reaches ``alk_obuf``. Both ``tvalid`` outputs are low while
+``mac_reset_busy`` is high, from the cycle in which ``mac_rst`` is high, and the channels take a beat as
+accepted only where the port transferred it. The MAC accepts one first beat per cycle, so every commit is
 written in the cycle after its first beat, before the reset reaches the logic. A flush can still be held in
-its register then and is lost, which changes no count, because the flushed frames still wait in
-``alk_obuf`` and are discarded and counted with the others. In the MAC domain the output registers clear, so a frame on the wire ends without ``tlast``. Its time stamp record is made only when its
-last beat was accepted, and then leaves on ``m_txts_*`` within two cycles, before the reset reaches the
-logic. No beat is offered during the reset, and after it only frames written after the reset and then
-launched are sent. ``s_tx_ready`` is low while ``port_rst_core`` is high.
+its register then and is lost, which changes no count, because the flushed frames still wait in ``alk_obuf``
+and are discarded and counted with the others. In the MAC domain the output registers clear, so a frame on the
+wire ends without ``tlast``. Its time stamp record is made only when its last beat was accepted, and then
+leaves on ``m_txts_*`` within two cycles, before the reset reaches the logic. No beat is offered during the
+reset, and after it only frames written after the reset and then launched are sent. ``s_tx_ready`` is low
+while ``port_rst_core`` is high.
 
 Verification
 ============

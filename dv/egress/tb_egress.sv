@@ -138,6 +138,7 @@ module tb_egress;
       .port_rst_core   (port_rst_core),
       .mac_clk         (mac_clk),
       .port_rst_mac    (port_rst_mac),
+      .mac_reset_busy  (port_rst_mac),
       .mac_time        (mac_time),
       .s_tx_valid      (s_tx_valid),
       .s_tx_ready      (s_tx_ready),

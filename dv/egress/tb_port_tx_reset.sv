@@ -66,7 +66,6 @@ module tb_port_tx_reset;
   logic [                 1:0] frame_done;
   logic [                 1:0] busy;
   logic [                 1:0] first_waiting;
-  logic                        txe_tvalid_unit;
   logic                        txe_tvalid;
   logic                        txe_tready;
   logic [     `ALK_DATA_W-1:0] txe_tdata;
@@ -79,13 +78,12 @@ module tb_port_tx_reset;
   logic                        txts_valid;
   logic [    `ALK_TSREC_W-1:0] txts_data;
 
-  assign txe_tvalid = txe_tvalid_unit && !mac_busy;
-
   alk_port_tx dut (
       .clk_core          (clk_core),
       .port_rst_core     (port_rst_core),
       .mac_clk           (mac_clk),
       .port_rst_mac      (port_rst_mac),
+      .mac_reset_busy    (mac_busy),
       .mac_time          ({48'd1, 32'd700}),
       .s_tx_valid        (tx_valid),
       .s_tx_ready        (tx_ready),
@@ -109,7 +107,7 @@ module tb_port_tx_reset;
       .chan_frame_done   (frame_done),
       .chan_busy         (busy),
       .chan_first_waiting(first_waiting),
-      .m_txe_tvalid      (txe_tvalid_unit),
+      .m_txe_tvalid      (txe_tvalid),
       .m_txe_tready      (txe_tready),
       .m_txe_tdata       (txe_tdata),
       .m_txe_tkeep       (txe_tkeep),

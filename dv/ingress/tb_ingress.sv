@@ -166,6 +166,7 @@ module tb_ingress;
           .port_rst_core  (port_rst_core[gp]),
           .mac_clk        (mac_clk[gp]),
           .port_rst_mac   (port_rst_mac[gp]),
+          .mac_reset_busy (port_rst_mac[gp]),
           .mac_time       (mac_time[gp]),
           .mac_time_valid (mac_time_valid[gp]),
           .mac_sched_ns   (mac_sched_ns[gp]),

@@ -51,7 +51,6 @@ module tb_port_rx_reset;
   assign mac_busy = port_rst_mac_in || port_rst_mac || port_rst_mac_shadow;
 
   logic                       rx_tvalid;
-  logic                       rx_tready_unit;
   logic                       rx_tready;
   logic [    `ALK_DATA_W-1:0] rx_tdata;
   logic [    `ALK_KEEP_W-1:0] rx_tkeep;
@@ -70,21 +69,20 @@ module tb_port_rx_reset;
   logic                       runt;
   logic                       runt_error;
 
-  assign rx_tready = rx_tready_unit && !mac_busy;
-
   alk_port_rx dut (
       .clk_core       (clk_core),
       .rst_core       (rst_core),
       .port_rst_core  (port_rst_core),
       .mac_clk        (mac_clk),
       .port_rst_mac   (port_rst_mac),
+      .mac_reset_busy (mac_busy),
       .mac_time       ({48'd1, 32'd500}),
       .mac_time_valid (1'b1),
       .mac_sched_ns   (64'd1500),
       .mac_epoch      (4'd0),
       .core_ready     (1'b1),
       .s_rx_tvalid    (rx_tvalid),
-      .s_rx_tready    (rx_tready_unit),
+      .s_rx_tready    (rx_tready),
       .s_rx_tdata     (rx_tdata),
       .s_rx_tkeep     (rx_tkeep),
       .s_rx_tlast     (rx_tlast),

@@ -6,6 +6,7 @@ module alk_port_rx (
     input  wire                       port_rst_core,
     input  wire                       mac_clk,
     input  wire                       port_rst_mac,
+    input  wire                       mac_reset_busy,
     input  wire [    `ALK_TIME_W-1:0] mac_time,
     input  wire                       mac_time_valid,
     input  wire [   `ALK_STIME_W-1:0] mac_sched_ns,
@@ -110,8 +111,10 @@ module alk_port_rx (
       .q  (core_ready_mac)
   );
 
-  // ready also drops with the reset input, in the cycle before the reset reaches the logic
-  assign s_rx_tready = !port_rst_mac && !port_rst_mac_local && core_ready_mac && cross_wr_ready;
+  // ready drops in the first cycle of a reset, before it reaches the logic, and the push below is
+  // the port's own transfer, so no beat is written that the port did not accept
+  assign s_rx_tready = !mac_reset_busy && !port_rst_mac && !port_rst_mac_local && core_ready_mac &&
+      cross_wr_ready;
   assign cross_push = s_rx_tvalid && s_rx_tready;
   assign cross_wr_data = {
     mac_epoch,

@@ -5,6 +5,7 @@ module alk_port_tx (
     input  wire                    port_rst_core,
     input  wire                    mac_clk,
     input  wire                    port_rst_mac,
+    input  wire                    mac_reset_busy,
     input  wire [ `ALK_TIME_W-1:0] mac_time,
     input  wire                    s_tx_valid,
     output wire [             1:0] s_tx_ready,
@@ -77,7 +78,13 @@ module alk_port_tx (
   wire [              1:0] rec_valid;
   wire [         2*RW-1:0] rec_data;
 
-  assign tready = {m_txp_tready, m_txe_tready};
+  // Both channels offer nothing from the first cycle of a reset, before it reaches the logic. The
+  // channels see tready through the same mask, so a beat counts as accepted only where the port
+  // transferred it.
+  wire mac_hold;
+
+  assign mac_hold = mac_reset_busy || port_rst_mac || port_rst_mac_local;
+  assign tready   = {m_txp_tready, m_txe_tready} & {2{!mac_hold}};
 
   genvar ch;
   generate
@@ -126,11 +133,11 @@ module alk_port_tx (
     end
   endgenerate
 
-  assign m_txe_tvalid = tvalid[0];
+  assign m_txe_tvalid = tvalid[0] && !mac_hold;
   assign m_txe_tdata  = tdata[0+:`ALK_DATA_W];
   assign m_txe_tkeep  = tkeep[0+:`ALK_KEEP_W];
   assign m_txe_tlast  = tlast[0];
-  assign m_txp_tvalid = tvalid[1];
+  assign m_txp_tvalid = tvalid[1] && !mac_hold;
   assign m_txp_tdata  = tdata[`ALK_DATA_W+:`ALK_DATA_W];
   assign m_txp_tkeep  = tkeep[`ALK_KEEP_W+:`ALK_KEEP_W];
   assign m_txp_tlast  = tlast[1];

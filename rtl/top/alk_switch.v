@@ -94,9 +94,6 @@ module alk_switch #(
   assign core_reset_busy = rst_core || rst_core_stage || rst_core_shadow;
 
   // outputs held off in reset
-  wire [   N-1:0] rx_tready;
-  wire [   N-1:0] txe_tvalid;
-  wire [   N-1:0] txp_tvalid;
   wire [   N-1:0] tsel_tx_hold;
   wire [N*NC-1:0] tsel_pfc_req;
   wire            axil_awready;
@@ -357,9 +354,6 @@ module alk_switch #(
       );
 
       assign mac_reset_busy[p] = port_rst_mac_in[p] || port_rst_mac[p] || port_rst_mac_shadow[p];
-      assign s_rx_tready[p] = rx_tready[p] && !mac_reset_busy[p];
-      assign m_txe_tvalid[p] = txe_tvalid[p] && !mac_reset_busy[p];
-      assign m_txp_tvalid[p] = txp_tvalid[p] && !mac_reset_busy[p];
       assign tx_hold[p] = tsel_tx_hold[p] && !mac_reset_busy[p];
       // the pause request reads all ones from the reset input on, so a port reset never lets the
       // partner resume
@@ -371,13 +365,14 @@ module alk_switch #(
           .port_rst_core  (port_rst_core[p]),
           .mac_clk        (mac_clk[p]),
           .port_rst_mac   (port_rst_mac[p]),
+          .mac_reset_busy (mac_reset_busy[p]),
           .mac_time       (mac_time[p*TW+:TW]),
           .mac_time_valid (mac_time_valid[p]),
           .mac_sched_ns   (mac_sched_ns[p*`ALK_STIME_W+:`ALK_STIME_W]),
           .mac_epoch      (mac_epoch[p*`ALK_EPOCH_W+:`ALK_EPOCH_W]),
           .core_ready     (init_done),
           .s_rx_tvalid    (s_rx_tvalid[p]),
-          .s_rx_tready    (rx_tready[p]),
+          .s_rx_tready    (s_rx_tready[p]),
           .s_rx_tdata     (s_rx_tdata[p*DW+:DW]),
           .s_rx_tkeep     (s_rx_tkeep[p*KW+:KW]),
           .s_rx_tlast     (s_rx_tlast[p]),
@@ -571,6 +566,7 @@ module alk_switch #(
           .port_rst_core  (port_rst_core[p]),
           .mac_clk        (mac_clk[p]),
           .port_rst_mac   (port_rst_mac[p]),
+          .mac_reset_busy (mac_reset_busy[p]),
           .mac_time       (mac_time[p*TW+:TW]),
           .s_tx_valid     (etx_valid[p]),
           .s_tx_ready     (etx_ready[p*2+:2]),
@@ -594,12 +590,12 @@ module alk_switch #(
           .chan_frame_done(chan_frame_done[p*2+:2]),
           .chan_busy      (chan_busy[p*2+:2]),
           .chan_first_waiting(chan_first_waiting[p*2+:2]),
-          .m_txe_tvalid   (txe_tvalid[p]),
+          .m_txe_tvalid   (m_txe_tvalid[p]),
           .m_txe_tready   (m_txe_tready[p]),
           .m_txe_tdata    (m_txe_tdata[p*DW+:DW]),
           .m_txe_tkeep    (m_txe_tkeep[p*KW+:KW]),
           .m_txe_tlast    (m_txe_tlast[p]),
-          .m_txp_tvalid   (txp_tvalid[p]),
+          .m_txp_tvalid   (m_txp_tvalid[p]),
           .m_txp_tready   (m_txp_tready[p]),
           .m_txp_tdata    (m_txp_tdata[p*DW+:DW]),
           .m_txp_tkeep    (m_txp_tkeep[p*KW+:KW]),
