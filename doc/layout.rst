@@ -180,11 +180,12 @@ frame. The scoreboard and the reference model check every frame as in ``make tes
 Results
 =======
 
-The runs below took the RTL and constraints of this revision, two units at a time with three threads
-each. Transmission selection was laid out again alone after the last change of its launcher. Cells are
-those of the layout without fill and taps, and slacks are the worst of the extracted layout in ps. Every
-unit passes sign-off with no DRC violation and no unrouted net, and every routed netlist was proved
-equivalent to its RTL.
+The receive and transmit ports were laid out again on this revision, after their port handshake
+changed, one after the other with three threads. The other units were laid out on earlier revisions with
+the same RTL and constraints, two at a time with three threads each. Transmission selection was laid out
+again alone after the last change of its launcher. Cells are those of the layout without fill and taps,
+and slacks are the worst of the extracted layout in ps. Every unit passes sign-off with no DRC violation
+and no unrouted net, and every routed netlist was proved equivalent to its RTL.
 
 .. list-table::
    :header-rows: 1
@@ -200,14 +201,14 @@ equivalent to its RTL.
      - core +1,339, +20
      - 0.2 min
    * - ``alk_port_rx``
-     - 21,483, 3,054, none
-     - core +428, +58; MAC +3,718, +63
-     - core +1,073, +26; MAC +3,785, +28
+     - 21,539, 3,038, none
+     - core +448, +51; MAC +3,707, +57
+     - core +1,051, +21; MAC +3,779, +26
      - 0.4 min
    * - ``alk_port_tx``
-     - 25,245, 3,753, none
-     - core +795, +50; MAC +3,380, +58
-     - core +1,178, +23; MAC +3,619, +26
+     - 25,123, 3,735, none
+     - core +724, +58; MAC +3,378, +55
+     - core +1,145, +26; MAC +3,638, +25
      - 0.5 min
    * - ``alk_obuf``
      - 31,422, 17,447, 4 of 256x256 and 8 register files
