@@ -657,6 +657,13 @@ port's replica time and is checked in every header. Each test ends with no frame
        25 beats, three rounds at a random MAC phase
      - 75 cuts, each frame ended once, errored and without a time stamp record when cut, as a runt below
        64 bytes and with the bytes handed over above, and whole with its record when its last beat was in
+   * - ``port_rx_reset_offer``
+     - The same frame cut after 0 to 25 beats, with the MAC still offering the next beat, the last beat or
+       the first beat of the next frame through the reset, the last held until it is taken, two rounds
+     - 152 cuts, ``s_rx_tready`` low from the first cycle of each reset until the cycle after
+       ``port_rst_mac`` falls, exactly the transferred beats written, each cut frame ended as above, the
+       next frame received once and whole with its first beat taken in the first ready cycle, at most 11
+       MAC cycles after the release
    * - ``ingress_line_rate``
      - Frames of 64 to 72 bytes with a one-cycle gap, fdb stalls of 20 to 120 cycles
      - 1,600 frames, at most 4 header and 4 tail entries queued, verdicts in up to 9 consecutive cycles

@@ -66,3 +66,9 @@ port_rx_reset_cut_FILES := dv/ingress/tb_port_rx_reset.f
 port_rx_reset_cut_TOP   := tb_port_rx_reset
 port_rx_reset_cut_SEED  := 1
 port_rx_reset_cut_ARGS  :=
+
+TESTS += port_rx_reset_offer
+port_rx_reset_offer_FILES := dv/ingress/tb_port_rx_reset.f
+port_rx_reset_offer_TOP   := tb_port_rx_reset
+port_rx_reset_offer_SEED  := 2
+port_rx_reset_offer_ARGS  := +test=offer
