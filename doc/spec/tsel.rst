@@ -916,6 +916,11 @@ closed, reset to zero with nothing waiting, within hiCredit and loCredit).
      - A 400-byte frame out of ``alk_port_tx`` cut by a three-cycle ``mac_rst`` right after the MAC
        accepts beat 1 to 10, three rounds
      - 30 cuts, each leaving exactly one commit with the frame's length of 400 bytes and no flush
+   * - ``port_tx_reset_offer``
+     - An 80-byte PTP frame with ``tready`` always high, cut by a three-cycle ``mac_rst`` in the cycle of
+       its first offered beat or right after the MAC accepts beat 1 to 10, three rounds
+     - 33 cuts, no ``tvalid`` during any reset, one commit of 80 bytes exactly when the first beat was
+       transferred, an egress time stamp record only when the last beat was, no flush
    * - ``egress_flush_busy``
      - paced line with preemption, a class 1 frame of 300 to 360 bytes preempted by a 1518-byte express
        frame and a second class 1 frame queued behind it, class 0 waiting for the next window, 16 rounds,

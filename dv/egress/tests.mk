@@ -171,3 +171,9 @@ port_tx_reset_commit_FILES := dv/egress/tb_port_tx_reset.f
 port_tx_reset_commit_TOP   := tb_port_tx_reset
 port_tx_reset_commit_SEED  := 1
 port_tx_reset_commit_ARGS  :=
+
+TESTS += port_tx_reset_offer
+port_tx_reset_offer_FILES := dv/egress/tb_port_tx_reset.f
+port_tx_reset_offer_TOP   := tb_port_tx_reset
+port_tx_reset_offer_SEED  := 2
+port_tx_reset_offer_ARGS  := +test=offer
