@@ -64,6 +64,22 @@ class alk_mac_rx;
   int tx_beat;
   real tx_first_ptp;
 
+  // Cuts before a first beat: cut_rx_first resets in the cycle that first offers the first beat of the
+  // next receive frame, and cut_tx_first in the first cycle in which the port offers the first beat of a
+  // transmit frame with its MAC ready for it. The transmit cut is raised in the middle of that cycle,
+  // once the offer is seen.
+  bit cut_rx_first;
+  bit cut_tx_first;
+
+  // channel of the transmit beat a cut was aimed at (1 preemptable), and whether the partner offered a
+  // beat at the first edge of a cut
+  bit cut_channel;
+  bit cut_offered;
+
+  // A partner that keeps offering: the beat on the channel stays valid in the first cycle of a reset,
+  // and a first beat not yet accepted is held through the reset until it is.
+  bit keep_offering;
+
   // resets of either domain after which a beat was offered in the very first cycle
   int first_offers;
   int reset_ends;
@@ -88,6 +104,24 @@ class alk_mac_rx;
 
   function bit busy();
     return pending.size() > 0;
+  endfunction
+
+  function void disarm_cuts();
+    cut_rx_beat = 0;
+    cut_tx_beat = 0;
+    cut_rx_first = 0;
+    cut_tx_first = 0;
+  endfunction
+
+  // a reset of cut_cycles edges from the edge after this call
+  function void start_cut();
+    disarm_cuts();
+    cuts++;
+    in_reset = 1;
+    reset_start = $realtime;
+    reset_request = cut_cycles - 1;
+    vif.rst <= 1;
+    cut_first = 1;
   endfunction
 
   function int pick();
@@ -152,6 +186,7 @@ class alk_mac_rx;
     bit rst_prev;
     int grace;
     bit cut_now;
+    bit take;
 
     vif.rst <= 0;
     vif.rx_tvalid <= 0;
@@ -217,8 +252,10 @@ class alk_mac_rx;
         unknown_seen = 1;
         errors++;
       end
-      if (rst_prev && vif.rx_tready === 1'b1) begin
-        if (errors < 5) $error("rx port %0d: tready high in reset", port);
+      if ((vif.rst === 1'b1 || rst_prev) && vif.rx_tready === 1'b1) begin
+        if (errors < 5 && !rst_prev)
+          $error("rx port %0d: tready high in the first cycle of its reset, tvalid %b", port, vif.rx_tvalid);
+        else if (errors < 5) $error("rx port %0d: tready high in reset, tvalid %b", port, vif.rx_tvalid);
         errors++;
       end
       if (vif.rx_tready === 1'b0 && !vif.rst && !vif.core_rst && grace == 0) begin
@@ -227,11 +264,7 @@ class alk_mac_rx;
       end
       rst_prev = vif.rst;
 
-      // the first cycle of a reset already holds tready low
-      if (cut_first && vif.rx_tready === 1'b1) begin
-        $error("rx port %0d: tready high in the first cycle of its reset", port);
-        errors++;
-      end
+      if (cut_first) cut_offered = vif.rx_tvalid === 1'b1;
       cut_first = 0;
 
       // beats taken by the transmit MAC of the port
@@ -240,13 +273,18 @@ class alk_mac_rx;
                vif.txp_tvalid === 1'b1 && vif.txp_tready === 1'b1) begin
         if (tx_beat == 0) tx_first_ptp = ptp.at(cycle_start);
         tx_beat++;
-        if (cut_tx_beat > 0 && tx_beat == cut_tx_beat) cut_now = 1;
+        if (cut_tx_beat > 0 && tx_beat == cut_tx_beat) begin
+          cut_now = 1;
+          cut_channel = !(vif.txe_tvalid === 1'b1 && vif.txe_tready === 1'b1);
+        end
         if (vif.txe_tvalid && vif.txe_tready && vif.txe_tlast || vif.txp_tvalid && vif.txp_tready && vif.txp_tlast)
           tx_beat = 0;
       end
 
+      // a beat is handed on only at an edge with tvalid and tready both high
+      take = vif.rx_tvalid === 1'b1 && vif.rx_tready === 1'b1;
       if (f != null) begin
-        if (vif.rx_tvalid && vif.rx_tready) begin
+        if (take) begin
           if (beat == 0) begin
             f.start_time = $realtime;
             f.start_ptp  = ptp.at(cycle_start);
@@ -264,7 +302,7 @@ class alk_mac_rx;
           end else begin
             owed += 8;
           end
-        end else if (in_reset || (beat > 0 && !vif.rx_tready)) begin
+        end else if (in_reset && !(keep_offering && beat == 0) || beat > 0 && !vif.rx_tready) begin
           // the MAC loses a frame it cannot deliver
           if (beat > 0) cut_frames++;
           f.aborted = 1;
@@ -279,14 +317,7 @@ class alk_mac_rx;
 
       if (cut_now) begin
         cut_now = 0;
-        cut_rx_beat = 0;
-        cut_tx_beat = 0;
-        cuts++;
-        in_reset = 1;
-        reset_start = $realtime;
-        reset_request = cut_cycles - 1;
-        vif.rst <= 1;
-        cut_first = 1;
+        start_cut();
         owed = 0;
       end
 
@@ -300,12 +331,13 @@ class alk_mac_rx;
             record.push_back(f);
             beat  = 0;
             beats = (f.len() + 7) / 8;
+            if (cut_rx_first) start_cut();
           end
         end
       end
 
       mid_frame = (f != null && beat > 0);
-      if (f != null && !in_reset) begin
+      if (f != null && (!in_reset || keep_offering)) begin
         bit [63:0] word;
         bit [ 7:0] keep;
         word = 0;
@@ -325,6 +357,19 @@ class alk_mac_rx;
         vif.rx_tvalid <= 0;
         vif.rx_tlast  <= 0;
         vif.rx_tuser  <= 0;
+      end
+
+      if (cut_tx_first && !in_reset) begin
+        @(negedge vif.clk);
+        if (tx_beat == 0 && !vif.core_rst) begin
+          if (vif.txe_tvalid === 1'b1 && vif.txe_tready === 1'b1) begin
+            cut_channel = 0;
+            start_cut();
+          end else if (vif.txp_tvalid === 1'b1 && vif.txp_tready === 1'b1) begin
+            cut_channel = 1;
+            start_cut();
+          end
+        end
       end
     end
   endtask

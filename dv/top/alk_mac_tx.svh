@@ -125,8 +125,11 @@ class alk_mac_tx;
         express_offered = 0;
         preempt_offered = 0;
         idle_run = 0;
-        if (rst_prev && (vif.txe_tvalid || vif.txp_tvalid)) begin
-          $error("tx port %0d: valid in reset", port);
+        if ((vif.rst === 1'b1 || rst_prev) && (vif.txe_tvalid === 1'b1 || vif.txp_tvalid === 1'b1)) begin
+          if (!rst_prev)
+            $error("tx port %0d: valid in the first cycle of its reset (express %b, preemptable %b)", port,
+                   vif.txe_tvalid, vif.txp_tvalid);
+          else $error("tx port %0d: valid in reset (express %b, preemptable %b)", port, vif.txe_tvalid, vif.txp_tvalid);
           errors++;
         end
         rst_prev = vif.rst;

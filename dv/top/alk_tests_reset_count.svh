@@ -118,8 +118,7 @@ class alk_reset_count_tests extends alk_sched_tests;
     while (env.rx[port].cuts == cuts_before && $realtime < deadline) env.mac_cycles(port, 1);
     cut = env.rx[port].cuts != cuts_before;
     if (!cut) begin
-      env.rx[port].cut_rx_beat = 0;
-      env.rx[port].cut_tx_beat = 0;
+      env.rx[port].disarm_cuts();
       return;
     end
     while (env.rx[port].in_reset) env.mac_cycles(port, 1);
