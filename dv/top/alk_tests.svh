@@ -14,6 +14,7 @@
 `include "alk_tests_meet3.svh"
 `include "alk_tests_review.svh"
 `include "alk_tests_reset_count.svh"
+`include "alk_tests_reset_offer.svh"
 
 class alk_tests;
   alk_env env;
@@ -130,6 +131,9 @@ class alk_tests;
         end else if (alk_reset_count_tests::known(name)) begin
           alk_reset_count_tests counting = new(env);
           counting.run(name, frames);
+        end else if (alk_reset_offer_tests::known(name)) begin
+          alk_reset_offer_tests offer = new(env);
+          offer.run(name, frames);
         end else begin
           $error("unknown test %s", name);
           errors++;

@@ -714,3 +714,15 @@ top_long_octets_FILES := $(TOP_TB_FILES)
 top_long_octets_TOP   := tb_top
 top_long_octets_SEED  := 194
 top_long_octets_ARGS  := +test=long_octets
+
+TESTS += top_reset_rx_offer
+top_reset_rx_offer_FILES := $(TOP_TB_FILES)
+top_reset_rx_offer_TOP   := tb_top
+top_reset_rx_offer_SEED  := 195
+top_reset_rx_offer_ARGS  := +test=reset_rx_offer +verilator+error+limit+100000
+
+TESTS += top_reset_tx_offer
+top_reset_tx_offer_FILES := $(TOP_TB_FILES)
+top_reset_tx_offer_TOP   := tb_top
+top_reset_tx_offer_SEED  := 196
+top_reset_tx_offer_ARGS  := +test=reset_tx_offer +verilator+error+limit+100000
