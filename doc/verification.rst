@@ -717,6 +717,23 @@ for the test's rule, and the failure seen without them.
      - Passes. Before the drain of the port reset the records of a frame finished at the reset were lost,
        the received one was dropped with 96 of its 100 bytes, and the transmit cut after beat 1 counted as
        a discard.
+   * - ``top_reset_rx_offer``
+     - A 200-byte broadcast frame on each port in turn has its port reset right after the edge that accepts
+       beat k, for k from 0 to 24, held for three cycles, while the partner keeps offering beat k + 1 at the
+       first edge of the reset and holds a first beat through it. A frame cut after k beats must count as in
+       ``top_reset_rx_cut`` with 8k octets and leave on no port, and a frame whose first beat was offered
+       in the first cycle of the reset must be received once, normally, after the reset.
+     - A beat offered in the first cycle of a receive port reset
+     - Passes
+   * - ``top_reset_tx_offer``
+     - A 400-byte PTP frame leaves each port in turn on the express and on the preemptable channel with the
+       MAC's ``tready`` high, and the port reset rises in the cycle in which the first beat is offered, or
+       after beat 1, after beat 49 or after a random beat. A frame whose first beat was not transferred must
+       not count as transmitted and must be discarded and counted with the waiting frames. A frame whose
+       first beat was transferred counts once with its 400 octets. No cut frame leaves again or leaves a
+       transmit record, and frames both ways pass afterwards.
+     - A beat offered in the first cycle of a transmit port reset, both channels
+     - Passes
    * - ``top_long_octets``
      - Too-long frames of 2,001 to 70,000 bytes (2,047, 2,048, 2,049, 2,100, 4,095 to 4,097, 8,191, 8,192,
        9,000, 9,216 and 65,535 to 65,536 among them) on ports 0 and 2, port 2 with ``PORT_MAX_LEN`` at 2,047,
