@@ -60,6 +60,7 @@ class alk_env;
     mac[p] = vif;
     mac_period[p] = period;
     rx[p] = new(vif, p, model, ptp);
+    rx[p].period = period;
     tx[p] = new(vif, p, ptp);
     rx[p].link = tx[p];
     rx[p].core_grace = 2000;

@@ -34,6 +34,11 @@ class alk_mac_rx;
   // 65,535 pause quanta of 512 bit times
   int pause_time = 524280;
 
+  // With fit_by set, a frame starts only if its beats and the gap after them end by then, so that a
+  // frame due at fit_by finds the line free.
+  realtime fit_by;
+  real period;
+
   // extra idle MAC cycles after each frame, drawn between these bounds
   int idle_min = 0;
   int idle_max = 0;
@@ -52,6 +57,7 @@ class alk_mac_rx;
   realtime reset_start;
   realtime reset_end;
   bit mid_frame;
+  bit on_line;
   int cut_frames;
 
   // A reset the driver starts itself, right after the edge that accepts the given beat of the next
@@ -127,9 +133,13 @@ class alk_mac_rx;
   function int pick();
     foreach (pending[i]) begin
       int c = model.frame_class(pending[i]);
-      if (!paused[c]) return i;
+      if (!paused[c] && fits(pending[i])) return i;
     end
     return -1;
+  endfunction
+
+  function bit fits(alk_frame f);
+    return fit_by == 0 || $realtime + ((f.len() + 7) / 8 + 2) * period <= fit_by;
   endfunction
 
   // Each control frame takes effect at the partner after a response drawn up to the worst, never ahead of an
@@ -337,6 +347,7 @@ class alk_mac_rx;
       end
 
       mid_frame = (f != null && beat > 0);
+      on_line = (f != null);
       if (f != null && (!in_reset || keep_offering)) begin
         bit [63:0] word;
         bit [ 7:0] keep;

@@ -358,7 +358,10 @@ class alk_sched_tests;
   endtask
 
   // Keeps every fed input busy: a due injected frame goes to the head of the queue, and best-effort
-  // frames fill the rest.
+  // frames fill the rest. With be_fit set a best-effort frame is queued only while the line is free,
+  // because a frame queued behind the one on the line would start only when that one ends, later than
+  // be_room assumes. The MAC also starts no frame that would still be on the line at the next due
+  // time, which covers a frame of a paused class that the partner releases late.
   task feeder(int p);
     while (feeding[p]) begin
       if (inject[p].size() > 0 && inject_due[p][0] <= $realtime) begin
@@ -366,8 +369,8 @@ class alk_sched_tests;
         void'(inject_due[p].pop_front());
         f.src = p;
         env.rx[p].pending.push_front(f);
-      end else if (be_on[p] && env.rx[p].pending.size() == 0 && be_dest[p].size() > 0 &&
-                   be_room(p) >= be_len_low) begin
+      end else if (be_on[p] && env.rx[p].pending.size() == 0 && !(be_fit && env.rx[p].on_line) &&
+                   be_dest[p].size() > 0 && be_room(p) >= be_len_low) begin
         int dst = be_dest[p][$urandom_range(be_dest[p].size() - 1, 0)];
         int high = be_room(p);
         alk_frame f = frame_to(p, dst, $urandom_range(high, be_len_low),
@@ -377,6 +380,7 @@ class alk_sched_tests;
         env.rx[p].send(f);
         be_sent++;
       end
+      env.rx[p].fit_by = (be_fit && inject_due[p].size() > 0) ? inject_due[p][0] : 0;
       @(posedge env.mac[p].clk);
     end
   endtask
@@ -420,6 +424,27 @@ class alk_sched_tests;
   function void expect_start(alk_frame f, int port, real open_at);
     sched_port[f.id] = port;
     sched_open[f.id] = open_at;
+  endfunction
+
+  // Every injected frame must start at its input within the five MAC cycles that be_room leaves for
+  // it, or a late start at the output would measure the feeder and not the switch.
+  function void check_offers(int streams, real lead);
+    int late = 0;
+    for (int s = 0; s < streams; s++)
+      foreach (env.rx[2*s].record[i]) begin
+        alk_frame f = env.rx[2*s].record[i];
+        real due;
+        if (!sched_open.exists(f.id)) continue;
+        due = sched_open[f.id] - lead;
+        if (f.start_ptp > due + 5.0 * env.mac_period[2*s]) begin
+          late++;
+          if (late <= 20)
+            $error("scheduled frame %0d starts at input %0d at %.1f, %.1f ns after it was due", f.id, 2 * s,
+                   f.start_ptp, f.start_ptp - due);
+        end
+      end
+    $display("use case 1: %0d scheduled frames offered late at their input", late);
+    if (late != 0) fail("scheduled frames offered late");
   endfunction
 
   // Every scheduled frame against its gate-open time, at the first accepted beat.
@@ -1283,6 +1308,7 @@ class alk_sched_tests;
     env.drain();
     finish_slot_checks();
     finish_gate_checks(check_start);
+    check_offers(streams, real'(InjectLead));
     check_starts(lost);
     $display("use case 1 (%s): %0d scheduled frames, worst start error %.2f ns, %0d late, %0d lost",
              preempt ? "preemption" : "guard band", sched_open.size(), worst_start, sched_late, lost);
