@@ -515,14 +515,13 @@ the model's gate states and earliest start. The policing tests run the policing 
      - Passes
    * - ``top_uc1_guard16``, ``top_uc1_preempt16``
      - All 16 ports at 100% best-effort load of 64 to 1,518 B frames and 2,000 scheduled frames on eight
-       streams, once with the guard band and once with preemption; start error and loss printed.
+       streams, once with the guard band and once with preemption; start error and loss printed. An input
+       starts a best-effort frame only where it ends before the next scheduled frame is due, and every
+       scheduled frame must start at its input within five MAC cycles of its due time.
      - Use case 1, review finding 6
      - Run in the simulator under ``make test`` and in the 16-port Verilator build under ``make test-long``.
-       The preemption run passes (worst start error -3.73 ns, none late or lost). The guard band run is a
-       known failure since the pipelined reset trees: one frame of 2,000 starts 6.84 ns after its opening
-       because it reaches its output buffer only 99 ns before it. It passed before them at -3.71 ns, and it
-       failed earlier still, before the launcher kept a cycle in hand behind a backlog
-       (``egress_fetch_margin``)
+       Both pass: worst start error -3.74 ns with the guard band and -3.73 ns with preemption, none late
+       or lost, no scheduled frame offered late at its input
    * - ``top_uc1_pfc_guard``, ``top_uc1_pfc_preempt``
      - Use case 1 on the 4-port build with 400 scheduled frames on two streams, once with the guard band and
        once with preemption. Class 3 of the best-effort load is lossless with XOFF at 8 cells and XON at 4,
@@ -531,9 +530,8 @@ the model's gate states and earliest start. The policing tests run the policing 
        within 6.4 ns and none may be lost, no lossless frame may be lost, and each scheduled output must
        pause and release class 3 at least twice. The interrupt must agree with the forced release counters.
      - Use case 1 with PFC on the scheduled ports
-     - The preemption run passes (worst start error -3.71 ns, none late or lost). The guard band run is a
-       known failure: one frame starts 11.81 ns late behind an XON that found no room before its opening and
-       was released by force 65 ns before it, as the transmit pacing rule allows (review case R12).
+     - Both pass: worst start error -3.70 ns with the guard band and -3.71 ns with preemption, none late or
+       lost, no forced release.
    * - ``top_gate_guard``
      - A 1,518 B best-effort frame that would overlap a window, held back by the guard band, and with
        preemption started and preempted through hold.

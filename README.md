@@ -99,9 +99,9 @@ Synthesis figures are at the ASAP7 slow corner.
 | Start of a frame waiting for its gate, 128 ns entries alternating class 7 alone and classes 0 to 6, best-effort frames always waiting that two at a time overrun their window, launcher alone, both modes | within 6.4 ns, no flush | 2 ns worst over 792 openings in each mode, no flush | `make test` (`egress_fetch_window`, `egress_fetch_window_preempt`) |
 | Control frame start after a change of the pause request, 2,000 B frames on both channels, releases forced | within 419 MAC cycles (2,709.1 ns, interface specification) | 399 cycles, 15 of 16 releases forced | `make test` (`egress_control_forced`) |
 | Forced releases on a list that meets the schedule condition | none | none, none late | `make test` (`egress_control_conforming`) |
-| Use case 1 with a guard band, 2,000 scheduled frames on 16 loaded ports | within 6.4 ns, no loss | 6.84 ns worst, one frame late (known issue 6), none lost | `make test` (`top_uc1_guard16`), `make test-long` |
+| Use case 1 with a guard band, 2,000 scheduled frames on 16 loaded ports | within 6.4 ns, no loss | -3.74 ns worst, none late or lost, every scheduled frame offered at its input within five MAC cycles of its due time | `make test` (`top_uc1_guard16`), `make test-long` |
 | Use case 1 with preemption, the same load | within 6.4 ns, no loss | -3.73 ns worst, none late or lost | `make test` (`top_uc1_preempt16`), `make test-long` |
-| Use case 1 at 4 ports, 400 scheduled frames, a lossless class paused and released by the partner throughout | within 6.4 ns, no loss | -3.71 ns worst with preemption, none late or lost; with the guard band 11.81 ns worst, one frame late behind a forced release (known issue 9), none lost | `make test` (`top_uc1_pfc_guard`, `top_uc1_pfc_preempt`) |
+| Use case 1 at 4 ports, 400 scheduled frames, a lossless class paused and released by the partner throughout | within 6.4 ns, no loss | -3.70 ns worst with the guard band and -3.71 ns with preemption, none late or lost, no forced release | `make test` (`top_uc1_pfc_guard`, `top_uc1_pfc_preempt`) |
 | All 15 other inputs bursting into one output as its reserved window opens, 16 ports | every slot, within 6.4 ns | every slot, class 7 worst -2.84 ns, none late or lost | `make test` (`top_burst_open16`) |
 | XOFF behind a preempted frame held through an express window | within 254 MAC cycles (1,625.6 ns) of the change | 140.8 ns worst of 25 control frames, 24 of them behind a held frame | `make test` (`top_control_held`) |
 | Slots after a step landing in window 1,023 of a full table of 1,024 windows of 32 ns, forward and backward | every slot in its window | every slot, landing window ready 8,168 ns before the step | `make test` (`sched_walk_step_deep_forward`, `sched_walk_step_deep_back`) |
@@ -112,12 +112,12 @@ Synthesis figures are at the ASAP7 slow corner.
 | Policed 64 B frames at line rate on every port, all metered | no frame lost | none lost | `make test` (`top_psfp_line_rate`), `make test-long` (`top_psfp_line_rate16`) |
 | Counter read latency with a statistics record in every cycle | bounded | port and class 11 cycles, stream and meter 10 | `make test` (`csr_counter_latency`) |
 | Stream and meter counter reads with policing at line rate on every port | bounded | 10 cycles in each of 119 reads (4 ports) | `make test` (`top_counter_latency`), `make test-long` (`top_counter_latency16`) |
-| Requests that meet on one register, table entry or FIFO, in the same and neighbouring cycles | the outcome of the interface specification | every outcome as stated in 28 of 29 tests; `top_meet2_age_period` fails on one trial of 23 (known issue 7) | `make test` (`top_meet_*`, `top_meet2_*`, `top_meet3_*`) |
+| Requests that meet on one register, table entry or FIFO, in the same and neighbouring cycles | the outcome of the interface specification | every outcome as stated in 28 of 29 tests; `top_meet2_age_period` fails on one trial of 23 (known issue 6) | `make test` (`top_meet_*`, `top_meet2_*`, `top_meet3_*`) |
 | Matched pairs per slot, every VOQ full, 16 ports | close to 16 | 15.95 | `make test` (`sched_full`) |
 | MAC table lookups, DA and SA in one bank, 16 ports | 238 Mpps (one frame per 2.24 cycles) | one frame per 2.0 cycles (266 Mpps) | `make test` (`fdb_rate`) |
 | Lossless headroom of one class, 64 B frames flooded to 15 outputs, 100 m link | no loss at the reset levels | 25 descriptors and 473 cells to spare (calculation in the interface specification) | `make test` (`top_pfc` checks XOFF at 224 descriptors) |
 | Mutants killed or shown equivalent | 30 of 30, at most two waived | 26 killed, 4 proved equivalent, none waived | `make mutants`, `make formal` (`formal/mutant-*`) |
-| Worst static slack of units alone, core clock 1.875 ns | no negative slack | scheduler +88 ps, register block +113 ps (MAC clocks +1,708 ps), policer +21 ps, transmit port +147 ps (MAC clock +1,587 ps). Transmission selection misses by 9 ps on 20 endpoints of the gate list walker's landing search (MAC clock +273 ps) and the time unit by 79 ps on 15 endpoints of the cycle-start calculator (MAC clocks +309 ps), both paths of known issue 2. Every crossing within its bound | `make synth-units` |
+| Worst static slack of units alone, core clock 1.875 ns | no negative slack | scheduler +88 ps, register block +113 ps (MAC clocks +1,708 ps), policer +21 ps, transmit port +99.5 ps (MAC clock +1,544 ps). Transmission selection misses by 9 ps on 20 endpoints of the gate list walker's landing search (MAC clock +273 ps) and the time unit by 79 ps on 15 endpoints of the cycle-start calculator (MAC clocks +309 ps), both paths of known issue 2. Every crossing within its bound | `make synth-units` |
 | Whole builds, core clock 1.875 ns and MAC clocks 6.4 ns | no negative slack | 4 ports: static -207 ps on 164 endpoints, layout estimate +9.6 ps, MAC clocks met with +426 ps, every clock crossing within its bound (983,562 cells, 787 macros); 16 ports: static -133 ps on 100 endpoints, layout estimate +35 ps, every MAC clock met with +440 ps or more (3,810,264 cells, 1,901 macros), its report of paths between clocks not finished. Both with four threads on a shared machine, on this revision | `make synth` (`synth/ports-4`, `synth/ports-16`) |
 | 4-port netlist started from unknown values | every control output known after reset, frames forwarded | every control output known; 168 frames in, 161 forwarded and 7 dropped as the model predicts, on the netlist of this revision | `make gate-sim` |
 | Units of the 4-port build laid out, sign-off at both corners | every net routed, no DRC violation, no negative slack | all 11 units pass: no DRC violation, no unrouted net, no negative setup or hold slack at either corner, every clock crossing within its bound, every routed netlist proved equivalent to its RTL; worst core setup slack +36 ps (input buffer, slow corner). The whole build is not laid out (known issue 3) | `make pnr` |
@@ -162,73 +162,66 @@ Not run, not set up, or missed:
 
 Failing tests kept in the suite (`dv/known_failures.txt`, with their reasons):
 
-6. `top_uc1_guard16`: one scheduled frame of 2,000 (frame 10859 on port 7) starts 6.84 ns after its gate
-   opening, 0.44 ns over the requirement. The frame was due at its input 1,450 ns before its opening, but it
-   enters the head status of its output buffer only 99 ns before the opening. Transmission selection
-   fetches it in the cycle in which the status shows it, 7 MAC cycles ahead, and its first beats reach the
-   channel one cycle after the opening cycle. The other 249 scheduled frames of the port are fetched 20 to
-   38 cycles ahead. A trace of the port's launcher from 1.1 us before that opening shows no failed check and
-   no flush, so no frame fetched ahead is involved. Why the frame reaches the output buffer late is not yet
+6. `top_meet2_age_period` fails in one of its 23 trials. With `AGE_PERIOD` written from 64 to 32 cycles 68
+   cycles after a removal was seen, it measures intervals of 70, 21 and 35 cycles, where the interface
+   specification gives 32 to 64 for the first and 32 for the others, and its slack for the delay of the
+   `CNT_AGE` reads that see the removals is 10 cycles. Whether that delay or the visit is late is not yet
    found.
-7. `top_meet2_age_period` fails in one of its 23 trials. With `AGE_PERIOD` written from 64 to 32 cycles 68
-    cycles after a removal was seen, it measures intervals of 70, 21 and 35 cycles, where the interface
-    specification gives 32 to 64 for the first and 32 for the others, and its slack for the delay of the
-    `CNT_AGE` reads that see the removals is 10 cycles. Whether that delay or the visit is late is not yet
-    found.
-8. `top_review_age_flood16`: while fifteen ports flood one station at line rate, an untouched dynamic key
-    of that station's set is not aged out. It goes 0.7 us after the flood ends, 17.5 us after its learn,
-    where the interface specification allows 7.7 us at the test's aging interval. The specification allows
-    late removal only while a bank is saturated by lookups, and the flood takes about 61% of that bank's
-    cycles by the specification's hash. The cause is not yet found.
-
-9. `top_uc1_pfc_guard`: one scheduled frame of 400 (frame 242 on port 3) starts 11.81 ns after its gate
-   opening. The XON that follows an XOFF finds no room for its control frame before that opening and is
-   released by force after 150 MAC cycles, 65 ns before it, as the transmit pacing rule allows (known
-   issue 10). The preemption run of the same load passes.
+7. `top_review_age_flood16`: while fifteen ports flood one station at line rate, an untouched dynamic key
+   of that station's set is not aged out. It goes 0.7 us after the flood ends, 17.5 us after its learn,
+   where the interface specification allows 7.7 us at the test's aging interval. The specification allows
+   late removal only while a bank is saturated by lookups, and the flood takes about 61% of that bank's
+   cycles by the specification's hash. The cause is not yet found.
 
 Weaknesses found by tests, proofs, review or reasoning:
 
-10. A schedule without a gap of at least 102 ns free of gate events after the last frame in every 150 MAC
-    cycles (960 ns) leaves no room for a control frame, so a change of `pfc_req` is released by force and the
-    frame at the next opening can start late (`egress_control_packed`: 16 of 197 frames late, up to 513 ns;
-    `top_uc1_pfc_guard`, known issue 9). Forced releases are counted with an interrupt. Such a schedule cannot
-    meet both the 6.4 ns start and a bounded XOFF delay, and the choice between them is open (design review
-    case R12).
-11. The launcher's opening test and guard band see only the events in its window, which the gate walker
-    fills about 1.4 us ahead after a list change with extension. A frame of up to 2,000 bytes whose close is
-    not yet in the window can be decided and overrun its close, and a control frame can delay a frame at an
-    opening not yet seen (design review case R15, not built). The proposed fix, a horizon sent by the walker
-    below which every event has been sent, was reviewed and stalls or hangs a port in four cases that the
-    design review lists, so it is not built until they are closed.
-12. The block never refreshes a pause. A lossless class held in XOFF longer than the partner's pause time
+8. A schedule without a gap of at least 102 ns free of gate events after the last frame in every 150 MAC
+   cycles (960 ns) leaves no room for a control frame, so a change of `pfc_req` is released by force and the
+   frame at the next opening can start late (`egress_control_packed`: 16 of 197 frames late, up to 513 ns).
+   The use case 1 runs with PFC force no release, so no top-level test reaches such a schedule. Forced
+   releases are counted with an interrupt. Such a schedule cannot
+   meet both the 6.4 ns start and a bounded XOFF delay, and the choice between them is open (design review
+   case R12).
+9. The launcher's opening test and guard band see only the events in its window, which the gate walker fills
+   about 1.4 us ahead after a list change with extension. A frame of up to 2,000 bytes whose close is not yet
+   in the window can be decided and overrun its close, and a control frame can delay a frame at an opening not
+   yet seen (design review case R15, not built). The proposed fix, a horizon sent by the walker below which
+   every event has been sent, was reviewed and stalls or hangs a port in four cases that the design review
+   lists, so it is not built until they are closed.
+10. The block never refreshes a pause. A lossless class held in XOFF longer than the partner's pause time
     (65,535 quanta, 3.355 ms at 10 Gb/s) is resumed by the partner and can lose frames.
-13. A reserved class is protected from the per-output first-cell lock by its own guaranteed output buffer
+11. A reserved class is protected from the per-output first-cell lock by its own guaranteed output buffer
     space. This holds only under the configuration that the scheduler specification states (review case R6).
-14. Within a time set's lead, windows and gates are not guaranteed. Commits, steps and sets refuse each other,
+12. Within a time set's lead, windows and gates are not guaranteed. Commits, steps and sets refuse each other,
     so no change falls in that span.
-15. The gate list walker restarts at a step by time, so a walker held behind (its ring full while its sender
+13. The gate list walker restarts at a step by time, so a walker held behind (its ring full while its sender
     is held) could drop events before the step. `walker_step_deep` shows none lost in normal operation.
-16. After a port reset, first cells that arrive at the output buffer within 32 cycles of the release are
+14. After a port reset, first cells that arrive at the output buffer within 32 cycles of the release are
     discarded and counted, because they may have been granted while the port was held.
-17. A receive time stamp record is not produced while the port's replica is not locked.
-18. These meetings have no stated outcome and no test yet: the transmission selection words written while
-    the port transmits, and `OBUF_MIN` written while the output buffer reserves space for a frame (the
-    output buffer specification asks that a class's minimum change only while the class holds no cells).
-19. The Verilator build is slower than the simulator for the 16-port tests, so `make test` runs them in the
+15. A receive time stamp record is not produced while the port's replica is not locked.
+16. These meetings have no stated outcome and no test yet: the transmission selection words written while the
+    port transmits, and `OBUF_MIN` written while the output buffer reserves space for a frame (the output
+    buffer specification asks that a class's minimum change only while the class holds no cells).
+17. The Verilator build is slower than the simulator for the 16-port tests, so `make test` runs them in the
     simulator and `make test-long` runs them again in the 16-port Verilator build.
-20. Aging visits go before learns and table commands in a bank. With `AGE_PERIOD` below 19,456 cycles and a
-    bank saturated by lookups, the visits can hold the learns back for as long as the saturation lasts, and
-    a MAC table command behind them can end in its time-out. This was found by reading and by runs of the
-    MAC table testbench in which, with the aging interval I at 1 and 8 cycles, the last queued learn was not
+18. Aging visits go before learns and table commands in a bank. With `AGE_PERIOD` below 19,456 cycles and a
+    bank saturated by lookups, the visits can hold the learns back for as long as the saturation lasts, and a
+    MAC table command behind them can end in its time-out. This was found by reading and by runs of the MAC
+    table testbench in which, with the aging interval I at 1 and 8 cycles, the last queued learn was not
     written within 3,000 cycles. No test of the suite covers it.
-21. The proof of the asynchronous FIFO takes its global clock from an attribute that the formal reader
-    ignores, so the rule that each input changes only at an edge of its own clock is not enforced there
-    (the port reset proof now clocks its inputs itself). The port reset proof asks for a drain of 16 core
-    cycles, where the design drains 19, so a drain shortened by up to three cycles would still prove, and
-    its cover of a MAC reset alone is reached by a trace in which a core reset follows.
-22. A core reset that comes while the core half of a port reset withdraws its request might, with a MAC clock
+19. The proof of the asynchronous FIFO takes its global clock from an attribute that the formal reader
+    ignores, so the rule that each input changes only at an edge of its own clock is not enforced there (the
+    port reset proof now clocks its inputs itself). The port reset proof asks for a drain of 16 core cycles,
+    where the design drains 19, so a drain shortened by up to three cycles would still prove, and its cover of
+    a MAC reset alone is reached by a trace in which a core reset follows.
+20. A core reset that comes while the core half of a port reset withdraws its request might, with a MAC clock
     faster than the core, let the core half clear its FIFO pointers after the MAC half has left reset. This
     was found by reasoning while the FIFO proof's reset model was examined, and is neither confirmed nor
     excluded by a run.
+21. The scheduled cells of the use case 1 runs cross by iSLIP at class 7 before their reserved windows, so
+    those runs never serve a cell through a reservation (none of about 22,000 reserved output slots of a
+    16-port run is served with cells waiting). The reservation serves cells in `top_burst_open16`,
+    `top_resv_early`, `top_resv_lend`, `top_resv_min`, `top_resv_step` and `top_sched_change*`. The runs offer a scheduled frame's first beat 550 ns before its window, so its last beat arrives
+    435 to 545 ns before it, where the interface specification asks 550 ns for the guarantee.
 
 The block is not yet released: the conditions above hold it back.
