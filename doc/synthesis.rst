@@ -37,8 +37,13 @@ Constraints
      - the p-th slice of the receive, transmit, hold, PFC and ``mac_rst`` buses
 
 Inputs and outputs have a maximum delay of a fifth of their clock period and a minimum delay of 0. The
-fan-out limit of 24 makes synthesis buffer wide nets itself. ``rst_core`` and each ``mac_rst`` reach only the
-first register of their reset tree and the port reset, so they are timed as any other input.
+fan-out limit of 24 makes synthesis buffer wide nets itself. ``rst_core`` reaches the first register of its
+reset tree and, through the hold of the top, the management handshake outputs, ``irq`` and ``pps``. Each
+``mac_rst`` reaches the first register of its reset tree and its port reset. Through the hold of the port
+reset it also reaches, combinationally and within the MAC domain, ``tx_hold``, ``pfc_req`` and the port
+handshake of the receive and transmit units (``s_rx_tready`` and the write enable of the receive crossing,
+the ``tready`` of both transmit channels with their accept, reload, commit and count, and both ``tvalid``
+outputs). Both resets are therefore timed as any other input of their clock.
 
 Clock crossings
 ---------------
@@ -122,9 +127,9 @@ nothing.
 Measured results
 ================
 
-Both builds were synthesized with the settings of ``make synth`` on the RTL of this revision, on the
-eight-core machine while other runs shared it: the 16-port build with ``make synth SYN_THREADS=4`` and the
-4-port build with ``make synth/ports-4 SYN_THREADS=4``. Slacks are in ps.
+Both builds were synthesized in one run of ``make synth SYN_THREADS=4`` on the RTL of this revision, on the
+eight-core machine while other runs shared it. The target passed, and its summary read every report of both
+builds. Slacks are in ps.
 
 .. list-table::
    :header-rows: 1
@@ -137,30 +142,75 @@ eight-core machine while other runs shared it: the 16-port build with ``make syn
      - MAC clocks, worst static (failing endpoints)
      - Layout estimate, core clock
      - Synthesis step
+     - Whole run, peak memory
    * - 4 ports
-     - 983,562, 236,050
-     - 464,970
+     - 982,788, 236,050
+     - 465,013
      - 787: 50 of 256x256, 26 of 256x32, 1 of 256x128, 12 of 256x64, 250 of 512x8, 448 register files
        128x64
-     - -207 (164)
-     - +426 on port 0, none failing
-     - met, 9.6 ps to spare
-     - 557 s
+     - -178 (293)
+     - +467 on port 2, none failing
+     - met, 8.9 ps to spare
+     - 135 s
+     - 3.4 minutes, 3.5 GiB
    * - 16 ports
-     - 3,810,264, 895,195
-     - 1,527,928
+     - 3,803,467, 895,132
+     - 1,527,666
      - 1,901: 194 of 256x256, 26 of 256x32, 1 of 256x128, 4 of 256x64, 310 of 512x8, 1,366 register
        files 128x64
-     - -133 (100)
-     - +440 on port 11, none failing
-     - met, 35 ps to spare
-     - 451 s
+     - -110 (126)
+     - +444 on port 11, none failing
+     - met, 13.7 ps to spare
+     - 492 s
+     - 87 minutes, 12.6 GiB
 
-In the 4-port build every path between two clocks lies under the bound of its kind and meets it: 584
-synchronizer inputs with +1,230 ps or more, 3,916 bundle words with +1,685 ps, 16,056 FIFO words with
-+120 ps and the 4 mark toggles with +110 ps. No failing endpoint starts at ``rst_core``, at ``mac_rst`` or at a
-register of a reset tree. The latest path by the layout estimate is the carry of the master clock's
-increment.
+In the 16-port build the report of every path between two clocks, which ``make synth`` writes after the
+summary, took about 75 of the 87 minutes of the run and finished, so both builds are listed in full. In
+both builds every path between two clocks lies under the bound of its kind and meets it, and no path joins
+two MAC clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Crossing
+     - 4 ports, endpoints
+     - 4 ports, worst
+     - 16 ports, endpoints
+     - 16 ports, worst
+   * - Synchronizer inputs
+     - 584
+     - +1,232
+     - 2,336
+     - +1,243
+   * - Bundle words
+     - 3,916
+     - +1,685
+     - 15,664
+     - +1,685
+   * - FIFO words
+     - 16,056
+     - +66
+     - 64,224
+     - +122
+   * - Mark toggles
+     - 4
+     - +110
+     - 16
+     - +109
+
+No failing endpoint starts at ``rst_core``, at ``mac_rst`` or at a register of a reset tree, and none ends at
+the port handshake of the receive or transmit units. No path from ``mac_rst`` is among the 1,000 latest
+endpoints of any MAC clock, which end at +1,731 ps in the 16-port build and at +2,020 ps in the 4-port
+build. By the layout estimate the latest path from ``mac_rst`` runs through the port reset's hold and the
+``tready`` of a transmit channel to the sequence ID of its parser, with +2,113 ps at 16 ports and +2,977 ps
+at 4 ports. The paths from ``mac_rst`` to ``s_rx_tready``, ``m_txe_tvalid`` and ``m_txp_tvalid`` keep
++3,156 ps or more.
+
+The latest path by the layout estimate runs from the egress stage count of the output buffer to the discard
+flag of a transmit channel in the 4-port build, with the carry of the master clock's increment 0.8 ps
+behind it. In the 16-port build it runs from the class to the fail flag of the input buffer's admission.
+The worst static path of every MAC clock, in both builds, ends at the remainder or jump registers of the
+port's time replica.
 
 The failing endpoints of the core clock in the 4-port build, by start and end unit:
 
@@ -172,45 +222,84 @@ The failing endpoints of the core clock in the 4-port build, by start and end un
      - Endpoints
      - Path
    * - ``alk_time``
-     - -207
-     - 82
-     - seconds of a timed step to the seconds of the jump
+     - -178
+     - 57
+     - seconds of the master clock to the eight sums of a jump (38), and the fraction carry, the
+       cycle-start calculator, the step's sums and the high half of the jump (19)
    * - ``alk_tsel``
-     - -143
-     - 49
-     - entry data of the gate list walker to the running sum of its landing search
-   * - ``alk_csr``
-     - -71
-     - 2
-     - drop flag of a verdict to the accumulators of the port counter walk
-   * - ``alk_sched``
-     - -60
-     - 3
-     - status of the list timer
+     - -144
+     - 36
+     - entry data of the gate list walker to the running sum of its landing search, and that sum to itself
+   * - ``alk_tsel`` to ``alk_obuf``
+     - -82
+     - 22
+     - read pointer of the fetch crossing to the unfetched count
    * - ``alk_port_rx``
-     - -55
-     - 3
-     - first-beat flag to the beat's error flag
-   * - ``alk_psfp``
-     - -35
+     - -68
      - 5
-     - stage 6 to stage 7 of the meter calculation
+     - first-beat flag to the beat's error flag and the long-frame flag
+   * - ``alk_psfp``
+     - -64
+     - 167
+     - gate of the walk's visit to the budget valid flags of the tail (163), stage 6 to stage 7 of the meter
+       calculation (3), base to limit of the step search (1)
+   * - ``alk_sched``
+     - -42
+     - 4
+     - active context of the walker to its due compare and the window end of a context
    * - ``alk_obuf``
-     - -26
-     - 18
-     - class of the first cell to the guaranteed space counts
+     - -39
+     - 2
+     - released cells to the shared space count
+
+The failing endpoints of the core clock in the 16-port build, by start and end unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start and end
+     - Worst
+     - Endpoints
+     - Path
+   * - ``alk_tsel``
+     - -110
+     - 88
+     - status of the walker's list timer (6), entry data of the gate list walker to the running sum of its
+       landing search (82)
+   * - ``alk_obuf``
+     - -74
+     - 25
+     - released class and cells to the shared space count (16), class of the first cell to the guaranteed
+       space counts (9)
+   * - ``alk_sched``
+     - -54
+     - 1
+     - status of the list timer
+   * - ``alk_time``
+     - -28
+     - 4
+     - cycle-start calculator (2), step offset to the high half of the jump (2)
    * - ``alk_tsel`` to ``alk_obuf``
      - -20
-     - 1
+     - 6
      - read pointer of the fetch crossing to the unfetched count
-   * - ``alk_obuf`` to ``alk_port_tx``
-     - -5
+   * - ``alk_port_rx``
+     - -17
      - 1
-     - egress stage count to the discard flag of the transmit channel
+     - first-beat flag to the beat's error flag
+   * - ``alk_csr``
+     - -2
+     - 1
+     - drop flag of a verdict to the accumulators of the port counter walk
 
-The figures of the 16-port build come from its summary. Its report of every path between two clocks, which
-``make synth`` writes after the summary, had not finished after 80 minutes on the shared machine, so its
-failing endpoints by unit and its crossings are not listed for this revision.
+Against the run of the revision before, whose RTL differs only in the port handshake, the 4-port build has
+774 cells fewer and the 16-port build 6,797 fewer. The layout estimate of both builds still meets the core
+clock, and every MAC clock still meets its period. The worst static slack of the core clock moved from
+-207 to -178 ps at 4 ports and from -133 to -110 ps at 16 ports, and its failing endpoints from 164 to 293
+and from 100 to 126. None of the failing paths passes the port handshake. At 4 ports the misses of the
+register block and of the egress stage count are gone, and the policer's budget flags (163 endpoints) and
+the fetch crossing's unfetched count (22) are new or larger. Their RTL did not change, so these moves come
+from the rest of the netlist.
 
 Paths changed in earlier revisions
 ----------------------------------
@@ -785,7 +874,8 @@ every path between two clocks of each unit lies under the bound of its kind and 
 Continuous integration
 ======================
 
-CI does not run ``make synth``. On a loaded machine the 4-port build took 33 minutes in 2.9 GiB on three
-threads and the 16-port build 86 minutes in 9.4 GiB on two (see Measured results), so the target can join CI once
-the core clock is met, on a machine that has that memory free. Layout, the equivalence checks of routed netlists and the netlist simulation are run by
-``make pnr`` and ``make gate-sim`` outside CI, as the Layout page describes.
+CI does not run ``make synth``. In the run of Measured results, on four threads of a shared machine, the
+4-port build took 3.4 minutes in 3.5 GiB and the 16-port build 87 minutes in 12.6 GiB, so the target can
+join CI once the core clock is met, on a machine that has that memory free. Layout, the equivalence checks
+of routed netlists and the netlist simulation are run by ``make pnr`` and ``make gate-sim`` outside CI, as
+the Layout page describes.
