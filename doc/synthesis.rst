@@ -292,15 +292,6 @@ The failing endpoints of the core clock in the 16-port build, by start and end u
      - 1
      - drop flag of a verdict to the accumulators of the port counter walk
 
-Against the run of the revision before, whose RTL differs only in the port handshake, the 4-port build has
-774 cells fewer and the 16-port build 6,797 fewer. The layout estimate of both builds still meets the core
-clock, and every MAC clock still meets its period. The worst static slack of the core clock moved from
--207 to -178 ps at 4 ports and from -133 to -110 ps at 16 ports, and its failing endpoints from 164 to 293
-and from 100 to 126. None of the failing paths passes the port handshake. At 4 ports the misses of the
-register block and of the egress stage count are gone, and the policer's budget flags (163 endpoints) and
-the fetch crossing's unfetched count (22) are new or larger. Their RTL did not change, so these moves come
-from the rest of the netlist.
-
 Paths changed in earlier revisions
 ----------------------------------
 

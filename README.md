@@ -118,7 +118,7 @@ Synthesis figures are at the ASAP7 slow corner.
 | Lossless headroom of one class, 64 B frames flooded to 15 outputs, 100 m link | no loss at the reset levels | 25 descriptors and 473 cells to spare (calculation in the interface specification) | `make test` (`top_pfc` checks XOFF at 224 descriptors) |
 | Mutants killed or shown equivalent | 30 of 30, at most two waived | 26 killed, 4 proved equivalent, none waived | `make mutants`, `make formal` (`formal/mutant-*`) |
 | Worst static slack of units alone, core clock 1.875 ns | no negative slack | scheduler +88 ps, register block +113 ps (MAC clocks +1,708 ps), policer +21 ps, transmit port +99.5 ps (MAC clock +1,544 ps). Transmission selection misses by 9 ps on 20 endpoints of the gate list walker's landing search (MAC clock +273 ps) and the time unit by 79 ps on 15 endpoints of the cycle-start calculator (MAC clocks +309 ps), both paths of known issue 2. Every crossing within its bound | `make synth-units` |
-| Whole builds, core clock 1.875 ns and MAC clocks 6.4 ns | no negative slack | 4 ports: static -207 ps on 164 endpoints, layout estimate +9.6 ps, MAC clocks met with +426 ps, every clock crossing within its bound (983,562 cells, 787 macros); 16 ports: static -133 ps on 100 endpoints, layout estimate +35 ps, every MAC clock met with +440 ps or more (3,810,264 cells, 1,901 macros), its report of paths between clocks not finished. Both with four threads on a shared machine, on this revision | `make synth` (`synth/ports-4`, `synth/ports-16`) |
+| Whole builds, core clock 1.875 ns and MAC clocks 6.4 ns | no negative slack | 4 ports: static -178 ps on 293 endpoints, layout estimate +8.9 ps, MAC clocks met with +467 ps, every clock crossing within its bound (982,788 cells, 787 macros); 16 ports: static -110 ps on 126 endpoints, layout estimate +13.7 ps, every MAC clock met with +444 ps or more, every clock crossing within its bound (3,803,467 cells, 1,901 macros). Both with four threads on a shared machine, on this revision | `make synth` (`synth/ports-4`, `synth/ports-16`) |
 | 4-port netlist started from unknown values | every control output known after reset, frames forwarded | every control output known; 168 frames in, 161 forwarded and 7 dropped as the model predicts, on the netlist of this revision | `make gate-sim` |
 | Units of the 4-port build laid out, sign-off at both corners | every net routed, no DRC violation, no negative slack | all 11 units pass: no DRC violation, no unrouted net, no negative setup or hold slack at either corner, every clock crossing within its bound, every routed netlist proved equivalent to its RTL; worst core setup slack +36 ps (input buffer, slow corner). The whole build is not laid out (known issue 3) | `make pnr` |
 
@@ -135,14 +135,14 @@ Not run, not set up, or missed:
    late or repeated frame would be caught), the 16-port tests in the simulator (about half of each is the
    bound checkers), the base cases of the gate and reservation walker proofs, the proofs of the
    asynchronous FIFO (about 17 minutes of processor time together) and the unit Verilator builds.
-2. `make synth` misses the core clock in static timing: -207 ps on 164 endpoints in the 4-port build and
-   -133 ps on 100 endpoints in the 16-port build, while both meet it by the layout estimate and every MAC
-   clock meets. The failing paths of the 4-port build, listed on the Synthesis page, are in the seconds of a
-   timed step, the landing search of the gate list walker, the port counter walk, the list timer status of
-   the scheduler, the receive beat's error flag, the meter calculation, the output buffer's guaranteed space
-   counts and two paths between units. The Synthesis page lists the paths that had two attempts. The 16-port
-   run's report of paths between clocks did not finish on the shared machine, so its failing paths and
-   crossings are not listed.
+2. `make synth` misses the core clock in static timing: -178 ps on 293 endpoints in the 4-port build and
+   -110 ps on 126 endpoints in the 16-port build, while both meet it by the layout estimate and every MAC
+   clock meets. The failing paths, listed for both builds on the Synthesis page, are in the master clock's
+   jump sums and the cycle-start calculator, the landing search and list timer status of the gate list
+   walker, the fetch crossing's unfetched count, the receive beat's error flag, the policer's budget flags
+   and meter calculation, the scheduler walker's due compare and list timer status, the output buffer's
+   shared and guaranteed space counts and the port counter walk. The Synthesis page lists the paths that
+   had two attempts.
 3. The whole 4-port build (about 983,000 cells and 787 macros) is not laid out, because it would need about
    28 GB. Its units are laid out one by one, so the paths between units, `alk_port_reset` and the glue of
    the top are timed only in synthesis. The release is not made.
