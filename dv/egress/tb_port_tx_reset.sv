@@ -220,35 +220,48 @@ module tb_port_tx_reset;
 
   int serial;
 
-  // launch the frame and raise mac_rst right after the edge at which the MAC accepts beat k,
-  // held for three cycles; CNT_TX_FRAMES counts every commit
-  task automatic cut_after(input int k);
+  // counts cleared, then the next frame written and launched on the express channel
+  task automatic launch_frame(input int beats, input bit ptp, input int bytes);
     commits = 0;
     flushes = 0;
     commit_len_seen = -1;
+    commit_class_seen = -1;
+    commit_channel_seen = -1;
     accepted = 0;
+    records.delete();
     serial++;
     frame_serial = serial;
-    frame_ptp = 1'b0;
-    launch_bytes = 11'(FRAME_BYTES);
+    frame_ptp = ptp;
+    launch_bytes = 11'(bytes);
     fork
-      write_frame(serial, BEATS, 1'b0);
+      write_frame(serial, beats, ptp);
     join_none
     wait (head_ready[0]);
     @(posedge mac_clk);
     #0.1 launch = 1'b1;
     @(posedge mac_clk);
     #0.1 launch = 1'b0;
-    txe_tready = 1'b1;
-    wait (accepted == k);
-    #0.2;
-    txe_tready = 1'b0;
+  endtask
+
+  // mac_rst held for three cycles, then the frame written and both halves running again
+  task automatic pulse_mac_rst();
     mac_rst = 1'b1;
     repeat (3) @(posedge mac_clk);
     #0.1 mac_rst = 1'b0;
     wait fork;
     wait (!port_rst_core && !mac_busy);
     repeat (40) @(posedge clk_core);
+  endtask
+
+  // launch the frame and raise mac_rst right after the edge at which the MAC accepts beat k,
+  // held for three cycles; CNT_TX_FRAMES counts every commit
+  task automatic cut_after(input int k);
+    launch_frame(BEATS, 1'b0, FRAME_BYTES);
+    txe_tready = 1'b1;
+    wait (accepted == k);
+    #0.2;
+    txe_tready = 1'b0;
+    pulse_mac_rst();
 
     if (commits != 1 || commit_len_seen != FRAME_BYTES) begin
       $error("k=%0d: %0d commits (length %0d), expected one of %0d bytes", k, commits,
@@ -266,35 +279,12 @@ module tb_port_tx_reset;
   // cycles
   task automatic offer_through(input int k);
     logic [`ALK_TSREC_W-1:0] record;
-    commits = 0;
-    flushes = 0;
-    commit_len_seen = -1;
-    commit_class_seen = -1;
-    commit_channel_seen = -1;
-    accepted = 0;
-    records.delete();
-    serial++;
-    frame_serial = serial;
-    frame_ptp = 1'b1;
-    launch_bytes = 11'(PTP_BYTES);
-    fork
-      write_frame(serial, PTP_BEATS, 1'b1);
-    join_none
-    wait (head_ready[0]);
-    @(posedge mac_clk);
-    #0.1 launch = 1'b1;
-    @(posedge mac_clk);
-    #0.1 launch = 1'b0;
+    launch_frame(PTP_BEATS, 1'b1, PTP_BYTES);
     if (k > 0) begin
       wait (accepted == k);
       #0.2;
     end
-    mac_rst = 1'b1;
-    repeat (3) @(posedge mac_clk);
-    #0.1 mac_rst = 1'b0;
-    wait fork;
-    wait (!port_rst_core && !mac_busy);
-    repeat (40) @(posedge clk_core);
+    pulse_mac_rst();
 
     if (accepted != k) begin
       $error("k=%0d: %0d beats transferred at the port", k, accepted);
