@@ -1719,6 +1719,125 @@
     check_all_counters("after reads under updates in every cycle");
   endtask
 
+  // byte strobes
+  // The writable bits of each lane take a nonzero value picked by the register's place in rw_addrs.
+  // A fully writable lane differs between any two registers fewer than 255 places apart, and lanes 1 to 3
+  // also between registers exactly 255 places apart. The other bits take noise.
+  function automatic bit [31:0] strobe_fill(input int place, input bit [31:0] mask);
+    bit [31:0] fill;
+    fill = $urandom;
+    for (int b = 0; b < 4; b++) begin
+      bit [7:0] lane_mask;
+      int       values;
+      int       pick;
+      int       used;
+      lane_mask = mask[8*b+:8];
+      values    = (1 << $countones(lane_mask)) - 1;
+      if (values == 0) continue;
+      pick = (place + b * (85 + place / 255)) % values + 1;
+      used = 0;
+      for (int k = 0; k < 8; k++) begin
+        if (lane_mask[k]) begin
+          fill[8*b+k] = pick[used];
+          used++;
+        end
+      end
+    end
+    return fill;
+  endfunction
+
+  task automatic test_strobes();
+    bit [3:0] order[16];
+    int       writes;
+    int       reads;
+    int       commands_before;
+    int       commits_before;
+    int       steps_before;
+    int       sets_before;
+    longint   start_cycle;
+    bit       fills_taken[bit [31:0]];
+
+    // all four strobes come second, so every lane is kept at least once holding its fill and once holding
+    // its complement
+    order[0] = 4'h0;
+    order[1] = 4'hF;
+    for (int k = 2; k < 16; k++) order[k] = 4'(k - 1);
+    commands_before = seen_cmds.size();
+    commits_before  = commit_pulses;
+    steps_before    = step_requests;
+    sets_before     = set_pulses;
+    start_cycle     = cycle;
+
+    // fills, no two alike
+    foreach (rw_addrs[i]) begin
+      bit [15:0] addr;
+      bit [31:0] fill;
+      int        place;
+      addr  = rw_addrs[i];
+      place = i;
+      fill  = strobe_fill(place, model_mask[addr]);
+      while (fills_taken.exists(fill & model_mask[addr]) && place < i + 255) begin
+        place++;
+        fill = strobe_fill(place, model_mask[addr]);
+      end
+      check(!fills_taken.exists(fill & model_mask[addr]), $sformatf("no fill of its own for %h", addr));
+      fills_taken[fill & model_mask[addr]] = 1'b1;
+      wr(addr, fill);
+      model_write(addr, fill, 4'hF);
+      writes++;
+    end
+    foreach (rw_addrs[i]) begin
+      rd_expect(rw_addrs[i], model_value[rw_addrs[i]], "fill");
+      reads++;
+    end
+    repeat (3) @(posedge clk_core);
+    check_outputs("after the fills");
+
+    foreach (rw_addrs[i]) begin
+      bit [15:0] addr;
+      string     when;
+      addr = rw_addrs[i];
+      when = $sformatf("after the strobe sweep of %h", addr);
+      rd_expect(addr, model_value[addr], "before its strobe sweep");
+      reads++;
+
+      // each write flips the writable bits and puts noise in the others
+      foreach (order[k]) begin
+        bit [31:0] data;
+        data = (~model_value[addr] & model_mask[addr]) | ($urandom & ~model_mask[addr]);
+        wr(addr, data, order[k]);
+        model_write(addr, data, order[k]);
+        writes++;
+        rd_expect(addr, model_value[addr], $sformatf("strobes %b", order[k]));
+        reads++;
+      end
+
+      // the outputs and the mac side of a port
+      repeat (3) @(posedge clk_core);
+      check_outputs(when);
+      check(!irq, {when, ": irq with no event raised"});
+      if (addr >= PORT_BASE && addr < PORT_BASE + 32 * N && addr[4:0] == 5'd12) begin
+        wait_mac_cfg((addr - PORT_BASE) / 32, model_value[addr], when);
+      end
+    end
+
+    // A write that lands in another register shows when that register is read before its own sweep, or
+    // here for one swept earlier, at far fewer reads than reading every register after each sweep.
+    foreach (rw_addrs[i]) begin
+      rd_expect(rw_addrs[i], model_value[rw_addrs[i]], "after every strobe sweep");
+      reads++;
+    end
+
+    // no write started a command of its own
+    check(seen_cmds.size() == commands_before, "a register write sent a table command");
+    check(commit_pulses == commits_before, "a register write sent a commit");
+    check(step_requests == steps_before, "a register write requested a step");
+    check(set_pulses == sets_before, "a register write set the time");
+    rd_expect(IRQ_STATUS, 0, "with no event raised");
+    $display("strobe sweep: %0d registers, %0d writes, %0d reads in %0d cycles", rw_addrs.size(), writes,
+             reads, cycle - start_cycle);
+  endtask
+
   // sequence
   initial begin
     string test;
@@ -1777,6 +1896,7 @@
     if (test == "all" || test == "irq") test_irq();
     if (test == "all" || test == "time") test_time();
     if (test == "status") test_status_reset();
+    if (test == "strobes") test_strobes();
     if (test == "all" || test == "reset") begin
       test_random_rw(100);
       core_reset_with_early_access();

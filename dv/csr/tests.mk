@@ -135,3 +135,15 @@ csr_long_16_FILES := dv/csr/tb_csr.f
 csr_long_16_TOP   := tb_csr
 csr_long_16_SEED  := 35
 csr_long_16_ARGS  := -G NUM_PORTS=16 +test=long
+
+TESTS += csr_strobes
+csr_strobes_FILES := dv/csr/tb_csr.f
+csr_strobes_TOP   := tb_csr
+csr_strobes_SEED  := 69
+csr_strobes_ARGS  := +test=strobes
+
+TESTS += csr_strobes_16
+csr_strobes_16_FILES := dv/csr/tb_csr.f
+csr_strobes_16_TOP   := tb_csr
+csr_strobes_16_SEED  := 70
+csr_strobes_16_ARGS  := -G NUM_PORTS=16 +test=strobes
