@@ -96,7 +96,7 @@ def read(path):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--table", default="dv/mutants/table.csv")
+    parser.add_argument("--table", action="append", default=[])
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=1200)
@@ -104,8 +104,10 @@ def main():
     opts = parser.parse_args()
 
     root = os.getcwd()
-    with open(opts.table) as handle:
-        rows = [row for row in csv.DictReader(handle)]
+    rows = []
+    for table in opts.table or ["dv/mutants/table.csv"]:
+        with open(table) as handle:
+            rows += [row for row in csv.DictReader(handle)]
     if opts.only:
         wanted = set(opts.only.split(","))
         rows = [row for row in rows if row["id"] in wanted]
