@@ -141,7 +141,7 @@ clean:
 
 .PHONY: mutants
 mutants:
-	@$(MUTANT_RUNNER) --table dv/mutants/table.csv
+	@$(MUTANT_RUNNER) --table dv/mutants/table.csv --table dv/mutants/faults.csv
 
 # synthesis of every build, then the summary of their reports
 SYN_CHECKS := $(foreach n,$(SYN_BUILDS),synth/ports-$(n))
