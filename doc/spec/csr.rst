@@ -459,6 +459,11 @@ drove, expected registers from a register model written from the register map.
    * - ``csr_regs``, ``csr_regs_16``
      - Reset values, SLVERR of unmapped addresses, same-cycle access order, random writes and reads of every
        RW register against the model, configuration outputs including ``adm_*`` and ``cfg_tsel``.
+   * - ``csr_strobes``, ``csr_strobes_16``
+     - Every RW register filled with a value of its own, non-zero in every writable byte, then written with
+       each of the 16 strobe patterns and read back after each write, every unstrobed byte keeping the
+       register's own value. Configuration outputs after each register, no interrupt, table command,
+       commit, step or time set started by a write, and every register read back at the end.
    * - ``csr_table``
      - Dispatch of tables 0 to 8 to their owners, stray answers ignored, tables 9 to 15 refused, busy
        refusal, done interrupt, time-out.
