@@ -303,6 +303,16 @@ fixed in ``dv/top/tests.mk``. The status is that of the RTL at the time of writi
        0 to 3 cycles apart, each read checked against the order of its handshakes.
      - Register map, concurrent accesses
      - Passes
+   * - ``top_register_strobes``
+     - Every plain read/write register of the build (global, time, port, class, table shadow, counter
+       selection, schedule control, schedule admin and transmission selection words) is given a fill whose
+       writable bytes are non-zero and differ from the same bytes of the other fills. Each register then takes
+       all 16 strobe patterns, the first with no byte strobed, and is read back after each write against the
+       value computed from its writable bits. Each register is read before its own sweep and every register
+       after the last sweep, so a write that lands in another register is seen. The clock is set again and
+       the replicas must lock before traffic.
+     - Byte strobes and write decoding of every writable register
+     - Passes
    * - ``top_aging``
      - A 16,384-cycle aging period, active and silent stations, frames to both after 120 us. ``CNT_AGE`` must
        equal the number of silent stations.
@@ -411,6 +421,10 @@ fixed in ``dv/top/tests.mk``. The status is that of the RTL at the time of writi
    * - ``top_unicast16``
      - ``top_unicast`` on the 16-port build with 6 frames per port.
      - 16-port build
+     - Passes
+   * - ``top_register_strobes_16``
+     - ``top_register_strobes`` on the 16-port build, 423 registers.
+     - 16-port register map
      - Passes
    * - ``top_class_lanes``
      - A 1,518 B frame of class 6 and then a 64 B frame of class 7 from one input to one output, six

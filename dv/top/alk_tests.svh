@@ -15,6 +15,7 @@
 `include "alk_tests_review.svh"
 `include "alk_tests_reset_count.svh"
 `include "alk_tests_reset_offer.svh"
+`include "alk_tests_strobes.svh"
 
 class alk_tests;
   alk_env env;
@@ -134,6 +135,9 @@ class alk_tests;
         end else if (alk_reset_offer_tests::known(name)) begin
           alk_reset_offer_tests offer = new(env);
           offer.run(name, frames);
+        end else if (alk_strobe_tests::known(name)) begin
+          alk_strobe_tests strobes = new(env);
+          strobes.run(name, frames);
         end else begin
           $error("unknown test %s", name);
           errors++;

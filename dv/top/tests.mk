@@ -97,6 +97,18 @@ top_registers_TOP   := tb_top
 top_registers_SEED  := 33
 top_registers_ARGS  := +test=registers
 
+TESTS += top_register_strobes
+top_register_strobes_FILES := $(TOP_TB_FILES)
+top_register_strobes_TOP   := tb_top
+top_register_strobes_SEED  := 201
+top_register_strobes_ARGS  := +test=register_strobes +verilator+error+limit+100000
+
+TESTS += top_register_strobes_16
+top_register_strobes_16_FILES := $(TOP_TB_FILES_16)
+top_register_strobes_16_TOP   := tb_top
+top_register_strobes_16_SEED  := 202
+top_register_strobes_16_ARGS  := +test=register_strobes
+
 TESTS += top_reset_core
 top_reset_core_FILES := $(TOP_TB_FILES)
 top_reset_core_TOP   := tb_top
