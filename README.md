@@ -116,7 +116,7 @@ Synthesis figures are at the ASAP7 slow corner.
 | Matched pairs per slot, every VOQ full, 16 ports | close to 16 | 15.95 | `make test` (`sched_full`) |
 | MAC table lookups, DA and SA in one bank, 16 ports | 238 Mpps (one frame per 2.24 cycles) | one frame per 2.0 cycles (266 Mpps) | `make test` (`fdb_rate`) |
 | Lossless headroom of one class, 64 B frames flooded to 15 outputs, 100 m link | no loss at the reset levels | 25 descriptors and 473 cells to spare (calculation in the interface specification) | `make test` (`top_pfc` checks XOFF at 224 descriptors) |
-| Mutants killed or shown equivalent | 30 of 30, at most two waived | 26 killed, 4 proved equivalent, none waived | `make mutants`, `make formal` (`formal/mutant-*`) |
+| Mutants killed or shown equivalent | 30 of 30, at most two waived | 26 killed, 4 proved equivalent, none waived; the one fault kept outside the draw is killed too | `make mutants`, `make formal` (`formal/mutant-*`) |
 | Worst static slack of units alone, core clock 1.875 ns | no negative slack | scheduler +88 ps, register block +113 ps (MAC clocks +1,708 ps), policer +21 ps, transmit port +99.5 ps (MAC clock +1,544 ps). Transmission selection misses by 9 ps on 20 endpoints of the gate list walker's landing search (MAC clock +273 ps) and the time unit by 79 ps on 15 endpoints of the cycle-start calculator (MAC clocks +309 ps), both paths of known issue 2. Every crossing within its bound | `make synth-units` |
 | Whole builds, core clock 1.875 ns and MAC clocks 6.4 ns | no negative slack | 4 ports: static -178 ps on 293 endpoints, layout estimate +8.9 ps, MAC clocks met with +467 ps, every clock crossing within its bound (982,788 cells, 787 macros); 16 ports: static -110 ps on 126 endpoints, layout estimate +13.7 ps, every MAC clock met with +444 ps or more, every clock crossing within its bound (3,803,467 cells, 1,901 macros). Both with four threads on a shared machine, on this revision | `make synth` (`synth/ports-4`, `synth/ports-16`) |
 | 4-port netlist started from unknown values | every control output known after reset, frames forwarded | every control output known; 168 frames in, 161 forwarded and 7 dropped as the model predicts, on the netlist of this revision | `make gate-sim` |
