@@ -86,7 +86,7 @@ Synthesis figures are at the ASAP7 slow corner.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores and 75 on 2, under 100 minutes of processor time | 20.5 minutes on 8 cores while a synthesis of the 16-port build ran on the same machine, 137.3 minutes of processor time (test 5,621 s, formal 2,469 s, lint 84 s, mutants 52 s, coverage 7 s, elab 4 s), 366 passed, 0 failed, 2 known failures, on 2026-12-22. Two cores not measured | `.ci/run` |
+| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores and 75 on 2, under 100 minutes of processor time | 24.4 minutes on 8 cores, 184.9 minutes of processor time (test 7,240 s, formal 3,607 s, lint 117 s, mutants 111 s, coverage 10 s, elab 7 s), 371 passed, 0 failed, 2 known failures, on 2026-12-23. The proofs, unchanged, took 2,469 s on the run before (2026-12-22); the four strobe sweep tests take 121 s. Two cores not measured | `.ci/run` |
 | Line and branch coverage of `rtl/`, 4-port build and unit testbenches in Verilator | 90% of lines and of branches, every test plan cover point | 98.9% of Verilator's line points and 97.8% of its branch points, every test plan cover point hit; of the checkers' other cover points, a cut flush range was not hit | `make coverage` in `make ci` |
 | Egress utilization, 64 B frames at line rate, a random derangement of the outputs each round, 4 ports | at least 99%, no drops | 99.96% worst port, no drops | `make test` (`top_line_rate`) |
 | The same, 16 ports | at least 99%, no drops | 99.81% worst port, 99.92% mean, no drops | `make test` (`top_line_rate16`) |
@@ -129,8 +129,9 @@ figures of each layout.
 
 Not run, not set up, or missed:
 
-1. CI misses its processor time target: 137.3 minutes against 100, so two cores would need about 69 minutes
-   or more against 75 (not measured). It meets 30 minutes on eight cores with 20.5. The largest parts are the
+1. CI misses its processor time target: 184.9 minutes against 100 on the last run (137.3 on the run before,
+   with the same proofs taking 2,469 s instead of 3,607 s), so two cores would need about 92 minutes or more
+   against 75 (not measured). It meets 30 minutes on eight cores with 24.4. The largest parts are the
    tests of the 4-port Verilator build (a third of a short test is the 40 us of quiet at its end, in which a
    late or repeated frame would be caught), the 16-port tests in the simulator (about half of each is the
    bound checkers), the base cases of the gate and reservation walker proofs, the proofs of the
