@@ -88,7 +88,7 @@ exceptions.
      - false path
      - The stages are set at once by their input and leave reset through themselves, so the input has no
        edge of the target clock to meet.
-   * - Drain request of ``alk_port_reset`` (whole build only)
+   * - Drain request of ``alk_port_reset``
      - ``mac_rst`` of the port, to ``req_reg``, which it clears
      - false path
      - The request's next value stays at its reset value until the synchronized copy of ``mac_rst`` falls,
@@ -105,8 +105,9 @@ The registers are found by the names that the wrappers give them. Synthesis writ
 register names hold the instance path (``g_port[0].u_mark_cross.hold_reg[5]``), keeps every register that a
 constraint names and joins none of them, so the layout finds the same registers. A bundle or FIFO is
 recognised by the name of one of its synchronizer instances (``u_sync_req``, ``u_sync_wr_ptr``,
-``u_sync_rd_ptr``), so that registers of other modules that share a name such as ``hold_reg`` are not
-bounded. Every bound applies only from registers of one clock to registers of the other.
+``u_sync_rd_ptr``), and a port reset by ``u_sync_mac_rst_seen``, so that registers of other modules that
+share a name such as ``hold_reg`` or ``req_reg`` are not bounded. Every bound applies only from registers of
+one clock to registers of the other.
 
 Reports
 =======

@@ -115,3 +115,25 @@ foreach mac_name $mac_names {
     }
   }
 }
+
+# mac_rst clears the drain request of its port reset at once. The request's next value is held at its
+# reset value from the rise of mac_rst until the synchronized copy falls, three core edges after mac_rst,
+# so the release of the clear has no core edge to meet. A port reset is found by the name of its
+# synchronizer of the seen MAC reset, inside the switch or as the top of its own layout.
+set port_resets {}
+foreach cell [get_cells -quiet *u_sync_mac_rst_seen.meta_reg*] {
+  dict set port_resets [instance_of [instance_of [get_full_name $cell]]] 1
+}
+set request_cells {}
+foreach cell [get_cells -quiet *req_reg*] {
+  set name [get_full_name $cell]
+  set register [string range $name [expr {[string last . $name] + 1}] end]
+  if {[dict exists $port_resets [instance_of $name]] && [string match req_reg* $register]} {
+    lappend request_cells $cell
+  }
+}
+if {[llength $request_cells] > 0} {
+  foreach mac_name $mac_names {
+    set_false_path -from [get_clocks $mac_name] -to $request_cells
+  }
+}

@@ -55,15 +55,5 @@ set_output_delay -min 0 -clock clk_core [get_ports $core_outputs]
 set constraint_file [expr {[info exists ::env(SDC_FILE)] ? $::env(SDC_FILE) : [info script]}]
 source [file join [file dirname $constraint_file] alk_crossings.tcl]
 
-# mac_rst clears the drain request of its port reset at once. The request's next value is held at its
-# reset value from the rise of mac_rst until the synchronized copy falls, three core edges after mac_rst,
-# so the release of the clear has no core edge to meet.
-set request_cells [get_cells -quiet *.u_port_reset.req_reg*]
-foreach mac_name $mac_names {
-  if {[llength $request_cells] > 0} {
-    set_false_path -from [get_clocks $mac_name] -to $request_cells
-  }
-}
-
 # wide nets are buffered in synthesis already, so its timing is close to the layout's
 set_max_fanout 24 [current_design]
