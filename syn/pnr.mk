@@ -1,8 +1,8 @@
 # layout of the 4-port build unit by unit, smallest first; each unit is synthesized as its own top
 
 PNR_PORTS  := 4
-PNR_UNITS  ?= alk_xbar alk_port_tx alk_port_rx alk_obuf alk_ibuf alk_tsel alk_fdb alk_sched alk_csr \
-              alk_time alk_psfp
+PNR_UNITS  ?= alk_port_reset alk_xbar alk_port_tx alk_port_rx alk_obuf alk_ibuf alk_tsel alk_fdb alk_sched \
+              alk_csr alk_time alk_psfp
 PNR_SDC    := syn/alk_unit.sdc
 PNR_CONFIG := syn/layout.mk
 PNR_CORES  ?= 3
@@ -12,9 +12,11 @@ SYN_UNIT_LIST_alk_fdb     := rtl/fdb/fdb.f
 SYN_UNIT_LIST_alk_ibuf    := rtl/ibuf/ibuf.f
 SYN_UNIT_LIST_alk_xbar    := rtl/xbar/xbar.f
 SYN_UNIT_LIST_alk_obuf    := rtl/obuf/obuf.f
+# the port reset is part of the library list that every unit reads
+SYN_UNIT_LIST_alk_port_reset :=
 
 # units built once per port have no NUM_PORTS
-PNR_SINGLE := alk_tsel alk_port_tx alk_port_rx
+PNR_SINGLE := alk_tsel alk_port_tx alk_port_rx alk_port_reset
 
 PNR_RESETS_alk_xbar    := rst
 PNR_RESETS_alk_fdb     := rst
@@ -27,12 +29,14 @@ PNR_RESETS_alk_tsel    := rst_core port_rst_core port_rst_mac
 PNR_RESETS_alk_port_tx := port_rst_core port_rst_mac
 PNR_RESETS_alk_time    := rst_core port_rst_core port_rst_mac
 PNR_RESETS_alk_csr     := rst_core port_rst_core port_rst_mac
+PNR_RESETS_alk_port_reset := rst_core mac_rst
 
 # ports of the single MAC domain of a unit, timed against mac_clk; the MAC reset belongs to it as well
 PNR_MAC_PORTS_alk_port_rx := port_rst_mac mac_reset_busy mac_time* mac_time_valid mac_sched_ns* mac_epoch* s_rx_*
 PNR_MAC_PORTS_alk_ibuf    := port_rst_mac pause_req*
 PNR_MAC_PORTS_alk_tsel    := $(SYN_UNIT_MAC_PORTS_alk_tsel)
 PNR_MAC_PORTS_alk_port_tx := $(SYN_UNIT_MAC_PORTS_alk_port_tx)
+PNR_MAC_PORTS_alk_port_reset := mac_rst port_rst_mac
 
 # clock inputs of each unit, for the equivalence check
 PNR_CLOCKS_alk_xbar    := clk
@@ -46,3 +50,4 @@ PNR_CLOCKS_alk_tsel    := clk_core mac_clk
 PNR_CLOCKS_alk_port_tx := clk_core mac_clk
 PNR_CLOCKS_alk_time    := clk_core $(foreach p,0 1 2 3,mac_clk[$(p)])
 PNR_CLOCKS_alk_csr     := clk_core $(foreach p,0 1 2 3,mac_clk[$(p)])
+PNR_CLOCKS_alk_port_reset := clk_core mac_clk
