@@ -12,69 +12,94 @@ create_clock -name clk_core -period $core_period $core_port
 
 set mac_names {}
 set mac_ports [get_ports -quiet {mac_clk[*]}]
-for {set p 0} {$p < [llength $mac_ports]} {incr p} {
+set num_ports [llength $mac_ports]
+for {set p 0} {$p < $num_ports} {incr p} {
   create_clock -name mac_clk_$p -period $mac_period [get_ports "mac_clk\[$p\]"]
   lappend mac_names mac_clk_$p
 }
-set mac_bus [expr {[llength $mac_names] > 0}]
-
-# a unit of one port has a single MAC clock, and the build names the ports of its domain
-set domain_names {}
-if {[llength $mac_ports] == 0 && [llength [get_ports -quiet mac_clk]] == 1} {
+if {$num_ports == 0 && [llength [get_ports -quiet mac_clk]] == 1} {
   set mac_ports [get_ports mac_clk]
   create_clock -name mac_clk -period $mac_period $mac_ports
   lappend mac_names mac_clk
-  if {[info exists ::env(SYN_MAC_PORTS)]} {
-    foreach name [split [string trim $::env(SYN_MAC_PORTS)]] {
-      foreach port [get_ports -quiet $name] {
-        lappend domain_names [get_full_name $port]
-      }
-    }
-  }
 }
-# a unit's inputs and outputs meet registers of its neighbours in the core domain
+
+# The build names the ports of the MAC domains. A unit of one port has one MAC clock for all of them. On
+# a unit with a mac_clk bus each named bus is packed port-major, so MAC domain p owns its p-th slice.
+set domain_names {}
+if {[info exists ::env(SYN_MAC_PORTS)]} {
+  set domain_names [regexp -all -inline {\S+} $::env(SYN_MAC_PORTS)]
+}
 set clock_names [list [get_full_name $core_port]]
 foreach port $mac_ports {
   lappend clock_names [get_full_name $port]
 }
-set inputs {}
-set mac_inputs {}
-foreach port [all_inputs] {
-  set name [get_full_name $port]
-  if {[lsearch -exact $domain_names $name] >= 0} {
-    lappend mac_inputs $port
-  } elseif {[lsearch -exact $clock_names $name] < 0} {
-    lappend inputs $port
+set port_clock [dict create]
+set bus_bits [dict create]
+foreach pattern $domain_names {
+  foreach port [get_ports -quiet $pattern] {
+    set name [get_full_name $port]
+    if {[lsearch -exact $clock_names $name] >= 0} {
+      continue
+    } elseif {[llength $mac_names] == 0} {
+      error "$name is named as a MAC domain port of a unit without a MAC clock"
+    } elseif {$num_ports == 0} {
+      dict set port_clock $name mac_clk
+    } elseif {[regexp {^(.+)\[([0-9]+)\]$} $name -> bus bit]} {
+      dict set bus_bits $bus $bit $name
+    } else {
+      error "$name is not a bit of a bus and belongs to no single MAC clock"
+    }
   }
 }
-set outputs {}
-set mac_outputs {}
-foreach port [all_outputs] {
-  if {[lsearch -exact $domain_names [get_full_name $port]] >= 0} {
-    lappend mac_outputs $port
-  } else {
-    lappend outputs $port
+dict for {bus bits} $bus_bits {
+  set width [llength [get_ports "$bus\[*\]"]]
+  if {$width % $num_ports != 0} {
+    error "$bus has $width bits, which do not split evenly among $num_ports MAC clocks"
   }
-}
-set core_delay [expr {$io_share * $core_period}]
-set_input_delay -max $core_delay -clock clk_core $inputs
-set_input_delay -min 0 -clock clk_core $inputs
-set_output_delay -max $core_delay -clock clk_core $outputs
-set_output_delay -min 0 -clock clk_core $outputs
-if {[llength $domain_names] > 0} {
-  set mac_delay [expr {$io_share * $mac_period}]
-  set_input_delay -max $mac_delay -clock mac_clk $mac_inputs
-  set_input_delay -min 0 -clock mac_clk $mac_inputs
-  set_output_delay -max $mac_delay -clock mac_clk $mac_outputs
-  set_output_delay -min 0 -clock mac_clk $mac_outputs
+  set slice [expr {$width / $num_ports}]
+  dict for {bit name} $bits {
+    if {$bit >= $width} {
+      error "bit $bit of $bus lies outside its $width bits"
+    }
+    dict set port_clock $name mac_clk_[expr {$bit / $slice}]
+  }
 }
 
-# A unit with a MAC clock bus times every port against the core clock. Its MAC domain ports are timed
-# in the whole build, where they join registers of their own MAC clock, and not here.
-if {$mac_bus} {
-  foreach mac_name $mac_names {
-    set_false_path -from $inputs -to [get_clocks $mac_name]
-    set_false_path -from [get_clocks $mac_name] -to $outputs
+# every other port meets registers of its neighbours in the core domain
+foreach clock_name [linsert $mac_names 0 clk_core] {
+  set inputs($clock_name) {}
+  set outputs($clock_name) {}
+}
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if {[dict exists $port_clock $name]} {
+    lappend inputs([dict get $port_clock $name]) $port
+  } elseif {[lsearch -exact $clock_names $name] < 0} {
+    lappend inputs(clk_core) $port
+  }
+}
+foreach port [all_outputs] {
+  set name [get_full_name $port]
+  if {[dict exists $port_clock $name]} {
+    lappend outputs([dict get $port_clock $name]) $port
+  } else {
+    lappend outputs(clk_core) $port
+  }
+}
+
+set periods [list clk_core $core_period]
+foreach mac_name $mac_names {
+  lappend periods $mac_name $mac_period
+}
+foreach {clock_name period} $periods {
+  set delay [expr {$io_share * $period}]
+  if {[llength $inputs($clock_name)] > 0} {
+    set_input_delay -max $delay -clock $clock_name $inputs($clock_name)
+    set_input_delay -min 0 -clock $clock_name $inputs($clock_name)
+  }
+  if {[llength $outputs($clock_name)] > 0} {
+    set_output_delay -max $delay -clock $clock_name $outputs($clock_name)
+    set_output_delay -min 0 -clock $clock_name $outputs($clock_name)
   }
 }
 

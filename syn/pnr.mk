@@ -31,12 +31,15 @@ PNR_RESETS_alk_time    := rst_core port_rst_core port_rst_mac
 PNR_RESETS_alk_csr     := rst_core port_rst_core port_rst_mac
 PNR_RESETS_alk_port_reset := rst_core mac_rst
 
-# ports of the single MAC domain of a unit, timed against mac_clk; the MAC reset belongs to it as well
+# ports of the MAC domains of a unit, timed against mac_clk or, on a unit with a mac_clk bus, against the
+# MAC clock of their slice; the MAC reset belongs to them as well
 PNR_MAC_PORTS_alk_port_rx := port_rst_mac mac_reset_busy mac_time* mac_time_valid mac_sched_ns* mac_epoch* s_rx_*
 PNR_MAC_PORTS_alk_ibuf    := port_rst_mac pause_req*
 PNR_MAC_PORTS_alk_tsel    := $(SYN_UNIT_MAC_PORTS_alk_tsel)
 PNR_MAC_PORTS_alk_port_tx := $(SYN_UNIT_MAC_PORTS_alk_port_tx)
 PNR_MAC_PORTS_alk_port_reset := mac_rst port_rst_mac
+PNR_MAC_PORTS_alk_time    := $(SYN_UNIT_MAC_PORTS_alk_time)
+PNR_MAC_PORTS_alk_csr     := $(SYN_UNIT_MAC_PORTS_alk_csr)
 
 # clock inputs of each unit, for the equivalence check
 PNR_CLOCKS_alk_xbar    := clk

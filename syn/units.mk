@@ -28,6 +28,12 @@ SYN_UNIT_MAC_PORTS_alk_port_tx := port_rst_mac mac_reset_busy mac_time* launch* 
                                   chan_head_ready* chan_frame_done* chan_busy* chan_first_waiting* m_txe_* \
                                   m_txp_* m_txts_*
 
+# the time base and the registers have one MAC domain per port, and each bus named here is sliced
+# among them port-major
+SYN_UNIT_MAC_PORTS_alk_time := port_rst_mac[*] mac_time[*] mac_time_valid[*] mac_sched_ns[*] mac_epoch[*] \
+                               mac_step_pending[*] mac_step_at[*] s_txts_valid[*] s_txts_data[*]
+SYN_UNIT_MAC_PORTS_alk_csr  := port_rst_mac[*] mac_cfg[*]
+
 SYN_UNIT_CHECKS := $(foreach u,$(SYN_UNITS),synth-unit/$(u))
 
 .PHONY: synth-units
