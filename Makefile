@@ -161,6 +161,18 @@ synth:
 # routed netlist; every step is a check of its own, and the summary reads the reports of all units
 PNR_CHECKS := $(foreach u,$(PNR_UNITS),pnr-unit/$(u))
 
+# A step of a layout records its failure as a check does and then stops, so that the next step never
+# runs on the results of an earlier run.
+define run_step
+	@mkdir -p $(dir $(BUILD)/checks/$(1))
+	@if $(2) > $(BUILD)/checks/$(1).log 2>&1; then \
+	  echo "PASS $(1)"; \
+	else \
+	  echo "FAIL $(1) ($(BUILD)/checks/$(1).log)"; tail -n 30 $(BUILD)/checks/$(1).log; \
+	  echo $(1) >> $(BUILD)/checks/failed; exit 1; \
+	fi
+endef
+
 pnr-synth/%: SYN_TOP = $*
 pnr-synth/%: SYN_SDC = $(PNR_SDC)
 pnr-synth/%: SYN_FILELISTS = rtl/lib/asap7_boxes.f rtl/lib/lib.f $(SYN_UNIT_LIST_$*)
@@ -173,33 +185,42 @@ pnr-synth/%: SYN_THREADS = $(PNR_CORES)
 pnr-synth/%:
 	@rm -rf $(BUILD)/pnr/$*
 	@mkdir -p $(BUILD)/pnr/$*/synth
-	$(call run_check,$@,($(call SYN_RUN,$(BUILD)/pnr/$*/synth,$(PNR_PORTS))))
+	$(call run_step,$@,($(call SYN_RUN,$(BUILD)/pnr/$*/synth,$(PNR_PORTS))))
 
 pnr-layout/%:
-	$(call run_check,$@,$(call PNR_FLOW,$(BUILD)/pnr/$*/flow,$*,$(BUILD)/pnr/$*/synth/netlist.v,$(PNR_MAC_PORTS_$*)))
+	@rm -rf $(BUILD)/pnr/$*/flow
+	$(call run_step,$@,$(call PNR_FLOW,$(BUILD)/pnr/$*/flow,$*,$(BUILD)/pnr/$*/synth/netlist.v,$(PNR_MAC_PORTS_$*)))
 
 PNR_RESULTS = $(BUILD)/pnr/$(1)/flow/results/asap7/$(1)/base
 
+# the inputs are copied inside the first check, so that a missing layout fails it
 pnr-eq/%:
 	@rm -rf $(BUILD)/pnr/$*/eq
 	@mkdir -p $(BUILD)/pnr/$*/eq/in
-	@cp -r $(BUILD)/pnr/$*/synth/stages $(BUILD)/pnr/$*/eq/in/stages
-	@cp $(call PNR_RESULTS,$*)/6_final.v $(BUILD)/pnr/$*/eq/in/routed.v
-	$(call run_check,$@/ref,$(call EQ_REF,$(BUILD)/pnr/$*/eq/in/ref.v,$*,$(if $(filter $*,$(PNR_SINGLE)),,NUM_PORTS=$(PNR_PORTS)),rtl/lib/asap7_boxes.f rtl/lib/lib.f $(SYN_UNIT_LIST_$*)))
+	$(call run_step,$@/ref,(cp -r $(BUILD)/pnr/$*/synth/stages $(BUILD)/pnr/$*/eq/in/stages && \
+	  cp $(call PNR_RESULTS,$*)/6_final.v $(BUILD)/pnr/$*/eq/in/routed.v && \
+	  $(call EQ_REF,$(BUILD)/pnr/$*/eq/in/ref.v,$*,$(if $(filter $*,$(PNR_SINGLE)),,NUM_PORTS=$(PNR_PORTS)),rtl/lib/asap7_boxes.f rtl/lib/lib.f $(SYN_UNIT_LIST_$*))))
 	$(call EQ_JOB,$(BUILD)/pnr/$*/eq,$*,$(PNR_CLOCKS_$*))
-	$(call run_check,$@,$(call EQ_RUN,$(BUILD)/pnr/$*/eq))
+	$(call run_step,$@,$(call EQ_RUN,$(BUILD)/pnr/$*/eq))
 
-# the steps of one unit run in turn; each can also be run alone on the results of the one before
+# the steps of one unit run in turn and stop at the first that fails; each can also be run alone on the
+# results of the one before
 pnr-unit/%:
 	@$(MAKE) --no-print-directory pnr-synth/$*
 	@$(MAKE) --no-print-directory pnr-layout/$*
 	@$(MAKE) --no-print-directory pnr-eq/$*
 
+# Every unit runs even where another fails, and the summary always follows. A unit that failed without
+# recording a check still fails the run. The summary fails unless every unit of PNR_ALL_UNITS was laid
+# out in this run.
+PNR_REPORT_ARGS = --units "$(PNR_ALL_UNITS)" $(foreach u,$(PNR_ALL_UNITS),--clocks "$(u)=$(PNR_CLOCKS_$(u))") \
+                  --core-period $(PNR_CORE_PERIOD) --mac-period $(PNR_MAC_PERIOD)
+
 .PHONY: pnr gate-sim
 pnr:
 	@rm -f $(BUILD)/checks/failed
-	@$(MAKE) --no-print-directory -k $(PNR_CHECKS)
-	@python3 syn/layout_report.py $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u)) || echo pnr/report >> $(BUILD)/checks/failed
+	@$(MAKE) --no-print-directory -k $(PNR_CHECKS) || [ -s $(BUILD)/checks/failed ] || echo pnr/units >> $(BUILD)/checks/failed
+	@python3 syn/layout_report.py $(PNR_REPORT_ARGS) $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u)) || echo pnr/report >> $(BUILD)/checks/failed
 	$(end_checks)
 
 # the synthesized 4-port netlist under a top-level test, from unknown flops, with the kit's cell models

@@ -28,10 +28,10 @@ foreach name [lsort [array names macros]] {
   puts $out "macro $name $macros($name)"
 }
 
-# signal nets with more than one pin and no wire
+# nets other than supplies, clock nets among them, with more than one pin and no wire
 set unrouted 0
 foreach net [$block getNets] {
-  if {[$net getSigType] ne "SIGNAL"} {
+  if {[$net getSigType] in {POWER GROUND}} {
     continue
   }
   if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
@@ -42,6 +42,19 @@ foreach net [$block getNets] {
   }
 }
 puts $out "unrouted $unrouted"
+
+# period and source ports of every clock
+foreach clock [all_clocks] {
+  set sources {}
+  foreach source [get_property $clock sources] {
+    lappend sources [get_full_name $source]
+  }
+  if {[llength $sources] == 0} {
+    set sources none
+  }
+  puts $out [format "clock %s period %.1f source %s" [get_name $clock] [get_property $clock period] \
+               [join [lsort $sources] ,]]
+}
 
 # worst slack per corner and clock, setup and hold; a clock without a timed path says none
 foreach corner [sta::corners] {
@@ -61,6 +74,31 @@ foreach corner [sta::corners] {
     puts $out $line
   }
 }
+
+# Recovery and removal checks of asynchronous sets and clears form a path group of their own. Where no
+# register has such a pin that can change, the unit has no such check and none is the right answer.
+set async_pins 0
+foreach pin [all_registers -async_pins] {
+  if {[sta::pin_sim_logic_value $pin] eq "X"} {
+    incr async_pins
+  }
+}
+puts $out "async_pins $async_pins"
+foreach corner [sta::corners] {
+  set corner_name [$corner name]
+  set line "async $corner_name"
+  foreach {check delay} {recovery max removal min} {
+    set paths [find_timing_paths -path_group asynchronous -path_delay $delay -corner $corner_name \
+                 -group_path_count 1 -sort_by_slack]
+    if {[llength $paths] == 0} {
+      append line " $check none"
+    } else {
+      append line [format " %s %.1f" $check [get_property [lindex $paths 0] slack]]
+    }
+  }
+  puts $out $line
+}
+
 # crossings by kind: every path between two clocks, which must lie under one of the maximum delays of
 # the constraints, since a path timed against the edges of two unrelated clocks is no check at all
 proc crossing_kind {start end} {
@@ -125,4 +163,17 @@ foreach corner [sta::corners] {
     puts $out $line
   }
 }
+
+# The DRC check of the final layout reads 6_final.odb in a process of its own, because the flow has
+# removed every blockage from the design held here.
+set start [clock milliseconds]
+set failed [catch {exec {*}$::env(OPENROAD_CMD) [file join [file dirname $::env(POST_FINAL_REPORT_TCL)] \
+                     layout_drc.tcl] 2>@1} output]
+set log [open $::env(LOG_DIR)/6_final_drc.log w]
+puts $log $output
+close $log
+if {$failed || ![regexp -line {^drc \d+ blockages \d+ removed \d+$} $output line]} {
+  error "the DRC check of the final layout failed, see 6_final_drc.log"
+}
+puts $out [format "%s seconds %.1f" $line [expr {([clock milliseconds] - $start) / 1000.0}]]
 close $out

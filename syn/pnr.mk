@@ -1,8 +1,7 @@
 # layout of the 4-port build unit by unit, smallest first; each unit is synthesized as its own top
 
 PNR_PORTS  := 4
-PNR_UNITS  ?= alk_port_reset alk_xbar alk_port_tx alk_port_rx alk_obuf alk_ibuf alk_tsel alk_fdb alk_sched \
-              alk_csr alk_time alk_psfp
+PNR_UNITS  ?= $(PNR_ALL_UNITS)
 PNR_SDC    := syn/alk_unit.sdc
 PNR_CONFIG := syn/layout.mk
 PNR_CORES  ?= 3
@@ -41,7 +40,7 @@ PNR_MAC_PORTS_alk_port_reset := mac_rst port_rst_mac
 PNR_MAC_PORTS_alk_time    := $(SYN_UNIT_MAC_PORTS_alk_time)
 PNR_MAC_PORTS_alk_csr     := $(SYN_UNIT_MAC_PORTS_alk_csr)
 
-# clock inputs of each unit, for the equivalence check
+# clock inputs of each unit, for the equivalence check and the summary
 PNR_CLOCKS_alk_xbar    := clk
 PNR_CLOCKS_alk_fdb     := clk
 PNR_CLOCKS_alk_sched   := clk
@@ -54,3 +53,10 @@ PNR_CLOCKS_alk_port_tx := clk_core mac_clk
 PNR_CLOCKS_alk_time    := clk_core $(foreach p,0 1 2 3,mac_clk[$(p)])
 PNR_CLOCKS_alk_csr     := clk_core $(foreach p,0 1 2 3,mac_clk[$(p)])
 PNR_CLOCKS_alk_port_reset := clk_core mac_clk
+
+# every unit of the build, which make pnr must lay out, and the clock periods in ps that each layout is
+# checked against
+PNR_ALL_UNITS   := alk_port_reset alk_xbar alk_port_tx alk_port_rx alk_obuf alk_ibuf alk_tsel alk_fdb \
+                   alk_sched alk_csr alk_time alk_psfp
+PNR_CORE_PERIOD := 1875
+PNR_MAC_PERIOD  := 6400
