@@ -21,19 +21,20 @@ Every unit of the build is laid out once, whatever the number of its instances i
    * - ``alk_ibuf``, ``alk_obuf``
      - one per port
      - ``NUM_PORTS`` = 4, port 0
-   * - ``alk_port_rx``, ``alk_tsel``, ``alk_port_tx``
+   * - ``alk_port_rx``, ``alk_tsel``, ``alk_port_tx``, ``alk_port_reset``
      - one per port
      - without ``NUM_PORTS``, one ``mac_clk``
 
-The small library modules that the top instantiates directly (``alk_port_reset``) are not laid out on
-their own.
+``alk_port_reset`` is a library module that the top instantiates once per port, beside the units. It
+is laid out on its own like a unit. The reset stages and the output masks of ``alk_switch`` are not.
 
 Running
 =======
 
-``make pnr`` runs every unit of ``PNR_UNITS`` in ``syn/pnr.mk``, smallest first, and then prints the
-summary of ``syn/layout_report.py``. ``make pnr PNR_UNITS="alk_xbar alk_port_tx"`` runs a subset. Each unit
-runs three steps, which are also targets of their own and read the results of the step before.
+``make pnr`` lays out every unit of ``PNR_ALL_UNITS`` in ``syn/pnr.mk``, smallest first, and then prints
+the summary of ``syn/layout_report.py``. ``make pnr PNR_UNITS="alk_xbar alk_port_tx"`` runs a subset for
+work in progress, and its summary fails and names the units that were not laid out. Each unit runs three
+steps, which are also targets of their own and read the results of the step before.
 
 .. list-table::
    :header-rows: 1
@@ -51,9 +52,11 @@ runs three steps, which are also targets of their own and read the results of th
      - equivalence of the routed netlist (``6_final.v``) with a reference written from the RTL
      - ``eq/``
 
-Every step is a check that prints one PASS or FAIL line, and ``make pnr`` fails if any step, the sign-off
-of any layout or the summary fails. A step redoes its work on every call, so the target can be rerun on
-changed RTL as it is. ``PNR_CORES`` (3) sets the threads of synthesis and of the flow.
+Every step is a check that prints one PASS or FAIL line. A step deletes its own results before it runs
+and exits with an error when it fails, and ``pnr-unit/<unit>`` stops at its first failed step. ``make pnr``
+still runs every other unit, always prints the summary and the list of failed checks, and fails if any
+step, the sign-off of any layout or the summary fails. ``PNR_CORES`` (3) sets the threads of synthesis and
+of the flow.
 
 ``make gate-sim`` synthesizes the whole 4-port build as ``make synth`` does and runs one top-level test on
 that netlist (see `Netlist simulation`_). ``GATE_KEEP_NETLIST=1`` takes the netlist of an earlier
@@ -128,26 +131,41 @@ All layouts use ``syn/alk_unit.sdc``, the constraints of ``make synth-units``.
      - the ports of its MAC domain, listed per unit in ``syn/pnr.mk`` with the MAC reset
    * - ``mac_clk_<p>``, units with a ``mac_clk`` bus
      - 6,400 ps
-     - none; see below
+     - slice p of every bus of the MAC domains, listed per unit in ``syn/units.mk``, with the MAC reset
 
 Every input and output has a maximum delay of a fifth of its clock's period and a minimum delay of 0.
 
 The clock crossings carry the same bounds as in the whole build (see Clock crossings on the Synthesis
-page). The units with a ``mac_clk`` bus (``alk_time``, ``alk_csr``) time all their ports against the core
-clock, as in ``make synth-units``. Paths between their MAC clocks and their ports are false paths, because
-the ports of a MAC domain would otherwise be timed against the edges of an unrelated clock. They are timed in
-the synthesis of the whole build, where they join registers of their own MAC clock. The registers inside
-these units are timed against their own clocks.
+page). Every bus of a MAC domain on the units with a ``mac_clk`` bus (``alk_time``, ``alk_csr``) is
+packed port-major, so its bits are split evenly among the MAC clocks and slice p is timed against
+``mac_clk_<p>``. No port of any unit has a false path. A port that reaches a register of another clock
+does so through a crossing wrapper and lies under the bound of its kind.
 
 Sign-off
 ========
 
-A layout passes when every net is routed, the router reports no DRC violation and no path of either
-corner has negative setup or hold slack on any clock. ``syn/layout_report.py`` reads, for each unit,
-``signoff.txt`` (cells without fill and taps, area, macros, nets without wires, and the worst setup and
-hold slack per corner and clock on the extracted layout), the router's DRC report
-``5_route_drc.rpt`` and the ``Elapsed time`` lines of the flow's logs. It fails on a missing report, on a
-line it cannot read, on a missing corner and on a layout that does not pass.
+A layout passes when every net but power and ground is routed, the router reports no DRC violation, and
+the final layout after fill shows none in the router's own check. No path at either corner may have
+negative setup, hold, recovery or removal slack. Every clock must be timed at both corners, and the clocks
+must be exactly those that the constraints create on the clock ports of the unit (``PNR_CLOCKS_<unit>``),
+at 1,875 ps (``clk_core``) and 6,400 ps (``mac_clk``, ``mac_clk_<p>``).
+
+``syn/layout_report.py`` reads for each unit ``signoff.txt``, the router's DRC report ``5_route_drc.rpt``,
+the final DRC report ``6_final_drc.rpt`` and the ``Elapsed time`` lines of the flow's logs.
+``signoff.txt`` holds the cells without fill and taps, the area, the macros, the unrouted nets, the period
+and source port of every clock, the worst setup and hold slack per corner and clock on the extracted
+layout, the worst recovery and removal slack per corner, and the result of the final DRC check. The summary
+fails on a missing report, on a line it cannot read, on a missing corner and on a layout that does not
+pass.
+
+Recovery and removal checks (the asynchronous clears of the reset synchronizers and of the port reset's
+request register) form a path group of their own. A corner may have no such path only where no register
+has a set or clear pin that can change.
+
+The final DRC check reads ``6_final.odb`` in a process of its own. It first removes the M5 blockages over
+the macro pin edges, which ``syn/layout_pin_edges.tcl`` marks when it makes them. They steer the router and
+are no shapes of the layout, but the check would count every supply strap that crosses one as a short. The
+layout fails if a marked blockage is missing. The check takes a few seconds per unit.
 
 ``signoff.txt`` also sorts every path between two clocks by its kind of crossing (synchronizer input, bundle
 words, FIFO words, mark toggle), by the register names of the constraints, and gives per corner the number

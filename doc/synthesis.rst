@@ -414,8 +414,10 @@ The figures of this section were measured on earlier revisions, except those of 
 The scheduler, the register block and the time unit are also synthesized each as its own top with
 ``make synth-units`` (``syn/units.mk``), in the 16-port build with the macro RAMs and the libraries of
 ``make synth``. ``syn/alk_unit.sdc`` puts the core clock of 1,875 ps on ``clk_core`` (``clk`` on the
-scheduler) and a clock of 6,400 ps on every ``mac_clk`` input, each asynchronous to all the others. Every
-other input and output is timed against the core clock, with a fifth of the period taken outside the unit.
+scheduler) and a clock of 6,400 ps on every ``mac_clk`` input. The ports of the MAC domains, listed per
+unit in ``syn/units.mk``, are timed against the MAC clock of their port (slice p of each bus against
+``mac_clk_<p>``). Every other input and output is timed against the core clock, each with a fifth of its
+clock's period taken outside the unit.
 
 The policer, transmission selection and the transmit port are synthesized the same way. Transmission
 selection and the transmit port exist once per port, so they are built without ``NUM_PORTS``, and each has
