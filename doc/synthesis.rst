@@ -830,7 +830,9 @@ interval sums and the walk's next event time.
 
 The six units of ``make synth-units`` on the RTL of this revision, each with two threads on the shared
 machine. Slacks are the worst static slack of the netlist in ps, with the number of failing endpoints, and
-every path between two clocks of each unit lies under the bound of its kind and meets it.
+every path between two clocks of each unit lies under the bound of its kind and meets it. The rows of the
+register block and the time unit come from runs after their MAC-domain ports were timed against the MAC
+clock of their port. Before that change the time unit missed by 79 ps on 15 endpoints.
 
 .. list-table::
    :header-rows: 1
@@ -844,14 +846,13 @@ every path between two clocks of each unit lies under the bound of its kind and 
      - none
      -
    * - ``alk_csr``
-     - +113 (0)
-     - +1,708 or more
+     - +106 (0)
+     - +1,712 or more
      -
    * - ``alk_time``
-     - -79 (15)
-     - +309 or more
-     - the cycle-start calculator's difference to its remainder (14), the master clock's increment to its
-       carry (1)
+     - -34 (9)
+     - +341 or more
+     - the master clock's sums and carry, the cycle-start calculator's remainder
    * - ``alk_psfp``
      - +21 (0)
      - none

@@ -117,7 +117,7 @@ Synthesis figures are at the ASAP7 slow corner.
 | MAC table lookups, DA and SA in one bank, 16 ports | 238 Mpps (one frame per 2.24 cycles) | one frame per 2.0 cycles (266 Mpps) | `make test` (`fdb_rate`) |
 | Lossless headroom of one class, 64 B frames flooded to 15 outputs, 100 m link | no loss at the reset levels | 25 descriptors and 473 cells to spare (calculation in the interface specification) | `make test` (`top_pfc` checks XOFF at 224 descriptors) |
 | Mutants killed or shown equivalent | 30 of 30, at most two waived | 26 killed, 4 proved equivalent, none waived; the one fault kept outside the draw is killed too | `make mutants`, `make formal` (`formal/mutant-*`) |
-| Worst static slack of units alone, core clock 1.875 ns | no negative slack | scheduler +88 ps, register block +113 ps (MAC clocks +1,708 ps), policer +21 ps, transmit port +99.5 ps (MAC clock +1,544 ps). Transmission selection misses by 9 ps on 20 endpoints of the gate list walker's landing search (MAC clock +273 ps) and the time unit by 79 ps on 15 endpoints of the cycle-start calculator (MAC clocks +309 ps), both paths of known issue 2. Every crossing within its bound | `make synth-units` |
+| Worst static slack of units alone, core clock 1.875 ns | no negative slack | scheduler +88 ps, register block +106 ps (MAC clocks +1,712 ps), policer +21 ps, transmit port +99.5 ps (MAC clock +1,544 ps). Transmission selection misses by 9 ps on 20 endpoints of the gate list walker's landing search (MAC clock +273 ps) and the time unit by 34 ps on 9 endpoints of the master clock and the cycle-start calculator (MAC clocks +341 ps), both paths of known issue 2. The register block and the time unit were run again after their MAC-domain ports were timed against the MAC clock of their port. Every crossing within its bound | `make synth-units` |
 | Whole builds, core clock 1.875 ns and MAC clocks 6.4 ns | no negative slack | 4 ports: static -178 ps on 293 endpoints, layout estimate +8.9 ps, MAC clocks met with +467 ps, every clock crossing within its bound (982,788 cells, 787 macros); 16 ports: static -110 ps on 126 endpoints, layout estimate +13.7 ps, every MAC clock met with +444 ps or more, every clock crossing within its bound (3,803,467 cells, 1,901 macros). Both with four threads on a shared machine, on this revision | `make synth` (`synth/ports-4`, `synth/ports-16`) |
 | 4-port netlist started from unknown values | every control output known after reset, frames forwarded | every control output known; 168 frames in, 161 forwarded and 7 dropped as the model predicts, on the netlist of this revision | `make gate-sim` |
 | Units of the 4-port build laid out, sign-off at both corners | every net routed, no DRC violation, no negative slack | all 11 units pass: no DRC violation, no unrouted net, no negative setup or hold slack at either corner, every clock crossing within its bound, every routed netlist proved equivalent to its RTL; worst core setup slack +36 ps (input buffer, slow corner). The whole build is not laid out (known issue 3) | `make pnr` |
@@ -145,8 +145,9 @@ Not run, not set up, or missed:
    shared and guaranteed space counts and the port counter walk. The Synthesis page lists the paths that
    had two attempts.
 3. The whole 4-port build (about 983,000 cells and 787 macros) is not laid out, because it would need about
-   28 GB. Its units are laid out one by one, so the paths between units, `alk_port_reset` and the glue of
-   the top are timed only in synthesis. The release is not made.
+   28 GB. Its units and the port reset are laid out one by one, so the paths between units and the reset
+   stages and output masks of the top are timed only in synthesis (see known issue 22). The release is not
+   made.
 4. `make formal` needs more than its share of processor time. The asynchronous FIFO is now proved in full by
    property directed reachability, about 10 minutes for each direction, where its bounded check of 70 steps no
    longer finished within its limit once the port reset drain lengthened the resets it includes. The base case
@@ -224,5 +225,16 @@ Weaknesses found by tests, proofs, review or reasoning:
     16-port run is served with cells waiting). The reservation serves cells in `top_burst_open16`,
     `top_resv_early`, `top_resv_lend`, `top_resv_min`, `top_resv_step` and `top_sched_change*`. The runs offer a scheduled frame's first beat 550 ns before its window, so its last beat arrives
     435 to 545 ns before it, where the interface specification asks 550 ns for the guarantee.
+22. The constraints of a unit laid out alone take a fifth of the core period outside each port, so a unit
+    may spend four fifths of it between a port and its registers, and two units joined port to port may
+    need up to 160% of the period together. The fetch interface from transmission selection into the output
+    buffer adds up to -165 ps on the layouts of both units, although each passes. With half the period
+    outside each port, the receiving side of about 15 interfaces fails in the synthesis of each unit alone
+    (the worst in transmission selection at -332 ps, the input buffer at -310 ps and the output buffer at
+    -288 ps), and no output path fails. In the unit netlists, before layout, no joined pair exceeds one
+    period, but four pairs have less than 220 ps to spare: the fetch and the transmit handshake between the
+    output buffer and its neighbours, the lossless mask into the input buffer and the slot phase from the
+    scheduler. These figures come from `make pnr-synth/<unit>` with a copy of the unit constraints, not from
+    a target of the repository.
 
 The block is not yet released: the conditions above hold it back.
