@@ -36,6 +36,13 @@ define EQ_JOB
 	  > $(1)/job.yaml
 endef
 comma := ,
+
+# the stages instantiate the macros, and the checker leaves them out as hints unless each netlist also
+# declares the black boxes, so the boxes of the reference are appended to every stage: (folder)
+define EQ_HINTS
+	@if [ -f $(1)/in/ref.v.boxes ]; then for stage in $(1)/in/stages/*.v; do cat $(1)/in/ref.v.boxes >> $$stage; done; fi
+endef
+
 EQ_WALL ?= 3600
 EQ_RUN   = (cd $(1) && $(CHECKER) --config job.yaml)
 
