@@ -200,6 +200,7 @@ pnr-eq/%:
 	$(call run_step,$@/ref,(cp -r $(BUILD)/pnr/$*/synth/stages $(BUILD)/pnr/$*/eq/in/stages && \
 	  cp $(call PNR_RESULTS,$*)/6_final.v $(BUILD)/pnr/$*/eq/in/routed.v && \
 	  $(call EQ_REF,$(BUILD)/pnr/$*/eq/in/ref.v,$*,$(if $(filter $*,$(PNR_SINGLE)),,NUM_PORTS=$(PNR_PORTS)),rtl/lib/asap7_boxes.f rtl/lib/lib.f $(SYN_UNIT_LIST_$*))))
+	$(call EQ_HINTS,$(BUILD)/pnr/$*/eq)
 	$(call EQ_JOB,$(BUILD)/pnr/$*/eq,$*,$(PNR_CLOCKS_$*))
 	$(call run_step,$@,$(call EQ_RUN,$(BUILD)/pnr/$*/eq))
 
