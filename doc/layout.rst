@@ -180,10 +180,14 @@ The reference of each unit is its RTL written as one flat module of word-level c
 black boxes. The check is one way: every power-up state of the routed netlist must behave as some power-up
 state of the reference from the first cycle on, registers are matched freely rather than one to one, and
 an unknown value of the reference must be matched whatever it holds. The inner stages of the unit's
-synthesis guide the search. The checker does not read the stages of a unit with macros, whose stages
-instantiate them, and proves those units without that guide. Only a proof counts: a difference or no answer within the budget of an hour fails the
-step. Every clock of the unit is listed, so glitches on clocks and resets and the crossings between
-clocks are not checked.
+synthesis guide the search, and nothing in them is taken as proved. The stages of a unit with macros
+instantiate the macros, so the black boxes of the reference are appended to a copy of each stage before
+the check, or the checker would leave the stages out. Without them the check of ``alk_psfp`` found no
+relation between the registers and ended with no answer after about 20 minutes in five of nine runs on the
+same inputs, and with them it passed in nine of nine within two minutes. A planted difference (one gate
+changed, or one output inverted) still fails either way. Only a proof counts: a difference or no answer
+within the budget of an hour fails the step. Every clock of the unit is listed, so glitches on clocks and
+resets and the crossings between clocks are not checked.
 
 Netlist simulation
 ==================
