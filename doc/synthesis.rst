@@ -128,9 +128,10 @@ nothing.
 Measured results
 ================
 
-Both builds were synthesized in one run of ``make synth SYN_THREADS=4`` on the RTL of this revision, on the
-eight-core machine while other runs shared it. The target passed, and its summary read every report of both
-builds. Slacks are in ps.
+Both builds were synthesized in one run of plain ``make synth`` (two threads) from a clean checkout of this
+revision, on the eight-core machine while layouts and other runs shared it. The target passed, and its
+summary read every report of both builds. Slacks are in ps. Peak memory is the largest resident size seen
+while the run went on, not a figure of the tool.
 
 .. list-table::
    :header-rows: 1
@@ -152,8 +153,8 @@ builds. Slacks are in ps.
      - -178 (293)
      - +467 on port 2, none failing
      - met, 8.9 ps to spare
-     - 135 s
-     - 3.4 minutes, 3.5 GiB
+     - 346 s
+     - 8 minutes, 3.2 GB
    * - 16 ports
      - 3,803,467, 895,132
      - 1,527,666
@@ -162,11 +163,11 @@ builds. Slacks are in ps.
      - -110 (126)
      - +444 on port 11, none failing
      - met, 13.7 ps to spare
-     - 492 s
-     - 87 minutes, 12.6 GiB
+     - 1,057 s
+     - 142 minutes, 12.2 GB
 
 In the 16-port build the report of every path between two clocks, which ``make synth`` writes after the
-summary, took about 75 of the 87 minutes of the run and finished, so both builds are listed in full. In
+summary, took about 122 of the 142 minutes of the run and finished, so both builds are listed in full. In
 both builds every path between two clocks lies under the bound of its kind and meets it, and no path joins
 two MAC clocks.
 
@@ -869,8 +870,8 @@ clock of their port. Before that change the time unit missed by 79 ps on 15 endp
 Continuous integration
 ======================
 
-CI does not run ``make synth``. In the run of Measured results, on four threads of a shared machine, the
-4-port build took 3.4 minutes in 3.5 GiB and the 16-port build 87 minutes in 12.6 GiB, so the target can
-join CI once the core clock is met, on a machine that has that memory free. Layout, the equivalence checks
+CI does not run ``make synth``. In the run of Measured results, on two threads of a shared machine, the
+4-port build took 8 minutes in about 3.2 GB and the 16-port build 142 minutes in about 12.2 GB, so the
+target can join CI once the core clock is met, on a machine that has that memory free. Layout, the equivalence checks
 of routed netlists and the netlist simulation are run by ``make pnr`` and ``make gate-sim`` outside CI, as
 the Layout page describes.
