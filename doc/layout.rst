@@ -296,8 +296,14 @@ need some 28 GB, more than the 24 GiB of the machine that also runs simulations.
 a build past 40,000 cells to be laid out unit by unit.
 
 The paths between units are therefore timed only in the synthesis of the whole build (``make synth``),
-never on a layout. So are ``alk_port_reset`` and the glue of ``alk_switch``, which belong to no unit.
-In the synthesis of the whole 4-port build of this revision the core clock misses by 207 ps in static
-timing and meets by the layout estimate. Two failing endpoints run between units, from transmission
-selection into the output buffer (-20 ps) and from the output buffer into the transmit port (-5 ps), as the
-Measured results of the Synthesis page list. Every MAC clock meets.
+never on a layout, and so are the reset stages and output masks of ``alk_switch``, which belong to no unit.
+In the synthesis of the whole 4-port build of this revision the core clock misses by 178 ps in static
+timing and meets by the layout estimate. The failing endpoints between units run from transmission
+selection into the output buffer (-82 ps on 22 endpoints), as the Measured results of the Synthesis page
+list. Every MAC clock meets.
+
+Each unit's constraints take a fifth of the period outside every port, so two units joined port to port
+may together need more than one period, and a path between two units that each pass can still miss. On
+the layouts of both units the fetch interface from transmission selection into the output buffer adds up
+to -165 ps. No other interface was added up on the layouts. The Known issues of the overview give the
+figures of the others from the synthesis of each unit alone.
