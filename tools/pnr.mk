@@ -4,8 +4,10 @@ ROUTER     := laypnr
 CHECKER    := eqcheck
 ROUTER_EXE  = $(shell command -v $(ROUTER))
 
-# the stock flow with the router in place of openroad: (folder, top, netlist, ports of the MAC domain)
-PNR_FLOW = SYN_MAC_PORTS="$(4)" $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# the stock flow with the router in place of openroad: (folder, top, netlist, ports of the MAC domain);
+# the wiring check of the final layout uses a command of the router's own
+PNR_FLOW = SYN_MAC_PORTS="$(4)" PNR_WIRING_TCL=$(CURDIR)/tools/layout_wiring.tcl \
+           $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
            DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) PNR_ROOT=$(CURDIR) PNR_TOP=$(2) \
            PNR_NETLIST=$(abspath $(3)) WORK_HOME=$(abspath $(1)) \
            OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(PNR_CORES) finish
@@ -40,7 +42,11 @@ comma := ,
 # the stages instantiate the macros, and the checker leaves them out as hints unless each netlist also
 # declares the black boxes, so the boxes of the reference are appended to every stage: (folder)
 define EQ_HINTS
-	@if [ -f $(1)/in/ref.v.boxes ]; then for stage in $(1)/in/stages/*.v; do cat $(1)/in/ref.v.boxes >> $$stage; done; fi
+	@if [ -f $(1)/in/ref.v.boxes ]; then \
+	  for stage in $(1)/in/stages/*.v; do \
+	    [ -f $$stage ] && cat $(1)/in/ref.v.boxes >> $$stage || exit 1; \
+	  done; \
+	fi
 endef
 
 EQ_WALL ?= 3600
