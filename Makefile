@@ -161,8 +161,7 @@ synth:
 # routed netlist; every step is a check of its own, and the summary reads the reports of all units
 PNR_CHECKS := $(foreach u,$(PNR_UNITS),pnr-unit/$(u))
 
-# A step of a layout records its failure as a check does and then stops, so that the next step never
-# runs on the results of an earlier run.
+# a failed layout step stops make, so the next step never reads old results
 define run_step
 	@mkdir -p $(dir $(BUILD)/checks/$(1))
 	@if $(2) > $(BUILD)/checks/$(1).log 2>&1; then \
@@ -211,9 +210,7 @@ pnr-unit/%:
 	@$(MAKE) --no-print-directory pnr-layout/$*
 	@$(MAKE) --no-print-directory pnr-eq/$*
 
-# Every unit runs even where another fails, and the summary always follows. A unit that failed without
-# recording a check still fails the run. The summary fails unless every unit of PNR_ALL_UNITS was laid
-# out in this run.
+# every unit runs and the summary always follows; it fails unless every unit of PNR_ALL_UNITS was laid out
 PNR_REPORT_ARGS = --units "$(PNR_ALL_UNITS)" $(foreach u,$(PNR_ALL_UNITS),--clocks "$(u)=$(PNR_CLOCKS_$(u))") \
                   --core-period $(PNR_CORE_PERIOD) --mac-period $(PNR_MAC_PERIOD)
 

@@ -1,7 +1,4 @@
-# DRC check of the final layout by the router's own rules, run by syn/layout_signoff.tcl in a process of
-# its own that prints the counts for signoff.txt. The M5 blockages over the macro pin edges are removed
-# first. The supply straps cross them, and the check counts every such crossing as a short, although a
-# blockage is no shape of the layout. The database is read and never written back.
+# run by syn/layout_signoff.tcl in a process of its own; the database is never written back
 read_db $::env(RESULTS_DIR)/6_final.odb
 set block [ord::get_db_block]
 
@@ -29,4 +26,7 @@ foreach line [split [read $file] "\n"] {
 }
 close $file
 
-puts "drc $violations blockages [$record getValue] removed $removed"
+# opens and dead ends, which the DRC check leaves out; the router's command for them sits with the tools
+source $::env(PNR_WIRING_TCL)
+
+puts "drc $violations blockages [$record getValue] removed $removed wiring $wiring"

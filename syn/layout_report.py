@@ -18,7 +18,7 @@ SIGNOFF_LINES = {
     "async_pins": re.compile(r"^async_pins (\d+)$"),
     "async": re.compile(rf"^async (\S+) recovery {NUMBER} removal {NUMBER}$"),
     "crossing": re.compile(rf"^crossing (\S+) (\S+) paths (\d+) setup {NUMBER} hold {NUMBER}$"),
-    "drc": re.compile(r"^drc (\d+) blockages (\d+) removed (\d+) seconds ([0-9.]+)$"),
+    "drc": re.compile(r"^drc (\d+) blockages (\d+) removed (\d+) wiring (\d+) seconds ([0-9.]+)$"),
 }
 CORNERS = ("WC", "BC")
 CROSSING_KINDS = ("synchronizer", "bundle", "fifo", "mark", "other", "unbounded")
@@ -69,7 +69,7 @@ def read_signoff(path):
             elif key == "area":
                 result[key] = float(match.group(1))
             elif key == "drc":
-                result[key] = (*(int(text) for text in match.group(1, 2, 3)), float(match.group(4)))
+                result[key] = (*(int(text) for text in match.group(1, 2, 3, 4)), float(match.group(5)))
             else:
                 result[key] = int(match.group(1))
             continue
@@ -182,13 +182,14 @@ def report(folder, expected):
     seconds = wall_seconds(flow / "logs" / base)
     if signoff["design"] != top:
         raise ReportError(f"{folder}: report of {signoff['design']}")
-    drc, blockages, removed, drc_seconds = signoff["drc"]
+    drc, blockages, removed, wiring, drc_seconds = signoff["drc"]
     if drc != final:
         raise ReportError(f"{folder}: {drc} violations in signoff.txt, {final} in 6_final_drc.rpt")
 
     print(f"== {top} ({folder})")
     print(f"DRC violations {routed} after routing, {final} in the final layout "
-          f"({removed} of {blockages} pin edge blockages removed, check {drc_seconds:.1f} s)")
+          f"({removed} of {blockages} pin edge blockages removed), {wiring} wiring faults, "
+          f"check {drc_seconds:.1f} s")
     print(f"cells {signoff['cells']}, area {signoff['area']:.0f} um2, "
           f"unrouted nets {signoff['unrouted']}, flow {seconds / 60:.1f} min")
     for name, count in sorted(signoff["macros"].items()):
@@ -196,7 +197,7 @@ def report(folder, expected):
     problems = clock_problems(signoff, expected)
     if removed != blockages:
         problems.append(f"{removed} of {blockages} pin edge blockages found and removed for the DRC check")
-    failing = routed > 0 or final > 0 or signoff["unrouted"] > 0
+    failing = routed > 0 or final > 0 or wiring > 0 or signoff["unrouted"] > 0
 
     print("clock                 period   source")
     for name, (period, source) in sorted(signoff["clocks"].items()):

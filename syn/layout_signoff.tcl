@@ -75,8 +75,7 @@ foreach corner [sta::corners] {
   }
 }
 
-# Recovery and removal checks of asynchronous sets and clears form a path group of their own. Where no
-# register has such a pin that can change, the unit has no such check and none is the right answer.
+# recovery and removal; none is right only where no set or clear pin can change
 set async_pins 0
 foreach pin [all_registers -async_pins] {
   if {[sta::pin_sim_logic_value $pin] eq "X"} {
@@ -164,15 +163,15 @@ foreach corner [sta::corners] {
   }
 }
 
-# The DRC check of the final layout reads 6_final.odb in a process of its own, because the flow has
-# removed every blockage from the design held here.
+# DRC and wiring of the final layout, read again in a process of its own because the flow has removed
+# every blockage from the design held here
 set start [clock milliseconds]
 set failed [catch {exec {*}$::env(OPENROAD_CMD) [file join [file dirname $::env(POST_FINAL_REPORT_TCL)] \
                      layout_drc.tcl] 2>@1} output]
 set log [open $::env(LOG_DIR)/6_final_drc.log w]
 puts $log $output
 close $log
-if {$failed || ![regexp -line {^drc \d+ blockages \d+ removed \d+$} $output line]} {
+if {$failed || ![regexp -line {^drc \d+ blockages \d+ removed \d+ wiring \d+$} $output line]} {
   error "the DRC check of the final layout failed, see 6_final_drc.log"
 }
 puts $out [format "%s seconds %.1f" $line [expr {([clock milliseconds] - $start) / 1000.0}]]
