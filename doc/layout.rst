@@ -138,14 +138,16 @@ Every input and output has a maximum delay of a fifth of its clock's period and 
 The clock crossings carry the same bounds as in the whole build (see Clock crossings on the Synthesis
 page). Every bus of a MAC domain on the units with a ``mac_clk`` bus (``alk_time``, ``alk_csr``) is
 packed port-major, so its bits are split evenly among the MAC clocks and slice p is timed against
-``mac_clk_<p>``. No port of any unit has a false path. A port that reaches a register of another clock
-does so through a crossing wrapper and lies under the bound of its kind.
+``mac_clk_<p>``. The only false paths are those of the crossings on the Synthesis page. On the layout of
+``alk_port_reset`` they start at its ``mac_rst`` port, which sets the stages of its reset synchronizer and
+clears its drain request in the core domain. Every other path from a port to a register of another clock
+passes a crossing wrapper and lies under the bound of its kind.
 
 Sign-off
 ========
 
-A layout passes when every net but power and ground is routed, the router reports no DRC violation, and
-the final layout after fill shows none in the router's own check. No path at either corner may have
+A layout passes when every net but power and ground is routed without an open or a dead end, the router
+reports no DRC violation, and the final layout after fill shows none in the router's own check. No path at either corner may have
 negative setup, hold, recovery or removal slack. Every clock must be timed at both corners, and the clocks
 must be exactly those that the constraints create on the clock ports of the unit (``PNR_CLOCKS_<unit>``),
 at 1,875 ps (``clk_core``) and 6,400 ps (``mac_clk``, ``mac_clk_<p>``).
@@ -158,14 +160,18 @@ layout, the worst recovery and removal slack per corner, and the result of the f
 fails on a missing report, on a line it cannot read, on a missing corner and on a layout that does not
 pass.
 
-Recovery and removal checks (the asynchronous clears of the reset synchronizers and of the port reset's
-request register) form a path group of their own. A corner may have no such path only where no register
-has a set or clear pin that can change.
+Recovery and removal checks of the asynchronous sets and clears of registers form a path group of their
+own. On the layout of ``alk_port_reset`` they cover the reset synchronizer of its MAC domain and its
+acknowledge register. Its core-domain stages and drain request, which ``mac_rst`` sets and clears, lie under
+the false paths above and are not checked. A corner may have no such path only where no register has a set
+or clear pin that can change.
 
 The final DRC check reads ``6_final.odb`` in a process of its own. It first removes the M5 blockages over
 the macro pin edges, which ``syn/layout_pin_edges.tcl`` marks when it makes them. They steer the router and
 are no shapes of the layout, but the check would count every supply strap that crosses one as a short. The
-layout fails if a marked blockage is missing. The check takes a few seconds per unit.
+layout fails if a marked blockage is missing. The same process checks the wiring of every net for opens
+and dead ends, which the DRC check does not report, and the layout fails on any. Both take a few seconds
+per unit.
 
 ``signoff.txt`` also sorts every path between two clocks by its kind of crossing (synchronizer input, bundle
 words, FIFO words, mark toggle), by the register names of the constraints, and gives per corner the number

@@ -106,8 +106,8 @@ register names hold the instance path (``g_port[0].u_mark_cross.hold_reg[5]``), 
 constraint names and joins none of them, so the layout finds the same registers. A bundle or FIFO is
 recognised by the name of one of its synchronizer instances (``u_sync_req``, ``u_sync_wr_ptr``,
 ``u_sync_rd_ptr``), and a port reset by ``u_sync_mac_rst_seen``, so that registers of other modules that
-share a name such as ``hold_reg`` or ``req_reg`` are not bounded. Every bound applies only from registers of
-one clock to registers of the other.
+share a name such as ``hold_reg`` or ``req_reg`` get neither a bound nor a false path. Every bound applies
+only from registers of one clock to registers of the other.
 
 Reports
 =======

@@ -56,7 +56,7 @@ clock, following the port's 802.1Qbv gate control list.
 | `make coverage` | line and branch coverage over `rtl/` merged from the Verilator runs of `make test`, with the test plan's cover points (`doc/verification.rst`) |
 | `make synth` | synthesis of the 16-port and 4-port builds for ASAP7 at the slow corner, with a summary (`doc/synthesis.rst`) |
 | `make synth-units` | synthesis of single units as their own top at 16 ports |
-| `make pnr` | layout of the units of the 4-port build on ASAP7, with sign-off summary and equivalence of each routed netlist (`doc/layout.rst`) |
+| `make pnr` | layout of the 4-port build unit by unit on ASAP7, each of its 11 units and the port reset synthesized as its own top and laid out from one flow configuration and one constraint file, with the sign-off summary and the equivalence of each routed netlist (`doc/layout.rst`) |
 | `make gate-sim` | one top-level test on the synthesized 4-port netlist, started from unknown values |
 | `make ci` | lint, elab, test, coverage, mutants and formal side by side under one budget of `nproc` cores, with the wall and CPU seconds of each target, closing with a line `N passed, N failed` |
 
@@ -118,7 +118,7 @@ Synthesis figures are at the ASAP7 slow corner.
 | Lossless headroom of one class, 64 B frames flooded to 15 outputs, 100 m link | no loss at the reset levels | 25 descriptors and 473 cells to spare (calculation in the interface specification) | `make test` (`top_pfc` checks XOFF at 224 descriptors) |
 | Mutants killed or shown equivalent | 30 of 30, at most two waived | 26 killed, 4 proved equivalent, none waived; the one fault kept outside the draw is killed too | `make mutants`, `make formal` (`formal/mutant-*`) |
 | Worst static slack of units alone, core clock 1.875 ns | no negative slack | scheduler +88 ps, register block +106 ps (MAC clocks +1,712 ps), policer +21 ps, transmit port +99.5 ps (MAC clock +1,544 ps). Transmission selection misses by 9 ps on 20 endpoints of the gate list walker's landing search (MAC clock +273 ps) and the time unit by 34 ps on 9 endpoints of the master clock and the cycle-start calculator (MAC clocks +341 ps), both paths of known issue 2. The register block and the time unit were run again after their MAC-domain ports were timed against the MAC clock of their port. Every crossing within its bound | `make synth-units` |
-| Whole builds, core clock 1.875 ns and MAC clocks 6.4 ns | no negative slack | 4 ports: static -178 ps on 293 endpoints, layout estimate +8.9 ps, MAC clocks met with +467 ps, every clock crossing within its bound (982,788 cells, 787 macros); 16 ports: static -110 ps on 126 endpoints, layout estimate +13.7 ps, every MAC clock met with +444 ps or more, every clock crossing within its bound (3,803,467 cells, 1,901 macros). Both with four threads on a shared machine, on this revision | `make synth` (`synth/ports-4`, `synth/ports-16`) |
+| Whole builds, core clock 1.875 ns and MAC clocks 6.4 ns | no negative slack | 4 ports: static -178 ps on 293 endpoints, layout estimate +8.9 ps, MAC clocks met with +467 ps, every clock crossing within its bound (982,788 cells, 787 macros); 16 ports: static -110 ps on 126 endpoints, layout estimate +13.7 ps, every MAC clock met with +444 ps or more, every clock crossing within its bound (3,803,467 cells, 1,901 macros). Plain `make synth` (two threads) on a clean checkout of this revision passed in 150 minutes on a shared machine | `make synth` (`synth/ports-4`, `synth/ports-16`) |
 | 4-port netlist started from unknown values | every control output known after reset, frames forwarded | every control output known; 168 frames in, 161 forwarded and 7 dropped as the model predicts, on the netlist of this revision | `make gate-sim` |
 | Units of the 4-port build laid out, sign-off at both corners | every net routed, no DRC violation, no negative slack | all 11 units pass: no DRC violation, no unrouted net, no negative setup or hold slack at either corner, every clock crossing within its bound, every routed netlist proved equivalent to its RTL; worst core setup slack +36 ps (input buffer, slow corner). The whole build is not laid out (known issue 3) | `make pnr` |
 
