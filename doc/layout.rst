@@ -208,12 +208,11 @@ frame. The scoreboard and the reference model check every frame as in ``make tes
 Results
 =======
 
-The receive and transmit ports were laid out again on this revision, after their port handshake
-changed, one after the other with three threads. The other units were laid out on earlier revisions with
-the same RTL and constraints, two at a time with three threads each. Transmission selection was laid out
-again alone after the last change of its launcher. Cells are those of the layout without fill and taps,
-and slacks are the worst of the extracted layout in ps. Every unit passes sign-off with no DRC violation
-and no unrouted net, and every routed netlist was proved equivalent to its RTL.
+Every unit was laid out by one run of plain ``make pnr`` from a clean checkout of this revision, with three
+threads, while ``.ci/run`` shared the machine. The run passed in 52 minutes. Every unit passes sign-off with
+no DRC violation after routing or in the final layout, no wiring fault and no unrouted net, and every routed
+netlist was proved equivalent to its RTL, the policer in 44 s. Cells are those of the layout without fill
+and taps, and slacks are the worst of the extracted layout in ps.
 
 .. list-table::
    :header-rows: 1
@@ -223,75 +222,82 @@ and no unrouted net, and every routed netlist was proved equivalent to its RTL.
      - WC setup, hold
      - BC setup, hold
      - Flow
+   * - ``alk_port_reset``
+     - 88, 13, none
+     - core +934, +58; MAC +3,582, +63
+     - core +1,037, +27; MAC +3,724, +29
+     - 0.3 min
    * - ``alk_xbar``
      - 3,825, 426, none
      - core +1,161, +51
      - core +1,339, +20
-     - 0.2 min
+     - 0.6 min
    * - ``alk_port_rx``
      - 21,539, 3,038, none
      - core +448, +51; MAC +3,707, +57
      - core +1,051, +21; MAC +3,779, +26
-     - 0.4 min
+     - 1.1 min
    * - ``alk_port_tx``
      - 25,123, 3,735, none
      - core +724, +58; MAC +3,378, +55
      - core +1,145, +26; MAC +3,638, +25
-     - 0.5 min
+     - 1.3 min
    * - ``alk_obuf``
      - 31,422, 17,447, 4 of 256x256 and 8 register files
      - core +48, +73
      - core +639, +23
-     - 1.0 min
+     - 2.2 min
    * - ``alk_ibuf``
      - 49,205, 45,711, 8 of 256x256 and 64 register files
      - core +36, +51; MAC +4,952, +66
      - core +898, +13; MAC +5,035, +22
-     - 2.0 min
+     - 5.4 min
    * - ``alk_tsel``
      - 71,088, 10,606, 4 register files
      - core +122, +50; MAC +1,084, +56
      - core +846, +20; MAC +2,503, +24
-     - 1.1 min
+     - 4.4 min
    * - ``alk_sched``
      - 53,556, 12,424, 8 of 256x64
      - core +129, +50
      - core +860, +21
-     - 0.8 min
+     - 1.4 min
    * - ``alk_csr``
-     - 104,116, 43,316, 110 register files
-     - core +139, +37; MAC +6,058 to +6,103, +63
-     - core +921, +11; MAC +6,240 to +6,257, +29
-     - 4.5 min
+     - 100,073, 42,918, 110 register files
+     - core +48, +49; MAC +4,933 to +4,964, +58
+     - core +864, +11; MAC +5,032 to +5,044, +21
+     - 5.2 min
    * - ``alk_fdb``
      - 112,774, 46,037, 180 of 512x8
      - core +352, +49
      - core +885, +9
-     - 2.3 min
+     - 5.7 min
    * - ``alk_time``
-     - 142,056, 20,238, none
-     - core +123, +50; MAC +1,392 to +1,443, +55
-     - core +198, +22; MAC +3,929 to +3,959, +25
-     - 2.7 min
+     - 146,553, 20,668, none
+     - core +46, +37; MAC +1,386 to +1,434, +63
+     - core +211, +20; MAC +3,931 to +3,950, +27
+     - 3.5 min
    * - ``alk_psfp``
      - 145,469, 60,175, 103 SRAMs and 34 register files
      - core +121, +42
      - core +859, +14
-     - 4.3 min
+     - 5.4 min
 
 Every crossing of the units with a MAC clock meets its bound at both corners. The mark toggles of the
-time unit, bounded at 250 ps both ways, keep +134 ps of setup and +224 ps of hold slack at the slow
+time unit, bounded at 250 ps both ways, keep +158 ps of setup and +201 ps of hold slack at the slow
 corner. Of the other crossings the synchronizer inputs of the input buffer keep the least, +486 ps against
-one core period.
+one core period. Only ``alk_port_reset`` has registers with an asynchronous set or clear, and its worst
+recovery and removal slack is +4,977 and +71 ps at the slow corner and +5,058 and +30 ps at the fast one.
 
-The input buffer, the time unit and the register block miss the core clock in the static timing of their
-own synthesis (by 56, 83 and 42 ps) and meet it after layout, where the flow resizes and buffers their
+The input buffer, the time unit and transmission selection miss the core clock in the static timing of
+their own synthesis (by 56, 60 and 9 ps) and meet it after layout, where the flow resizes and buffers their
 paths.
 
-``make gate-sim`` passes on the 4-port netlist of this revision (983,562 cells), taken from
-``make synth/ports-4`` with ``GATE_KEEP_NETLIST=1``. It leaves reset with every control output known, and
-the ``unicast`` test on seed 11 passes on it: 168 frames in, 161 forwarded, 7 dropped as the model
-predicts, 177 copies out, no error, and 36 to 51 frames sent on each port.
+``make gate-sim`` was not run again on this revision. It passed on the 4-port netlist of an earlier
+revision with the same RTL, taken from ``make synth/ports-4`` with ``GATE_KEEP_NETLIST=1``.
+It left reset with every control output known, and the ``unicast`` test on seed 11 passed on it: 168
+frames in, 161 forwarded, 7 dropped as the model predicts, 177 copies out, no error, and 36 to 51 frames
+sent on each port.
 
 Scope
 =====

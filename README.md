@@ -86,7 +86,7 @@ Synthesis figures are at the ASAP7 slow corner.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores and 75 on 2, under 100 minutes of processor time | 24.4 minutes on 8 cores, 184.9 minutes of processor time (test 7,240 s, formal 3,607 s, lint 117 s, mutants 111 s, coverage 10 s, elab 7 s), 371 passed, 0 failed, 2 known failures, on 2026-12-23. The proofs, unchanged, took 2,469 s on the run before (2026-12-22); the four strobe sweep tests take 121 s. Two cores not measured | `.ci/run` |
+| `.ci/run` on a fresh clone with an empty HOME | 30 minutes on 8 cores and 75 on 2, under 100 minutes of processor time | 30.9 minutes on 8 cores while `make pnr` ran beside it on three, 187.0 minutes of processor time (test 6,962 s, formal 3,970 s, mutants 137 s, lint 132 s, coverage 10 s, elab 5 s), 371 passed, 0 failed, 2 known failures, on 2027-01-04. Alone it took 24.4 minutes on the run before (2026-12-23). Two cores not measured | `.ci/run` |
 | Line and branch coverage of `rtl/`, 4-port build and unit testbenches in Verilator | 90% of lines and of branches, every test plan cover point | 98.9% of Verilator's line points and 97.8% of its branch points, every test plan cover point hit; of the checkers' other cover points, a cut flush range was not hit | `make coverage` in `make ci` |
 | Egress utilization, 64 B frames at line rate, a random derangement of the outputs each round, 4 ports | at least 99%, no drops | 99.96% worst port, no drops | `make test` (`top_line_rate`) |
 | The same, 16 ports | at least 99%, no drops | 99.81% worst port, 99.92% mean, no drops | `make test` (`top_line_rate16`) |
@@ -119,8 +119,8 @@ Synthesis figures are at the ASAP7 slow corner.
 | Mutants killed or shown equivalent | 30 of 30, at most two waived | 26 killed, 4 proved equivalent, none waived; the one fault kept outside the draw is killed too | `make mutants`, `make formal` (`formal/mutant-*`) |
 | Worst static slack of units alone, core clock 1.875 ns | no negative slack | scheduler +88 ps, register block +106 ps (MAC clocks +1,712 ps), policer +21 ps, transmit port +99.5 ps (MAC clock +1,544 ps). Transmission selection misses by 9 ps on 20 endpoints of the gate list walker's landing search (MAC clock +273 ps) and the time unit by 34 ps on 9 endpoints of the master clock and the cycle-start calculator (MAC clocks +341 ps), both paths of known issue 2. The register block and the time unit were run again after their MAC-domain ports were timed against the MAC clock of their port. Every crossing within its bound | `make synth-units` |
 | Whole builds, core clock 1.875 ns and MAC clocks 6.4 ns | no negative slack | 4 ports: static -178 ps on 293 endpoints, layout estimate +8.9 ps, MAC clocks met with +467 ps, every clock crossing within its bound (982,788 cells, 787 macros); 16 ports: static -110 ps on 126 endpoints, layout estimate +13.7 ps, every MAC clock met with +444 ps or more, every clock crossing within its bound (3,803,467 cells, 1,901 macros). Plain `make synth` (two threads) on a clean checkout of this revision passed in 150 minutes on a shared machine | `make synth` (`synth/ports-4`, `synth/ports-16`) |
-| 4-port netlist started from unknown values | every control output known after reset, frames forwarded | every control output known; 168 frames in, 161 forwarded and 7 dropped as the model predicts, on the netlist of this revision | `make gate-sim` |
-| Units of the 4-port build laid out, sign-off at both corners | every net routed, no DRC violation, no negative slack | all 11 units pass: no DRC violation, no unrouted net, no negative setup or hold slack at either corner, every clock crossing within its bound, every routed netlist proved equivalent to its RTL; worst core setup slack +36 ps (input buffer, slow corner). The whole build is not laid out (known issue 3) | `make pnr` |
+| 4-port netlist started from unknown values | every control output known after reset, frames forwarded | every control output known; 168 frames in, 161 forwarded and 7 dropped as the model predicts, on the netlist of an earlier revision with the same RTL (not run again on this one) | `make gate-sim` |
+| Units of the 4-port build laid out, sign-off at both corners | every net routed, no DRC violation, no negative slack | plain `make pnr` passes in 52 minutes on this revision: all 11 units and the port reset, each with every clock at its required period, no DRC violation after routing or in the final layout, no wiring fault or unrouted net, no negative setup, hold, recovery or removal slack at either corner, every clock crossing within its bound, every routed netlist proved equivalent to its RTL; worst core setup slack +36 ps (input buffer, slow corner). The whole build is not laid out (known issue 3), and paths between units can miss where each unit passes (known issue 22) | `make pnr` |
 
 `doc/synthesis.rst` lists the paths that were closed and those still failing, and `doc/layout.rst` the
 figures of each layout.
@@ -129,9 +129,10 @@ figures of each layout.
 
 Not run, not set up, or missed:
 
-1. CI misses its processor time target: 184.9 minutes against 100 on the last run (137.3 on the run before,
-   with the same proofs taking 2,469 s instead of 3,607 s), so two cores would need about 92 minutes or more
-   against 75 (not measured). It meets 30 minutes on eight cores with 24.4. The largest parts are the
+1. CI misses its processor time target: 187.0 minutes against 100 on the last run (184.9 and 137.3 on the
+   runs before, the same proofs taking from 2,469 s to 3,970 s), so two cores would need about 93 minutes or
+   more against 75 (not measured). The last run took 30.9 minutes on eight cores, over its 30, while a
+   layout run used three of them; alone, the run before took 24.4. The largest parts are the
    tests of the 4-port Verilator build (a third of a short test is the 40 us of quiet at its end, in which a
    late or repeated frame would be caught), the 16-port tests in the simulator (about half of each is the
    bound checkers), the base cases of the gate and reservation walker proofs, the proofs of the
