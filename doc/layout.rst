@@ -147,8 +147,8 @@ Sign-off
 ========
 
 A layout passes when every net but power and ground is routed without an open or a dead end, the router
-reports no DRC violation, and the final layout after fill shows none in the router's own check. No path at either corner may have
-negative setup, hold, recovery or removal slack. Every clock must be timed at both corners, and the clocks
+reports no DRC violation, and the final layout after fill shows none in the router's own check. No path at
+either corner may have negative setup, hold, recovery or removal slack. Every clock must be timed at both corners, and the clocks
 must be exactly those that the constraints create on the clock ports of the unit (``PNR_CLOCKS_<unit>``),
 at 1,875 ps (``clk_core``) and 6,400 ps (``mac_clk``, ``mac_clk_<p>``).
 
