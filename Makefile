@@ -17,14 +17,15 @@ TESTS :=
 -include $(sort $(wildcard dv/*/tests.mk))
 include dv/formal/formal.mk
 
-# a check prints one PASS or FAIL line and leaves its log in build/checks
+# a check prints one PASS or FAIL line and leaves its log in build/checks; a third argument runs after a
+# failure is recorded
 define run_check
 	@mkdir -p $(dir $(BUILD)/checks/$(1))
 	@if $(2) > $(BUILD)/checks/$(1).log 2>&1; then \
 	  echo "PASS $(1)"; \
 	else \
 	  echo "FAIL $(1) ($(BUILD)/checks/$(1).log)"; tail -n 30 $(BUILD)/checks/$(1).log; \
-	  echo $(1) >> $(BUILD)/checks/failed; \
+	  echo $(1) >> $(BUILD)/checks/failed; $(3) \
 	fi
 endef
 
@@ -162,15 +163,7 @@ synth:
 PNR_CHECKS := $(foreach u,$(PNR_UNITS),pnr-unit/$(u))
 
 # a failed layout step stops make, so the next step never reads old results
-define run_step
-	@mkdir -p $(dir $(BUILD)/checks/$(1))
-	@if $(2) > $(BUILD)/checks/$(1).log 2>&1; then \
-	  echo "PASS $(1)"; \
-	else \
-	  echo "FAIL $(1) ($(BUILD)/checks/$(1).log)"; tail -n 30 $(BUILD)/checks/$(1).log; \
-	  echo $(1) >> $(BUILD)/checks/failed; exit 1; \
-	fi
-endef
+run_step = $(call run_check,$(1),$(2),exit 1;)
 
 pnr-synth/%: SYN_TOP = $*
 pnr-synth/%: SYN_SDC = $(PNR_SDC)

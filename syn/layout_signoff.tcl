@@ -56,20 +56,24 @@ foreach clock [all_clocks] {
                [join [lsort $sources] ,]]
 }
 
-# worst slack per corner and clock, setup and hold; a clock without a timed path says none
+# worst slack of a path group at a corner, or none where the group has no path
+proc worst_slack {group delay corner_name} {
+  set paths [find_timing_paths -path_group $group -path_delay $delay -corner $corner_name \
+               -group_path_count 1 -sort_by_slack]
+  if {[llength $paths] == 0} {
+    return none
+  }
+  return [format %.1f [get_property [lindex $paths 0] slack]]
+}
+
+# setup and hold per corner and clock
 foreach corner [sta::corners] {
   set corner_name [$corner name]
   foreach clock [all_clocks] {
     set clock_name [get_name $clock]
     set line "timing $corner_name $clock_name"
     foreach {check delay} {setup max hold min} {
-      set paths [find_timing_paths -path_group $clock_name -path_delay $delay -corner $corner_name \
-                   -group_path_count 1 -sort_by_slack]
-      if {[llength $paths] == 0} {
-        append line " $check none"
-      } else {
-        append line [format " %s %.1f" $check [get_property [lindex $paths 0] slack]]
-      }
+      append line " $check [worst_slack $clock_name $delay $corner_name]"
     }
     puts $out $line
   }
@@ -87,13 +91,7 @@ foreach corner [sta::corners] {
   set corner_name [$corner name]
   set line "async $corner_name"
   foreach {check delay} {recovery max removal min} {
-    set paths [find_timing_paths -path_group asynchronous -path_delay $delay -corner $corner_name \
-                 -group_path_count 1 -sort_by_slack]
-    if {[llength $paths] == 0} {
-      append line " $check none"
-    } else {
-      append line [format " %s %.1f" $check [get_property [lindex $paths 0] slack]]
-    }
+    append line " $check [worst_slack asynchronous $delay $corner_name]"
   }
   puts $out $line
 }
